@@ -1,0 +1,436 @@
+Vulpecula-TRG interface specification
+=====================================
+
+Vulpecula-TRG is the first-level trigger of a pair-conversion gamma-ray telescope. Every tick it samples the discriminator lines of the tracker towers, the anticoincidence shield and the external inputs, conditions each line, forms tracker and shield primitives, folds them into an 8-bit condition word and decides through a menu of 16 engines whether to accept. An accept leaves on ``trig_accept_o`` exactly 40 ticks after the tick on which its condition first held. Each accept produces a two-beat accept message at once and an eight-beat summary record when its readout window closes. Configuration is held in three images (staging, active and last-good), and the active image changes only on a quiet tick, so every event is judged by one image.
+
+This page states everything that can be seen at the ports and registers. The reference model and the tests are written from it.
+
+Builds
+------
+
+Both builds come from one RTL tree. The small build is selected by the define ``VT_BUILD_SMALL``, which ``rtl/vt_small.f`` sets.
+
+========================================  =======  =======
+Parameter                                 Large    Small
+========================================  =======  =======
+Towers                                    16       4
+Layer pairs per tower                     12       8
+Tracker lines (x and y per pair)          384      64
+Shield tiles (low and high threshold)     96       32
+External lines                            8        8
+Front-end busy lines                      4        4
+Discriminator lines in all                584      136
+========================================  =======  =======
+
+Ports
+-----
+
+=====================  ==================  =========  ==================================================
+Port                   Width               Direction  Description
+=====================  ==================  =========  ==================================================
+``clk_i``              1                   in         480 MHz clock, one tick per cycle
+``rst_ni``             1                   in         active-low reset, asserted asynchronously
+``trk_i``              towers x pairs x 2  in         tracker fast-OR per plane, asynchronous
+``acd_lo_i``           tiles               in         shield low threshold per tile, asynchronous
+``acd_hi_i``           tiles               in         shield high threshold per tile, asynchronous
+``ext_i``              8                   in         external lines, asynchronous
+``pps_i``              1                   in         pulse per second, asynchronous
+``fe_busy_i``          4                   in         front-end busy, asynchronous
+``trig_accept_o``      1                   out        high for one tick per accept
+``acc_tdata_o``        64                  out        accept-message stream
+``acc_tvalid_o``       1                   out
+``acc_tready_i``       1                   in
+``acc_tlast_o``        1                   out        high on the second beat
+``rec_tdata_o``        64                  out        record stream
+``rec_tvalid_o``       1                   out
+``rec_tready_i``       1                   in
+``rec_tlast_o``        1                   out        high on the eighth beat
+``paddr_i``            16                  in         APB4 slave, byte address
+``psel_i``             1                   in
+``penable_i``          1                   in
+``pwrite_i``           1                   in
+``pwdata_i``           32                  in
+``pstrb_i``            4                   in
+``pprot_i``            3                   in         ignored
+``pready_o``           1                   out
+``prdata_o``           32                  out
+``pslverr_o``          1                   out
+``irq_o``              1                   out        level interrupt
+=====================  ==================  =========  ==================================================
+
+Tracker line ``trk_i[(t * P + p) * 2 + q]`` belongs to tower ``t``, layer pair ``p`` (``P`` pairs per tower) and plane ``q`` (0 for x, 1 for y). External line 0 is CAL_LO, 1 is CAL_HI, 2 is PERIODIC, 3 is SOLICITED and 4 to 7 are spares.
+
+Inside the block every line is a channel. Channel numbers run over the tracker lines first (channel ``c`` is ``trk_i[c]``), then the low-threshold tiles, the high-threshold tiles and the external lines. In the large build the low tiles are channels 384 to 479, the high tiles 480 to 575 and the external lines 576 to 583. In the small build they are 64 to 95, 96 to 127 and 128 to 135. Settings are indexed by channel number.
+
+Clock, reset and tick numbering
+-------------------------------
+
+There is one clock and one reset domain. ``rst_ni`` is asserted asynchronously and released through a two-flop synchronizer. While the block is in reset ``pready_o``, ``acc_tvalid_o``, ``rec_tvalid_o``, ``trig_accept_o`` and ``irq_o`` are low, so no port accepts a transfer. A reset returns every register, counter and all three configuration images to their reset values.
+
+A register holds a value "on tick t" during the clock cycle that follows clock edge ``t``. Tick 0 is the first tick on which the block is out of reset: if ``rst_ni`` is high at two consecutive rising edges ``e`` and ``e+1``, tick 0 follows edge ``e+1``. The tick counter reads ``t`` on tick ``t``.
+
+An asynchronous input whose level is present at rising edge ``k`` is said to be captured on tick ``k``. The testbench drives inputs away from the clock edge, so capture is exact.
+
+Channel conditioning
+--------------------
+
+Each channel passes a two-flop synchronizer, an alignment delay, a glitch filter, leading-edge detection and an age counter. The mask acts only on the channel's outputs.
+
+Let ``r(k)`` be the sample of the channel captured on tick ``k`` and ``d`` its alignment delay (0 to 15). The delayed sample of aligned tick ``a`` is ``u(a) = r(a - d)``. Times inside the trigger are counted in aligned ticks.
+
+The glitch filter has a length ``F`` of 1 to 3 ticks (a setting of 0 acts as 1). Its level is ``y(a) = u(a) & u(a+1) & u(a+2)``, where the terms ``u(a+1)`` and ``u(a+2)`` are present only when ``F`` is at least 2 and 3. A pulse shorter than ``F`` samples is removed, and a pulse that passes keeps the aligned tick of its first sample whatever ``F`` is.
+
+A leading edge occurs on aligned tick ``a`` when ``y(a) = 1`` and ``y(a-1) = 0``. The age counter is 9 bits wide. It is 0 on the tick of a leading edge, otherwise it adds one per tick and saturates at 511. Its reset value is 511.
+
+======================  =====================================================
+Output of channel       Value on aligned tick ``a``
+======================  =====================================================
+line                    not masked and ``age(a) < S``
+leading edge            not masked and a leading edge on ``a``
+stale                   line and ``age(a) >= H``
+======================  =====================================================
+
+``S`` is the stretch length of the channel's class, read from the active image on every tick, so a running stretch always follows the active setting. It is 9 bits for tracker channels (0 to 511) and 7 bits for shield and external channels (0 to 127). A stretch of 0 keeps the line low. ``H`` is the class's stale threshold. The mask never changes the delay line, the filter or the age.
+
+Tracker coincidence
+-------------------
+
+For tower ``t`` and layer pair ``p`` the pair is hit when it is not masked in the tower's layer mask and its x and y lines are both active (or either one, when the tower's OR mode is set). A tower triggers when ``n`` consecutive pairs are hit, where ``n`` is the tower's run length (values below 2 act as 2 and above 4 act as 4). The tower's first pair is the lowest ``p`` that starts such a run, and 0 when the tower does not trigger.
+
+A layer pair is stale when, in some triggering tower, the stale output of its x or y channel is set.
+
+Shield
+------
+
+A tile is hit low (or high) when its low-threshold (or high-threshold) line is active. The geometry map holds one shadow mask per tower, with one bit per tile. The shadow of tower ``t`` is set when its mask meets a tile hit low. The multiplicity is the number of tiles hit low. The CNO (heavy-ion) tag is set when the number of tiles hit high is at least the CNO threshold, and a threshold of 0 disables it.
+
+The map is stored with SEC-DED check bits. Every map word is decoded on every tick, single-bit errors are corrected in line, and a word with an uncorrectable error sets the ECC flag of every decision that uses it.
+
+Condition word and requests
+---------------------------
+
+The condition word of aligned tick ``a`` has these bits.
+
+===  ==========  ===========================================================
+Bit  Name        Set when
+===  ==========  ===========================================================
+0    TKR         some tower triggers
+1    ROI         some triggering tower's shadow is set
+2    CAL_LO      external line 0 is active
+3    CAL_HI      external line 1 is active
+4    CNO         the CNO tag is set
+5    PERIODIC    external line 2 is active
+6    SOLICITED   external line 3 is active
+7    EXTERNAL    an external line 4 to 7 whose spare enable is set is active
+===  ==========  ===========================================================
+
+A trigger request is formed on aligned tick ``a`` when a bit of the request mask rises, that is when it is 1 in the word of ``a`` and 0 in the word of ``a - 1``. When TKR is in the request mask, the rise of any single tower also counts, even while another tower already triggers. The word of tick ``a`` is the one that is judged. There is no collection window, so primitives that must be seen together are brought into coincidence with the alignment delays and stretches.
+
+The request tick of aligned tick ``a`` is ``T = a + 12``, and the accept tick is ``A = a + 40``. This holds in both builds and for every legal setting.
+
+Engines
+-------
+
+The condition word indexes a table of 256 entries, each a set of 16 engines. The selected engine is the lowest-numbered engine in the set whose inhibit bit is clear. An empty result rejects the request.
+
+Each engine has a 16-bit prescale value ``N``, a 4-bit readout mode and an inhibit bit. Its prescaler counts every selection of the engine, whether or not the accept stage is live, and passes every ``(N + 1)``-th selection. The count is 0 after reset and after every switch, so with ``N = 2`` the third, sixth and ninth selections after a switch pass.
+
+A decision that reads a table word with an uncorrectable error carries the ECC flag, and uses the data bits as stored.
+
+Accept stage and dead time
+--------------------------
+
+Every tick is put into exactly one of five classes, in this priority order.
+
+=========  ==================================================================================
+Class      The tick ``t`` is in it when
+=========  ==================================================================================
+Window     some earlier accept ``A'`` has ``A' < t <= A' + L - 1``
+Busy       an enabled front-end busy line is high on ``t``
+Fifo       either output queue has no room on ``t`` (see below)
+Config     request formation was blocked or held on request tick ``t - 28``
+Live       none of the above
+=========  ==================================================================================
+
+A request that is formed, selects an engine and passes its prescaler is accepted when its accept tick is Live, and ``trig_accept_o`` is high on that tick only. A passing request on a Window, Busy or Fifo tick is lost and counted by that cause. Requests are never formed on Config ticks.
+
+A busy level captured on tick ``k`` is the busy level of tick ``k + 3``. Each of the four busy lines has an enable bit in the image.
+
+A tick ``t`` is a Fifo tick when the number of accepts before ``t``, less the number of last-beat handshakes (``tvalid``, ``tready`` and ``tlast`` high) on ticks up to ``t - 2``, is at least 8 on the message stream or at least 4 on the record stream. Room is reserved at the accept, so nothing is ever dropped.
+
+The readout window of an accept on tick ``A`` covers ticks ``A`` to ``A + L - 1``, both ends inclusive, where ``L`` is the window length of 64 to 65,535 ticks (values below 64 act as 64). No accept can fall inside it, so a request whose accept tick is ``A + L - 1`` is lost and one whose accept tick is ``A + L`` can be accepted.
+
+Eight 32-bit counters run all the time and saturate: live, the four dead classes, and the lost requests by window, busy and fifo. On every snapshot strobe they are captured together with the strobe's tick count and restart, so the capture on strobe tick ``s`` covers the ticks after the previous strobe up to and including ``s`` (the first interval starts on tick 0). In every interval live plus the four dead counts equals the ticks elapsed, exactly. Two captures are kept: the last interval and the one before it, so that two strobes close together never lose a full interval.
+
+Pile-up
+-------
+
+Pile-up is judged in accept time. A pile-up request belongs to accept time ``t`` when a request was formed, or would have been formed but for a configuration hold, on request tick ``t - 28``. The accepted request itself belongs to ``A``. Rises during the post-switch block form nothing and never count.
+
+==============  ===========================================================================
+Field           Value for an accept on tick ``A`` with window length ``L``
+==============  ===========================================================================
+pre flag        some pile-up request in ``A - P`` to ``A - 1`` (``P`` of 0 to 1,023, 0 means none)
+in flag         some pile-up request in ``A + 1`` to ``A + L - 1``
+in count        the number of those, saturating at 65,535
+late tiles      tiles with a low-threshold leading edge whose accept time ``a + 40`` is in ``A + 1`` to ``A + L - 1``
+stale layers    the stale layer pairs of the request's aligned tick
+==============  ===========================================================================
+
+Because a hold still forms pile-up requests, a commit that waits behind a long window never hides a second particle from the record.
+
+Accept messages and records
+---------------------------
+
+Each accept has a 32-bit sequence number. It is 0 for the first accept after reset and adds one per accept. The accept message and the record of one accept carry the same number, and both streams deliver them in sequence order, one message and one record per accept. The epoch, time, engine and context are latched at the accept.
+
+The accept message has two beats, with ``tlast`` on beat 1. Its first beat is presented no later than tick ``A + 4`` when nothing is ahead of it.
+
+====  =========  ==============================================
+Beat  Bits       Field
+====  =========  ==============================================
+0     31:0       sequence number
+0     47:32      configuration epoch
+0     51:48      engine
+0     55:52      readout mode
+0     63:56      condition word
+1     63:0       tick count of ``A``
+====  =========  ==============================================
+
+The record has eight beats, with ``tlast`` on beat 7. It is written when the window closes, and its first beat is presented from tick ``A + L`` at the earliest and no later than ``A + L + 4`` when nothing is ahead of it. Fields of towers, pairs and tiles that the build does not have are zero, as are all bits not listed.
+
+====  =========  ==============================================
+Beat  Bits       Field
+====  =========  ==============================================
+0     63:0       tick count of ``A``
+1     63:0       as beat 0 of the accept message
+2     15:0       tower vector, bit ``t`` for tower ``t``
+2     22:16      multiplicity
+2     24         CNO tag
+2     25         ECC flag
+2     26         pile-up pre flag
+2     27         pile-up in flag
+2     43:32      stale layer pairs
+2     63:48      pile-up in count
+3     63:0       first pair of tower ``t`` in bits ``4t+3:4t``
+4     63:0       prompt tiles hit low, tiles 0 to 63
+5     31:0       prompt tiles hit low, tiles 64 to 95
+5     63:32      late tiles 0 to 31
+6     63:0       late tiles 32 to 95
+7     63:0       zero
+====  =========  ==============================================
+
+The prompt tiles, tower vector, first pairs, multiplicity, CNO tag and stale layers are those of the request's aligned tick. The ECC flag is set when the decision read an uncorrectable map or table word.
+
+Both streams follow AXI4-Stream. ``tvalid`` is low in reset, and ``tdata`` and ``tlast`` stay stable while ``tvalid`` is high and ``tready`` low.
+
+Time and snapshots
+------------------
+
+The 64-bit tick counter reads ``t`` on tick ``t``. A PPS rising edge whose first high sample is captured on tick ``k`` issues the snapshot strobe on tick ``s = k + 3``. The strobe captures the tick count of ``s`` and the dead-time counters.
+
+If no strobe occurs for a flywheel period ``W`` (register ``FLY_PERIOD``), the flywheel issues one: when the last strobe was on ``s'``, with ``s' = 0`` after reset, and none came on ticks ``s' + 1`` to ``s' + W - 1``, a strobe is issued on ``s' + W``. The status bit ``TIME_STATUS.flywheel`` says whether the last strobe came from the flywheel. Periods below 2 act as 2.
+
+Configuration image
+-------------------
+
+The image is an array of 32-bit words at word addresses 0x000 to 0x1FF. Every setting that affects a decision, an accept message or a record is in it. Bits not listed read as zero and are not stored, and addresses not listed are holes.
+
+The table and the map are ECC words. They carry seven check bits, which are computed when a word is written into staging and travel with the word when an image is copied.
+
+=============  ====================  ====================================================================
+Word address   Count                 Fields
+=============  ====================  ====================================================================
+0x000          1                     readout: [15:0] window length ``L``, [19:16] busy enables
+0x001          1                     pile-up: [9:0] pre-window ``P``
+0x002          1                     shield: [6:0] CNO threshold
+0x003          1                     menu: [7:0] request mask, [11:8] spare enables of lines 4 to 7
+0x010          4                     class 0 tracker, 1 shield low, 2 shield high, 3 external: [8:0] stretch ``S`` (only [6:0] for classes 1 to 3), [10:9] filter length ``F``, [20:12] stale threshold ``H``
+0x020          towers                tower ``t``: [15:0] layer mask (1 masks the pair), [16] OR mode, [19:17] run length ``n``
+0x030          16                    engine ``e``: [15:0] prescale ``N``, [19:16] readout mode, [20] inhibit
+0x040          ceil(lines / 32)      channel ``c`` masked when bit ``c % 32`` of word ``0x040 + c / 32`` is set
+0x080          ceil(lines / 8)       delay of channel ``c`` in bits ``4(c % 8) + 3 : 4(c % 8)`` of word ``0x080 + c / 8``
+0x100          128                   table entry ``w`` in word ``0x100 + w / 2``, bits [15:0] for even ``w`` and [31:16] for odd ``w`` (ECC)
+0x180          towers x ceil(tiles / 32)  tower ``t``, tile ``i`` in bit ``i % 32`` of word ``0x180 + t * ceil(tiles / 32) + i / 32`` (ECC)
+=============  ====================  ====================================================================
+
+The mask words span 0x040 to 0x052 and the delay words 0x080 to 0x0C8 in the large build, and 0x040 to 0x044 and 0x080 to 0x090 in the small build. The map spans 0x180 to 0x1AF in the large build and 0x180 to 0x183 in the small build. In all, the image has 308 words in the large build and 182 in the small build, of which 176 and 132 are ECC words.
+
+After reset all three images hold the default image, last-good is valid and the epoch is 0.
+
+============================  ==================================
+Word                          Default
+============================  ==================================
+readout                       0x000F03C0 (``L`` = 960, all busy lines enabled)
+pile-up                       0
+shield                        1
+menu                          0x00000F01 (request on TKR, all spares enabled)
+class words                   0x001FF210 (``S`` = 16, ``F`` = 1, ``H`` = 511)
+tower words                   0x00060000 (AND mode, ``n`` = 3)
+engine words                  0
+masks and delays              0
+table words                   0x00010001 (every entry selects engine 0)
+map words                     0
+============================  ==================================
+
+SEC-DED code
+~~~~~~~~~~~~
+
+ECC words use a Hsiao (39,32) code. Bits 31:0 hold the data and bits 38:32 the check bits ``c[6:0]``. Each data bit ``i`` has a 7-bit column ``h(i)``, which is the ``i``-th 7-bit value with exactly three bits set, in ascending order, and check bit ``c[j]`` is the XOR of the data bits whose column has bit ``j`` set.
+
+=========  =========================================================================
+Data bits  Columns (hexadecimal)
+=========  =========================================================================
+0 to 7     07 0b 0d 0e 13 15 16 19
+8 to 15    1a 1c 23 25 26 29 2a 2c
+16 to 23   31 32 34 38 43 45 46 49
+24 to 31   4a 4c 51 52 54 58 61 62
+=========  =========================================================================
+
+The syndrome is the stored check bits XOR the check bits recomputed from the stored data. A zero syndrome is no error. A syndrome equal to ``h(i)`` flips data bit ``i``, and a syndrome with one bit set is an error in a check bit. Both are corrected. Every other syndrome is uncorrectable.
+
+CRC-32
+~~~~~~
+
+The image CRC is the CRC-32 of IEEE 802.3 (reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF, reflected input and output, final XOR 0xFFFFFFFF). It runs over every word of the image in ascending address order, holes skipped, each word as four bytes with bits 7:0 first. It is the same value that zlib's ``crc32`` gives for that byte string. ECC words contribute their corrected data bits, and other words their value as read back.
+
+Configuration
+-------------
+
+You change the configuration by writing the staging image, writing the expected CRC, arming, and committing. The switch to the new image waits for a quiet tick, so every event is judged by one image, and the epoch tells which image judged it.
+
+Commands
+~~~~~~~~
+
+A command written in the APB access phase on tick ``w`` takes effect on tick ``w + 1``, the command tick. Commands are written to ``CFG_CMD`` (arm, disarm, rollback) or ``CFG_KEY`` (commit). A command that is refused changes nothing else, sets ``CFG_STATUS.error`` and raises the command-error interrupt. It still completes on APB without an error response.
+
+===========  ===================================================================================================
+Command      Effect
+===========  ===================================================================================================
+Arm          Accepted when nothing is arming, armed, verifying or pending. Locks staging and walks it to compute the CRC. If the CRC equals ``CFG_CRC`` and no staging word is uncorrectable, the image is armed (arm-done interrupt). Otherwise it is not armed, staging is unlocked and the arm-fail interrupt is raised. ``CFG_LAST_CRC`` holds the computed value.
+Disarm       Cancels an arm walk, an armed image or a pending commit, and unlocks staging. A disarm whose command tick is the decision tick is refused and the switch goes ahead.
+Commit       ``CFG_KEY`` written with 0x5654434B while armed. The commit is pending from its command tick. Any other value, or a commit when not armed or while a switch is pending, is refused.
+Rollback     Refused when last-good is invalid, or while anything is arming, armed, verifying or pending. Otherwise every last-good ECC word is read and checked first. An uncorrectable word marks last-good invalid and cancels the rollback. Otherwise the restore is pending.
+===========  ===================================================================================================
+
+Staging is locked from the arm's command tick until the arm fails, a disarm cancels it or the switch is applied. While it is locked, APB writes to staging complete with ``pslverr`` and no effect.
+
+The arm walk reads one image word per tick in ascending address order, holes skipped. With no APB image access during it, ``CFG_STATUS`` shows its result (armed, or the error) from tick ``w + N + 3``, where ``w`` is the arm's access tick and ``N`` is the number of image words (308 large, 182 small). The last-good walk of a rollback reads the ECC words the same way, so the restore is pending from tick ``w + E + 3``, where ``E`` is the number of ECC words (176 large, 132 small). Every APB image access made during a walk delays it by one tick.
+
+Quiet tick and switch
+~~~~~~~~~~~~~~~~~~~~~
+
+A tick is quiet when no request was formed on any of the 28 ticks before it and no readout window is open on it (an accept ``A < t`` with ``t <= A + L - 1``). The quiet test reads nothing ahead of request formation, so a noisy channel cannot delay a switch.
+
+The decision tick ``D`` is the first quiet tick on which a switch is pending. On ``D`` the images are copied in every unit, and the new active image is in use from tick ``D + 1``. A commit copies active into last-good and staging into active. A rollback or fallback copies last-good into active. The epoch adds one on every switch and shows the new value from tick ``D + 1``. Prescalers restart.
+
+Requests are blocked on request ticks ``D`` to ``D + 8``, so the first request after a switch compares two condition words computed wholly under the new image. Rises inside that span form no request and no pile-up request, and the accept ticks ``D + 28`` to ``D + 36`` are Config ticks unless a higher class applies.
+
+If no quiet tick comes within the bound ``B`` (``CFG_BOUND``), a hold is applied. With the switch pending from tick ``p``, a hold starts on tick ``p + B + 1`` when none of the ticks ``p`` to ``p + B`` was quiet, and it lasts until ``D - 1``. A held rise forms no request, but it still forms a pile-up request. Held request ticks are Config ticks at their accept time. The in-flight requests drain within 28 ticks unless one of them opened a window, so a held commit costs at most 28 + 9 = 37 Config ticks and a commit on a natural quiet tick at most 9.
+
+A switch never changes a stretch, a filter or an age counter, with one exception. A channel whose alignment delay differs between the old and the new active image has every sample captured on or before tick ``D - 1`` read as high. It therefore reports no leading edge until a sample captured after the switch has passed its new delay low. Such a channel is blind for at most its new delay plus a few ticks, exactly as if it were masked, while the trigger stays live on every other channel. Those ticks are not dead time.
+
+The channel state of aligned tick ``a`` (filter, stretch, stale threshold and mask) is computed under the image active on tick ``a + 5``.
+
+Errors in the images
+~~~~~~~~~~~~~~~~~~~~
+
+Each of active and last-good has an error state. Active has a sticky double-error flag, set by the first uncorrectable word that the datapath or the scrubber reads from it. Last-good has a valid bit.
+
+When the active flag is first set, the active-ECC interrupt is raised. If last-good is valid, any arm, armed image or pending commit or rollback is cancelled, and a fallback starts: the last-good words are checked as for a rollback, and the restore is then pending like any switch (fallback interrupt when applied). If last-good is invalid, nothing is cancelled and triggering goes on under the active image, with every affected decision flagged, until a commit. A commit made while the active flag is set marks last-good invalid, so a corrupt image is never restored as good. Every switch clears the active flag.
+
+An uncorrectable last-good word, found by the scrubber or by the check before a rollback or fallback, marks last-good invalid, raises the last-good-ECC interrupt and cancels a pending rollback or fallback.
+
+The scrubber reads the active and last-good ECC words in turn when the configuration bus is idle (APB image accesses come first, then the arm and last-good walks). A single-bit error is written back corrected and counted. A switch drops any scrubber read-modify-write in flight and any result of a read issued before it, so an old word never lands in a new image. You can turn the scrubber off with ``SCRUB_CTRL``.
+
+For tests you can inject errors. Writing ``INJ_CTRL`` with bit 31 set reads one raw 39-bit word of the chosen image, XORs it with ``INJ_DATA`` and ``INJ_CHECK`` and writes it back without recomputing the check bits. An injection into an active map word takes effect for aligned ticks from a few ticks after the write, so a test must leave some ticks between an injection and the requests that it checks.
+
+Registers
+---------
+
+The APB4 slave decodes ``paddr_i[15:0]``. Local registers answer without a wait state. Accesses to the image windows insert wait states until the configuration bus answers, at most 8. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored.
+
+=======  ===============  ======  ============  =========================================================================
+Offset   Name             Access  Reset         Fields
+=======  ===============  ======  ============  =========================================================================
+0x000    ID               RO      0x56544731
+0x004    BUILD            RO      build         [7:0] towers, [15:8] layer pairs, [23:16] tiles, [31:24] external lines
+0x010    CFG_CMD          WO                    1 arm, 2 disarm, 3 rollback, any other value is refused
+0x014    CFG_KEY          WO                    0x5654434B commits, any other value is refused
+0x018    CFG_CRC          RW      0             expected CRC-32 of staging
+0x01C    CFG_BOUND        RW      0x400         [15:0] commit bound ``B`` in ticks
+0x020    CFG_STATUS       RO      0x10          [0] armed, [1] arming, [2] pending, [3] hold, [4] last-good valid, [5] active double-error flag, [6] verifying, [7] staging locked, [11:8] last error, [31:16] epoch
+0x024    CFG_LAST_CRC     RO      0             CRC computed by the last arm
+0x028    SCRUB_CTRL       RW      1             [0] scrubber enable
+0x02C    SCRUB_STATUS     RO      0             [15:0] corrected words, [31:16] uncorrectable words, both saturating
+0x030    INJ_DATA         RW      0             data bits to flip
+0x034    INJ_CHECK        RW      0             [6:0] check bits to flip
+0x038    INJ_CTRL         RW      0             [8:0] word address, [13:12] image (0 staging, 1 active, 2 last-good), [31] start, reads 1 until done
+0x040    TIME_LO          RO                    tick count [31:0]; the read latches [63:32] into TIME_HI
+0x044    TIME_HI          RO                    latched tick count [63:32]
+0x048    FLY_PERIOD       RW      480000480     flywheel period ``W`` in ticks
+0x04C    TIME_STATUS      RO      0             [0] the last strobe came from the flywheel
+0x050    SNAP_COUNT       RO      0             strobes since reset
+0x060    SNAP_LAST        RO      0             ten words, see below
+0x0A0    SNAP_PREV        RO      0             ten words, the interval before
+0x0E0    EVT_SEQ          RO      0             next sequence number
+0x0E4    EVT_LEVEL        RO      0             [3:0] messages held or reserved, [11:8] records held or reserved
+0x0F0    IRQ_STATUS       W1C     0             one bit per source, see below
+0x0F4    IRQ_ENABLE       RW      0
+0x1000   IMG_STAGING      RW                    512 words, staging image word ``(offset - 0x1000) / 4``
+0x1800   IMG_ACTIVE       RO                    512 words, active image
+0x2000   IMG_LASTGOOD     RO                    512 words, last-good image
+=======  ===============  ======  ============  =========================================================================
+
+The last-error codes are 0 none, 1 CRC mismatch, 2 uncorrectable staging word, 3 bad command, 4 bad key, 5 not armed, 6 busy (a walk or switch is already under way), 7 no valid last-good, 8 uncorrectable last-good word.
+
+Each snapshot set holds, in order: tick count of the strobe [31:0] and [63:32], live, dead window, dead busy, dead fifo, dead config, lost window, lost busy, lost fifo. The strobe that fills SNAP_LAST first moves SNAP_LAST to SNAP_PREV. Read ``SNAP_COUNT`` before and after the set to detect a strobe between the reads.
+
+Image window reads return the stored 32 data bits without correction, and holes read as zero.
+
+Interrupts
+~~~~~~~~~~
+
+Each source sets its ``IRQ_STATUS`` bit for one event. Writing 1 clears a bit, and a set on the same tick as the clear wins. ``irq_o`` is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered.
+
+===  ==============  ======================================================
+Bit  Source          Set when
+===  ==============  ======================================================
+0    arm done        an arm walk matched
+1    arm fail        an arm walk found a CRC mismatch or an uncorrectable word
+2    switch          a switch was applied
+3    command error   a command was refused
+4    active ECC      the active double-error flag was first set
+5    last-good ECC   last-good was marked invalid by an uncorrectable word
+6    fallback        a fallback switch was applied
+7    scrub fix       the scrubber corrected a word
+8    strobe          a snapshot strobe
+9    flywheel        a flywheel strobe
+===  ==============  ======================================================
+
+Requests that meet
+------------------
+
+================================================  ====================================================================================
+Case                                              Outcome
+================================================  ====================================================================================
+Commit on the same tick as an accept              The accept opens a window, so the switch waits for the window to close. The record carries the old epoch.
+Commit during an arm walk                         Refused (not armed).
+Disarm versus the switch                          The switch wins when the disarm's command tick is the decision tick.
+Staging write versus the lock                     The lock state on the access tick decides. A locked write gets ``pslverr``.
+Scrubber versus a switch                          The switch drops the scrubber's read-modify-write and any result of a read issued before it.
+Scrubber versus an injection or APB access        APB comes first. An injection drops a scrubber read-modify-write in flight.
+W1C versus a new interrupt on the same tick       The new interrupt wins and the bit stays set.
+APB write versus hardware update                  ``INJ_CTRL[31]`` is cleared by hardware when the injection is done. Other RW registers are written only by APB.
+Strobe versus a snapshot read                     A strobe between two reads of a set mixes intervals. Check ``SNAP_COUNT``.
+Strobe versus a ``TIME_LO`` read                  ``TIME_HI`` returns the high half latched by the ``TIME_LO`` read, so the pair is coherent.
+Two strobes close together                        Both intervals are kept, one in SNAP_LAST and one in SNAP_PREV.
+Double error versus a pending commit              With last-good valid, the commit is cancelled and a fallback follows.
+Rollback versus last-good turning invalid         The rollback is cancelled.
+Two switch commands                               Only one switch can be pending. The second is refused.
+================================================  ====================================================================================
+
+Not built yet
+-------------
+
+The rate monitor (per-channel and per-engine rate counters with noisy-channel mask proposals into staging) is not built yet, and its registers are not mapped.

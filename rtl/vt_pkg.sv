@@ -1,0 +1,419 @@
+// Vulpecula-TRG shared definitions
+
+package vt_pkg;
+
+  // Build size
+`ifdef VT_BUILD_SMALL
+  localparam int unsigned NumTowers = 4;
+  localparam int unsigned NumPairs = 8;
+  localparam int unsigned NumTiles = 32;
+`else
+  localparam int unsigned NumTowers = 16;
+  localparam int unsigned NumPairs = 12;
+  localparam int unsigned NumTiles = 96;
+`endif
+  localparam int unsigned NumExt = 8;
+  localparam int unsigned NumBusy = 4;
+
+  // Channel numbering
+  localparam int unsigned NumTrkLines = NumTowers * NumPairs * 2;
+  localparam int unsigned NumAcdLines = 2 * NumTiles;
+  localparam int unsigned NumLines = NumTrkLines + NumAcdLines + NumExt;
+  localparam int unsigned TrkBase = 0;
+  localparam int unsigned AcdLoBase = NumTrkLines;
+  localparam int unsigned AcdHiBase = AcdLoBase + NumTiles;
+  localparam int unsigned ExtBase = AcdHiBase + NumTiles;
+
+  // Fixed record widths, the same in both builds
+  localparam int unsigned MaxTowers = 16;
+  localparam int unsigned MaxPairs = 12;
+  localparam int unsigned MaxTiles = 96;
+
+  typedef enum logic [1:0] {
+    ClassTrk   = 2'd0,
+    ClassAcdLo = 2'd1,
+    ClassAcdHi = 2'd2,
+    ClassExt   = 2'd3
+  } chan_class_e;
+
+  function automatic chan_class_e chan_class(int unsigned channel);
+    if (channel < AcdLoBase) return ClassTrk;
+    if (channel < AcdHiBase) return ClassAcdLo;
+    if (channel < ExtBase) return ClassAcdHi;
+    return ClassExt;
+  endfunction
+
+  // Tracker channel of tower, pair and plane (0 x, 1 y)
+  function automatic int unsigned trk_channel(int unsigned tower, int unsigned pair,
+                                              int unsigned plane);
+    return TrkBase + (tower * NumPairs + pair) * 2 + plane;
+  endfunction
+
+  // Channel conditioning
+  localparam int unsigned SyncStages = 2;
+  localparam int unsigned FilterWidth = 2;
+  localparam int unsigned DelayWidth = 4;
+  localparam int unsigned MaxDelay = 15;
+  localparam int unsigned AgeWidth = 9;
+  localparam int unsigned AgeMax = 511;
+  localparam int unsigned TrkStretchWidth = 9;
+  localparam int unsigned AcdStretchWidth = 7;
+
+  typedef logic [AgeWidth-1:0] age_t;
+
+  // Pipeline budget in ticks after the aligned tick
+  localparam int unsigned InOutTick = 6;
+  localparam int unsigned PrimOutTick = 11;
+  localparam int unsigned RequestTick = 12;
+  localparam int unsigned AcceptTick = 40;
+  localparam int unsigned RequestToAccept = AcceptTick - RequestTick;
+  localparam int unsigned EdgeToAccept = AcceptTick - InOutTick;
+  localparam int unsigned SwitchBlockTicks = 9;
+
+  // Condition word
+  localparam int unsigned CondWidth = 8;
+  typedef logic [CondWidth-1:0] cond_t;
+
+  typedef enum int unsigned {
+    CondTkr       = 0,
+    CondRoi       = 1,
+    CondCalLo     = 2,
+    CondCalHi     = 3,
+    CondCno       = 4,
+    CondPeriodic  = 5,
+    CondSolicited = 6,
+    CondExternal  = 7
+  } cond_bit_e;
+
+  // External line numbers
+  localparam int unsigned ExtCalLo = 0;
+  localparam int unsigned ExtCalHi = 1;
+  localparam int unsigned ExtPeriodic = 2;
+  localparam int unsigned ExtSolicited = 3;
+  localparam int unsigned ExtSpareBase = 4;
+  localparam int unsigned NumSpare = 4;
+
+  // Menu
+  localparam int unsigned NumEngines = 16;
+  localparam int unsigned EngineWidth = 4;
+  localparam int unsigned ModeWidth = 4;
+  localparam int unsigned PrescaleWidth = 16;
+  localparam int unsigned NumTableEntries = 256;
+  localparam int unsigned CtxRingDepth = 32;
+
+  typedef logic [NumEngines-1:0] engine_set_t;
+  typedef logic [EngineWidth-1:0] engine_t;
+  typedef logic [ModeWidth-1:0] mode_t;
+
+  // Readout and pile-up
+  localparam int unsigned WindowWidth = 16;
+  localparam int unsigned MinWindow = 64;
+  localparam int unsigned PreWindowWidth = 10;
+  localparam int unsigned PileCountWidth = 16;
+  localparam int unsigned PairIdxWidth = 4;
+  localparam int unsigned MultWidth = 7;
+  localparam int unsigned CounterWidth = 32;
+
+  // Events and streams
+  localparam int unsigned TimeWidth = 64;
+  localparam int unsigned SeqWidth = 32;
+  localparam int unsigned EpochWidth = 16;
+  localparam int unsigned BeatWidth = 64;
+  localparam int unsigned MsgBeats = 2;
+  localparam int unsigned RecBeats = 8;
+  localparam int unsigned MsgDepth = 8;
+  localparam int unsigned RecDepth = 4;
+
+  typedef logic [TimeWidth-1:0] time_t;
+  typedef logic [SeqWidth-1:0] seq_t;
+  typedef logic [EpochWidth-1:0] epoch_t;
+  typedef logic [BeatWidth-1:0] beat_t;
+
+  // SEC-DED Hsiao (39,32)
+  localparam int unsigned DataWidth = 32;
+  localparam int unsigned CheckWidth = 7;
+  localparam int unsigned CodeWidth = DataWidth + CheckWidth;
+
+  typedef logic [CodeWidth-1:0] code_t;
+
+  // Check-matrix column of every data bit (the first 32 weight-3 values in ascending order)
+  localparam logic [CheckWidth-1:0] HsiaoColumn[DataWidth] = '{
+      7'h07,
+      7'h0b,
+      7'h0d,
+      7'h0e,
+      7'h13,
+      7'h15,
+      7'h16,
+      7'h19,
+      7'h1a,
+      7'h1c,
+      7'h23,
+      7'h25,
+      7'h26,
+      7'h29,
+      7'h2a,
+      7'h2c,
+      7'h31,
+      7'h32,
+      7'h34,
+      7'h38,
+      7'h43,
+      7'h45,
+      7'h46,
+      7'h49,
+      7'h4a,
+      7'h4c,
+      7'h51,
+      7'h52,
+      7'h54,
+      7'h58,
+      7'h61,
+      7'h62
+  };
+
+  // Configuration image
+  localparam int unsigned ImgAddrWidth = 9;
+  localparam int unsigned ImgWords = 1 << ImgAddrWidth;
+
+  typedef logic [ImgAddrWidth-1:0] img_addr_t;
+
+  typedef enum logic [1:0] {
+    ImgStaging  = 2'd0,
+    ImgActive   = 2'd1,
+    ImgLastGood = 2'd2
+  } img_sel_e;
+
+  localparam int unsigned NumMaskWords = (NumLines + 31) / 32;
+  localparam int unsigned NumDelayWords = (NumLines + 7) / 8;
+  localparam int unsigned MapWordsPerTower = (NumTiles + 31) / 32;
+  localparam int unsigned NumMapWords = NumTowers * MapWordsPerTower;
+  localparam int unsigned NumTableWords = NumTableEntries / 2;
+  localparam int unsigned NumEccWords = NumTableWords + NumMapWords;
+
+  localparam img_addr_t ImgRoCtrl = 9'h000;
+  localparam img_addr_t ImgPuCtrl = 9'h001;
+  localparam img_addr_t ImgAcdCtrl = 9'h002;
+  localparam img_addr_t ImgMenuCtrl = 9'h003;
+  localparam img_addr_t ImgInClassBase = 9'h010;
+  localparam img_addr_t ImgTrkBase = 9'h020;
+  localparam img_addr_t ImgEngineBase = 9'h030;
+  localparam img_addr_t ImgMaskBase = 9'h040;
+  localparam img_addr_t ImgDelayBase = 9'h080;
+  localparam img_addr_t ImgTableBase = 9'h100;
+  localparam img_addr_t ImgMapBase = 9'h180;
+
+  localparam int unsigned NumInClasses = 4;
+
+  function automatic logic img_in_range(img_addr_t addr, img_addr_t base, int unsigned count);
+    return (int'(addr) >= int'(base)) && (int'(addr) < int'(base) + int'(count));
+  endfunction
+
+  function automatic logic img_is_ecc(img_addr_t addr);
+    return img_in_range(addr, ImgTableBase, NumTableWords) ||
+        img_in_range(addr, ImgMapBase, NumMapWords);
+  endfunction
+
+  function automatic logic img_is_defined(img_addr_t addr);
+    return (addr == ImgRoCtrl) || (addr == ImgPuCtrl) || (addr == ImgAcdCtrl) ||
+           (addr == ImgMenuCtrl) || img_in_range(addr, ImgInClassBase, NumInClasses) ||
+        img_in_range(addr, ImgTrkBase, NumTowers) || img_in_range(
+        addr, ImgEngineBase, NumEngines) || img_in_range(addr, ImgMaskBase, NumMaskWords) ||
+        img_in_range(addr, ImgDelayBase, NumDelayWords) || img_is_ecc(addr);
+  endfunction
+
+  // Image word fields
+  typedef struct packed {
+    logic [11:0]            reserved;
+    logic [NumBusy-1:0]     busy_enable;
+    logic [WindowWidth-1:0] window_len;
+  } ro_ctrl_t;
+
+  typedef struct packed {
+    logic [21:0]               reserved;
+    logic [PreWindowWidth-1:0] pre_window;
+  } pu_ctrl_t;
+
+  typedef struct packed {
+    logic [24:0] reserved;
+    logic [6:0]  cno_min;
+  } acd_ctrl_t;
+
+  typedef struct packed {
+    logic [19:0]         reserved;
+    logic [NumSpare-1:0] spare_enable;
+    cond_t               request_mask;
+  } menu_ctrl_t;
+
+  typedef struct packed {
+    logic [10:0]                reserved;
+    logic [AgeWidth-1:0]        stale_threshold;
+    logic                       reserved_11;
+    logic [FilterWidth-1:0]     filter_len;
+    logic [TrkStretchWidth-1:0] stretch;
+  } in_class_t;
+
+  typedef struct packed {
+    logic [11:0] reserved;
+    logic [2:0]  run_len;
+    logic        or_mode;
+    logic [15:0] layer_mask;
+  } trk_ctrl_t;
+
+  typedef struct packed {
+    logic [10:0]              reserved;
+    logic                     inhibit;
+    mode_t                    mode;
+    logic [PrescaleWidth-1:0] prescale;
+  } engine_ctrl_t;
+
+  // Default image
+  localparam logic [31:0] DefaultRoCtrl = 32'h000F_03C0;
+  localparam logic [31:0] DefaultPuCtrl = 32'h0000_0000;
+  localparam logic [31:0] DefaultAcdCtrl = 32'h0000_0001;
+  localparam logic [31:0] DefaultMenuCtrl = 32'h0000_0F01;
+  localparam logic [31:0] DefaultInClass = 32'h001F_F210;
+  localparam logic [31:0] DefaultTrkCtrl = 32'h0006_0000;
+  localparam logic [31:0] DefaultEngineCtrl = 32'h0000_0000;
+  localparam logic [31:0] DefaultTableWord = 32'h0001_0001;
+  localparam logic [31:0] DefaultMapWord = 32'h0000_0000;
+
+  // Config bus, one operation a tick
+  typedef struct packed {
+    logic      wr;
+    logic      rd;
+    img_sel_e  img;
+    img_addr_t addr;
+    code_t     wdata;
+    logic      commit;
+    logic      restore;
+  } cfg_bus_t;
+
+  localparam int unsigned CfgReadLatency = 2;
+
+  // Tracker primitives at PrimOutTick
+  typedef struct packed {
+    logic [NumTowers-1:0]                   tower;
+    logic [NumTowers-1:0][PairIdxWidth-1:0] first_pair;
+    logic [NumPairs-1:0]                    stale_layers;
+  } trk_prim_t;
+
+  // Shield primitives at PrimOutTick
+  typedef struct packed {
+    logic [NumTowers-1:0] shadow;
+    logic [NumTiles-1:0]  tile_lo;
+    logic [MultWidth-1:0] mult;
+    logic                 cno;
+    logic                 ecc_err;
+  } acd_prim_t;
+
+  // Event context, latched at the request tick
+  typedef struct packed {
+    cond_t                                  cond;
+    logic [NumTowers-1:0]                   tower;
+    logic [NumTowers-1:0][PairIdxWidth-1:0] first_pair;
+    logic [NumTiles-1:0]                    tile_lo;
+    logic [MultWidth-1:0]                   mult;
+    logic                                   cno;
+    logic [NumPairs-1:0]                    stale_layers;
+  } evt_ctx_t;
+
+  // Decision slot presented to the accept stage
+  typedef struct packed {
+    logic    req;
+    logic    pass;
+    engine_t engine;
+    mode_t   mode;
+    logic    ecc_err;
+    logic    cfg_dead;
+    logic    pile_req;
+  } menu_slot_t;
+
+  // Accepted event handed to vt_evt and vt_pu
+  typedef struct packed {
+    engine_t  engine;
+    mode_t    mode;
+    logic     ecc_err;
+    evt_ctx_t ctx;
+  } accept_info_t;
+
+  // Pile-up result, valid with its done strobe
+  typedef struct packed {
+    logic                      pre_flag;
+    logic                      in_flag;
+    logic [PileCountWidth-1:0] in_count;
+    logic [NumTiles-1:0]       late_tiles;
+  } pile_info_t;
+
+  // Dead-time classes in priority order
+  typedef enum logic [2:0] {
+    TickWindow = 3'd0,
+    TickBusy   = 3'd1,
+    TickFifo   = 3'd2,
+    TickConfig = 3'd3,
+    TickLive   = 3'd4
+  } tick_class_e;
+
+  localparam int unsigned NumTickClasses = 5;
+  localparam int unsigned NumLostCauses = 3;
+
+  // Counter snapshot taken at a strobe
+  typedef struct packed {
+    time_t                   strobe_time;
+    logic [CounterWidth-1:0] live;
+    logic [CounterWidth-1:0] dead_window;
+    logic [CounterWidth-1:0] dead_busy;
+    logic [CounterWidth-1:0] dead_fifo;
+    logic [CounterWidth-1:0] dead_config;
+    logic [CounterWidth-1:0] lost_window;
+    logic [CounterWidth-1:0] lost_busy;
+    logic [CounterWidth-1:0] lost_fifo;
+  } snapshot_t;
+
+  // Configuration commands
+  localparam logic [31:0] CommitKey = 32'h5654_434B;
+
+  typedef enum logic [31:0] {
+    CmdArm      = 32'd1,
+    CmdDisarm   = 32'd2,
+    CmdRollback = 32'd3
+  } cfg_cmd_e;
+
+  typedef enum logic [3:0] {
+    ErrNone        = 4'd0,
+    ErrCrcMismatch = 4'd1,
+    ErrStagingEcc  = 4'd2,
+    ErrBadCommand  = 4'd3,
+    ErrBadKey      = 4'd4,
+    ErrNotArmed    = 4'd5,
+    ErrBusy        = 4'd6,
+    ErrNoLastGood  = 4'd7,
+    ErrLastGoodEcc = 4'd8
+  } cfg_err_e;
+
+  // Interrupt sources
+  typedef enum int unsigned {
+    IrqArmDone     = 0,
+    IrqArmFail     = 1,
+    IrqSwitch      = 2,
+    IrqCmdErr      = 3,
+    IrqActiveEcc   = 4,
+    IrqLastGoodEcc = 5,
+    IrqFallback    = 6,
+    IrqScrubFix    = 7,
+    IrqStrobe      = 8,
+    IrqFlywheel    = 9
+  } irq_bit_e;
+
+  localparam int unsigned NumIrq = 10;
+
+  // Register window to the images
+  typedef struct packed {
+    logic                 req;
+    logic                 write;
+    img_sel_e             img;
+    img_addr_t            addr;
+    logic [DataWidth-1:0] wdata;
+  } img_access_t;
+
+endpackage

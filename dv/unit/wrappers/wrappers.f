@@ -1,0 +1,7 @@
+dv/unit/wrappers/tb_vt_fifo_bench.sv
+dv/unit/wrappers/tb_vt_fifo.sv
+dv/unit/wrappers/tb_vt_secded.sv
+dv/unit/wrappers/tb_vt_ram_1r1w_bench.sv
+dv/unit/wrappers/tb_vt_ram_1rw_bench.sv
+dv/unit/wrappers/tb_vt_ram.sv
+dv/unit/wrappers/tb_vt_sync.sv

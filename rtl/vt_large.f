@@ -1,0 +1,15 @@
++incdir+rtl
+rtl/vt_pkg.sv
+rtl/asap7/fakeregfile_32x46.sv
+rtl/asap7/fakeregfile_64x64.sv
+rtl/asap7/fakeregfile_128x64.sv
+rtl/asap7/fakeram7_128x64.sv
+rtl/asap7/fakeram7_256x32.sv
+rtl/asap7/fakeram7_2048x39.sv
+rtl/vt_sync.sv
+rtl/vt_rst_sync.sv
+rtl/vt_ram_1r1w.sv
+rtl/vt_ram_1rw.sv
+rtl/vt_fifo.sv
+rtl/vt_secded_enc.sv
+rtl/vt_secded_dec.sv

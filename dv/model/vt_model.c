@@ -1,0 +1,1372 @@
+/* Vulpecula-TRG reference model */
+
+#include <stdio.h>
+#include <string.h>
+
+#include "vt_model.h"
+#include "vt_regs.h"
+
+enum {
+    MAX_TOWERS = 16,
+    MAX_PAIRS = 12,
+    MAX_TILES = 96,
+    EXT_LINES = 8,
+    MAX_LINES = 584,
+    IMAGE_SIZE = (int)VT_IMG_WORDS,
+    ENGINES = VT_NUM_ENGINES
+};
+
+/* Pipeline offsets in ticks */
+enum {
+    CHANNEL_LAG = 5,
+    REQUEST_LAG = 12,
+    ACCEPT_LAG = 40,
+    DECISION_LAG = 28,
+    BLOCK_TICKS = 9,
+    BUSY_LAG = 3,
+    PPS_LAG = 3,
+    HANDSHAKE_LAG = 2,
+    INJECT_TICKS = 3
+};
+
+enum {
+    RAW_DEPTH = 32,
+    ALIGNED_DEPTH = 64,
+    REQUEST_DEPTH = 64,
+    PILEUP_DEPTH = 2048,
+    QUEUE_DEPTH = 1024
+};
+
+enum { STAGING, ACTIVE, LASTGOOD };
+enum { HOLE, PLAIN, ECC };
+
+enum { CLASS_LIVE, CLASS_WINDOW, CLASS_BUSY, CLASS_FIFO, CLASS_CONFIG };
+enum { COUNT_LIVE, COUNT_DEAD_WINDOW, COUNT_DEAD_BUSY, COUNT_DEAD_FIFO, COUNT_DEAD_CONFIG,
+       COUNT_LOST_WINDOW, COUNT_LOST_BUSY, COUNT_LOST_FIFO, COUNTERS };
+
+enum { WALK_NONE, WALK_ARM, WALK_ROLLBACK, WALK_FALLBACK };
+enum { SWITCH_NONE, SWITCH_COMMIT, SWITCH_ROLLBACK, SWITCH_FALLBACK };
+enum { STROBE_NONE, STROBE_PPS, STROBE_FLYWHEEL };
+enum { COMMAND_NONE, COMMAND_CMD, COMMAND_KEY };
+
+#define REG_SNAP_WORDS 10u
+#define WINDOW_BYTES (IMAGE_SIZE * 4u)
+
+struct build {
+    int towers, pairs, tracker_lines, tiles, lines;
+    int mask_words, delay_words, map_words_per_tower;
+    int image_words, ecc_words;
+    uint32_t build_register;
+};
+
+/* Active image decoded for the datapath */
+struct config {
+    unsigned window, busy_enable, pre_window, cno_threshold, request_mask, spare_enable;
+    unsigned stretch[4], filter[4], stale[4];
+    uint16_t layer_mask[MAX_TOWERS];
+    uint8_t or_mode[MAX_TOWERS], run[MAX_TOWERS];
+    unsigned prescale[ENGINES], mode[ENGINES];
+    uint16_t inhibit;
+    uint8_t masked[MAX_LINES], delay[MAX_LINES];
+    uint16_t table[256];
+    uint8_t table_error[128];
+    uint32_t map[MAX_TOWERS][3];
+    int map_error;
+};
+
+/* Everything known about one aligned tick */
+struct aligned {
+    uint8_t word;
+    uint16_t towers;
+    uint64_t first_pairs;
+    uint8_t multiplicity, cno, map_error;
+    uint16_t stale_layers;
+    uint64_t prompt[2], tile_edges[2];
+};
+
+/* Outcome of one request tick */
+struct request {
+    uint8_t config, pass, engine, mode, word, ecc;
+};
+
+struct message { uint64_t beat[2]; long long due; };
+struct record { uint64_t beat[8]; long long due; };
+
+static struct model {
+    int small;
+    struct build b;
+
+    /* image store and layout */
+    uint32_t data[3][IMAGE_SIZE];
+    uint8_t check[3][IMAGE_SIZE];
+    uint8_t kind[IMAGE_SIZE];
+    uint32_t field_mask[IMAGE_SIZE];
+    uint32_t default_word[IMAGE_SIZE];
+    uint16_t walk_order[IMAGE_SIZE];
+    uint16_t ecc_order[IMAGE_SIZE];
+    struct config cfg;
+    int cfg_dirty;
+    uint8_t channel_class[MAX_LINES];
+
+    long long tick;
+
+    /* channel chain */
+    uint8_t raw[RAW_DEPTH][MAX_LINES];
+    long long force_until[MAX_LINES];
+    uint8_t level_prev[MAX_LINES];
+    uint16_t age[MAX_LINES];
+    uint8_t line[MAX_LINES], edge[MAX_LINES], stale[MAX_LINES];
+    struct aligned aligned[ALIGNED_DEPTH];
+
+    /* requests and accept stage */
+    struct request request[REQUEST_DEPTH];
+    uint8_t pileup[PILEUP_DEPTH];
+    long long last_formed;
+    unsigned prescale_count[ENGINES];
+    uint8_t busy[8];
+    unsigned long long accepts, msg_handshakes, rec_handshakes;
+    unsigned long long msg_handshakes_prev, msg_handshakes_prev2;
+    unsigned long long rec_handshakes_prev, rec_handshakes_prev2;
+    unsigned level_msg, level_rec;
+    uint32_t seq_next, evt_seq;
+    int window_valid;
+    long long window_accept, window_last;
+    int window_record;
+    int accept_now;
+
+    /* dead-time counters */
+    uint32_t counter[COUNTERS];
+    int class_prev, lost_prev;
+
+    /* time */
+    uint8_t pps_prev;
+    uint8_t strobe_due[8];
+    long long last_strobe;
+    int strobe_prev;
+    uint32_t snap[2][REG_SNAP_WORDS];
+    uint32_t snap_count;
+    int time_flywheel;
+    uint32_t time_hi;
+
+    /* configuration control */
+    int walk, walk_remaining;
+    long long walk_start, walk_result;
+    int armed, locked, pending;
+    long long pending_since, decision, block_from, block_to;
+    int hold, lastgood_valid, active_flag, last_error;
+    unsigned epoch;
+    uint32_t last_crc;
+    int command, command_value_valid;
+    uint32_t command_value;
+    long long image_access;
+    long long inject_due;
+    int scrub_position, scrub_lastgood;
+
+    /* registers */
+    uint32_t cfg_crc, cfg_bound, scrub_ctrl, scrub_corrected, scrub_uncorrectable;
+    uint32_t inj_data, inj_check, inj_ctrl, fly_period;
+    uint32_t irq_status, irq_enable, irq_next, irq_clear;
+
+    /* output queues */
+    struct message msg[QUEUE_DEPTH];
+    struct record rec[QUEUE_DEPTH];
+    unsigned msg_head, msg_tail, rec_head, rec_tail;
+} m;
+
+static int ceil_div(int a, int b)
+{
+    return (a + b - 1) / b;
+}
+
+static uint32_t saturate_add32(uint32_t value)
+{
+    return value == 0xFFFFFFFFu ? value : value + 1;
+}
+
+/* ---------------------------------------------------------------- codes */
+
+static uint8_t hsiao_column[32];
+
+static void hsiao_init(void)
+{
+    int i = 0;
+
+    for (unsigned v = 0; v < 128 && i < 32; v++)
+        if (__builtin_popcount(v) == 3)
+            hsiao_column[i++] = (uint8_t)v;
+}
+
+uint32_t vt_model_secded_check(uint32_t data)
+{
+    uint32_t check = 0;
+
+    if (!hsiao_column[0])
+        hsiao_init();
+    for (int i = 0; i < 32; i++)
+        if ((data >> i) & 1)
+            check ^= hsiao_column[i];
+    return check;
+}
+
+/* Returns 0 clean, 1 corrected, 2 uncorrectable (data left as stored) */
+int vt_model_secded_decode(uint32_t data, uint32_t check, uint32_t *corrected)
+{
+    uint32_t syndrome = (check ^ vt_model_secded_check(data)) & 0x7F;
+
+    *corrected = data;
+    if (syndrome == 0)
+        return 0;
+    if (__builtin_popcount(syndrome) == 1)
+        return 1;
+    for (int i = 0; i < 32; i++)
+        if (hsiao_column[i] == syndrome) {
+            *corrected = data ^ (1u << i);
+            return 1;
+        }
+    return 2;
+}
+
+uint32_t vt_model_crc32(uint32_t crc, const uint8_t *bytes, unsigned length)
+{
+    crc = ~crc;
+    for (unsigned i = 0; i < length; i++) {
+        crc ^= bytes[i];
+        for (int bit = 0; bit < 8; bit++)
+            crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1)));
+    }
+    return ~crc;
+}
+
+/* ---------------------------------------------------------------- image */
+
+static void layout_plain(int address, uint32_t mask, uint32_t value)
+{
+    m.kind[address] = PLAIN;
+    m.field_mask[address] = mask;
+    m.default_word[address] = value;
+}
+
+static void layout_ecc(int address, uint32_t value)
+{
+    m.kind[address] = ECC;
+    m.field_mask[address] = 0xFFFFFFFFu;
+    m.default_word[address] = value;
+}
+
+static void layout_init(void)
+{
+    struct build *b = &m.b;
+    int walk = 0, ecc = 0;
+
+    memset(m.kind, HOLE, sizeof m.kind);
+    memset(m.field_mask, 0, sizeof m.field_mask);
+    memset(m.default_word, 0, sizeof m.default_word);
+
+    /* global words */
+    layout_plain(VT_IMG_RO_CTRL, VT_RO_WINDOW_LEN_MASK | VT_RO_BUSY_ENABLE_MASK, VT_DEFAULT_RO_CTRL);
+    layout_plain(VT_IMG_PU_CTRL, VT_PU_PRE_WINDOW_MASK, VT_DEFAULT_PU_CTRL);
+    layout_plain(VT_IMG_ACD_CTRL, VT_ACD_CNO_MIN_MASK, VT_DEFAULT_ACD_CTRL);
+    layout_plain(VT_IMG_MENU_CTRL, VT_MENU_REQUEST_MASK_MASK | VT_MENU_SPARE_ENABLE_MASK, VT_DEFAULT_MENU_CTRL);
+
+    /* class words, stretch is 7 bits outside the tracker */
+    for (unsigned k = 0; k < VT_NUM_IN_CLASSES; k++)
+        layout_plain((int)(VT_IMG_IN_CLASS_BASE + k),
+                     (k == VT_CLASS_TRK ? VT_IN_STRETCH_MASK : 0x7Fu) | VT_IN_FILTER_MASK | VT_IN_STALE_MASK,
+                     VT_DEFAULT_IN_CLASS);
+
+    for (int t = 0; t < b->towers; t++)
+        layout_plain(VT_IMG_TRK_BASE + t, VT_TRK_LAYER_MASK_MASK | VT_TRK_OR_MODE | VT_TRK_RUN_LEN_MASK,
+                     VT_DEFAULT_TRK_CTRL);
+    for (int e = 0; e < ENGINES; e++)
+        layout_plain(VT_IMG_ENGINE_BASE + e, VT_ENGINE_PRESCALE_MASK | VT_ENGINE_MODE_MASK | VT_ENGINE_INHIBIT,
+                     VT_DEFAULT_ENGINE_CTRL);
+
+    /* masks and delays, the last word may be partial */
+    for (int i = 0; i < b->mask_words; i++) {
+        int bits = b->lines - 32 * i;
+        layout_plain(VT_IMG_MASK_BASE + i, bits >= 32 ? 0xFFFFFFFFu : (1u << bits) - 1, 0);
+    }
+    for (int i = 0; i < b->delay_words; i++) {
+        int channels = b->lines - 8 * i;
+        layout_plain(VT_IMG_DELAY_BASE + i, channels >= 8 ? 0xFFFFFFFFu : (1u << (4 * channels)) - 1, 0);
+    }
+
+    for (unsigned i = 0; i < VT_NUM_TABLE_WORDS; i++)
+        layout_ecc((int)(VT_IMG_TABLE_BASE + i), VT_DEFAULT_TABLE_WORD);
+    for (int i = 0; i < b->towers * b->map_words_per_tower; i++)
+        layout_ecc(VT_IMG_MAP_BASE + i, VT_DEFAULT_MAP_WORD);
+
+    for (int a = 0; a < IMAGE_SIZE; a++) {
+        if (m.kind[a] != HOLE)
+            m.walk_order[walk++] = (uint16_t)a;
+        if (m.kind[a] == ECC)
+            m.ecc_order[ecc++] = (uint16_t)a;
+    }
+    b->image_words = walk;
+    b->ecc_words = ecc;
+}
+
+static void image_load_default(int image)
+{
+    for (int a = 0; a < IMAGE_SIZE; a++) {
+        m.data[image][a] = m.default_word[a];
+        m.check[image][a] = m.kind[a] == ECC ? (uint8_t)vt_model_secded_check(m.default_word[a]) : 0;
+    }
+}
+
+static void image_copy(int to, int from)
+{
+    memcpy(m.data[to], m.data[from], sizeof m.data[to]);
+    memcpy(m.check[to], m.check[from], sizeof m.check[to]);
+    if (to == ACTIVE)
+        m.cfg_dirty = 1;
+}
+
+/* Data as the datapath and the walks see it, with the decode status */
+static uint32_t image_read(int image, int address, int *status)
+{
+    uint32_t value = m.data[image][address];
+
+    *status = 0;
+    if (m.kind[address] == ECC)
+        *status = vt_model_secded_decode(value, m.check[image][address], &value);
+    return value;
+}
+
+uint32_t vt_model_image_crc(int image)
+{
+    uint32_t crc = 0;
+    int status;
+
+    for (int i = 0; i < m.b.image_words; i++) {
+        uint32_t value = image_read(image, m.walk_order[i], &status);
+        uint8_t bytes[4] = { (uint8_t)value, (uint8_t)(value >> 8), (uint8_t)(value >> 16),
+                             (uint8_t)(value >> 24) };
+        crc = vt_model_crc32(crc, bytes, 4);
+    }
+    return crc;
+}
+
+static int image_uncorrectable(int image)
+{
+    int status, bad = 0;
+
+    for (int i = 0; i < m.b.ecc_words; i++) {
+        image_read(image, m.ecc_order[i], &status);
+        bad |= status == 2;
+    }
+    return bad;
+}
+
+int vt_model_image_words(void) { return m.b.image_words; }
+int vt_model_ecc_words(void) { return m.b.ecc_words; }
+uint32_t vt_model_image_word(int image, int address) { return m.data[image][address & 0x1FF]; }
+uint32_t vt_model_image_check(int image, int address) { return m.check[image][address & 0x1FF]; }
+
+static void config_decode(void)
+{
+    struct config *c = &m.cfg;
+    const struct build *b = &m.b;
+    int status;
+    uint32_t w;
+
+    memset(c, 0, sizeof *c);
+
+    w = image_read(ACTIVE, VT_IMG_RO_CTRL, &status);
+    c->window = (w & VT_RO_WINDOW_LEN_MASK) >> VT_RO_WINDOW_LEN_SHIFT;
+    if (c->window < 64)
+        c->window = 64;
+    c->busy_enable = (w & VT_RO_BUSY_ENABLE_MASK) >> VT_RO_BUSY_ENABLE_SHIFT;
+    c->pre_window = image_read(ACTIVE, VT_IMG_PU_CTRL, &status) & VT_PU_PRE_WINDOW_MASK;
+    c->cno_threshold = image_read(ACTIVE, VT_IMG_ACD_CTRL, &status) & VT_ACD_CNO_MIN_MASK;
+    w = image_read(ACTIVE, VT_IMG_MENU_CTRL, &status);
+    c->request_mask = (w & VT_MENU_REQUEST_MASK_MASK) >> VT_MENU_REQUEST_MASK_SHIFT;
+    c->spare_enable = (w & VT_MENU_SPARE_ENABLE_MASK) >> VT_MENU_SPARE_ENABLE_SHIFT;
+
+    for (unsigned k = 0; k < VT_NUM_IN_CLASSES; k++) {
+        w = image_read(ACTIVE, (int)(VT_IMG_IN_CLASS_BASE + k), &status);
+        c->stretch[k] = ((w & VT_IN_STRETCH_MASK) >> VT_IN_STRETCH_SHIFT) & (k == VT_CLASS_TRK ? 0x1FFu : 0x7Fu);
+        c->filter[k] = (w & VT_IN_FILTER_MASK) >> VT_IN_FILTER_SHIFT;
+        if (c->filter[k] == 0)
+            c->filter[k] = 1;
+        c->stale[k] = (w & VT_IN_STALE_MASK) >> VT_IN_STALE_SHIFT;
+    }
+
+    for (int t = 0; t < b->towers; t++) {
+        w = image_read(ACTIVE, VT_IMG_TRK_BASE + t, &status);
+        c->layer_mask[t] = (uint16_t)((w & VT_TRK_LAYER_MASK_MASK) >> VT_TRK_LAYER_MASK_SHIFT);
+        c->or_mode[t] = (w & VT_TRK_OR_MODE) != 0;
+        unsigned run = (w & VT_TRK_RUN_LEN_MASK) >> VT_TRK_RUN_LEN_SHIFT;
+        c->run[t] = (uint8_t)(run < 2 ? 2 : run > 4 ? 4 : run);
+    }
+
+    for (int e = 0; e < ENGINES; e++) {
+        w = image_read(ACTIVE, VT_IMG_ENGINE_BASE + e, &status);
+        c->prescale[e] = (w & VT_ENGINE_PRESCALE_MASK) >> VT_ENGINE_PRESCALE_SHIFT;
+        c->mode[e] = (w & VT_ENGINE_MODE_MASK) >> VT_ENGINE_MODE_SHIFT;
+        if (w & VT_ENGINE_INHIBIT)
+            c->inhibit |= (uint16_t)(1u << e);
+    }
+
+    for (int ch = 0; ch < b->lines; ch++) {
+        c->masked[ch] = (image_read(ACTIVE, VT_IMG_MASK_BASE + ch / 32, &status) >> (ch % 32)) & 1;
+        c->delay[ch] = (image_read(ACTIVE, VT_IMG_DELAY_BASE + ch / 8, &status) >> (4 * (ch % 8))) & VT_DELAY_MASK;
+    }
+
+    for (unsigned i = 0; i < VT_NUM_TABLE_WORDS; i++) {
+        w = image_read(ACTIVE, (int)(VT_IMG_TABLE_BASE + i), &status);
+        c->table[2 * i] = (uint16_t)(w & 0xFFFF);
+        c->table[2 * i + 1] = (uint16_t)(w >> 16);
+        c->table_error[i] = status == 2;
+    }
+
+    for (int t = 0; t < b->towers; t++)
+        for (int j = 0; j < b->map_words_per_tower; j++) {
+            c->map[t][j] = image_read(ACTIVE, VT_IMG_MAP_BASE + t * b->map_words_per_tower + j, &status);
+            c->map_error |= status == 2;
+        }
+
+    m.cfg_dirty = 0;
+}
+
+/* ---------------------------------------------------------------- configuration control */
+
+static void raise_now(uint32_t bits)
+{
+    m.irq_status |= bits;
+}
+
+static void raise_next(uint32_t bits)
+{
+    m.irq_next |= bits;
+}
+
+static void refuse(int code)
+{
+    m.last_error = code;
+    raise_now(VT_IRQ_CMD_ERR);
+}
+
+static void walk_begin(int kind, long long command_tick)
+{
+    m.walk = kind;
+    m.walk_start = command_tick + 1;
+    m.walk_remaining = kind == WALK_ARM ? m.b.image_words : m.b.ecc_words;
+    m.walk_result = -1;
+}
+
+static int window_open_at(long long t)
+{
+    return m.window_valid && m.window_accept < t && t <= m.window_last;
+}
+
+static int quiet_at(long long t)
+{
+    return m.last_formed < t - DECISION_LAG && !window_open_at(t);
+}
+
+static void lastgood_lost(void)
+{
+    if (!m.lastgood_valid)
+        return;
+    m.lastgood_valid = 0;
+    raise_next(VT_IRQ_LASTGOOD_ECC);
+    if (m.walk == WALK_ROLLBACK || m.walk == WALK_FALLBACK)
+        m.walk = WALK_NONE;
+    if (m.pending == SWITCH_ROLLBACK || m.pending == SWITCH_FALLBACK)
+        m.pending = SWITCH_NONE;
+}
+
+/* First uncorrectable word read from active: flag it and fall back when last-good allows */
+static void active_error(long long t)
+{
+    if (m.active_flag)
+        return;
+    m.active_flag = 1;
+    raise_next(VT_IRQ_ACTIVE_ECC);
+    if (!m.lastgood_valid)
+        return;
+    m.armed = 0;
+    m.locked = 0;
+    m.pending = SWITCH_NONE;
+    walk_begin(WALK_FALLBACK, t);
+}
+
+static void command_execute(long long t)
+{
+    int busy = m.walk != WALK_NONE || m.armed || m.pending != SWITCH_NONE;
+
+    if (m.command == COMMAND_KEY) {
+        if (m.command_value != VT_COMMIT_KEY)
+            refuse(VT_ERR_BAD_KEY);
+        else if (m.pending != SWITCH_NONE)
+            refuse(VT_ERR_BUSY);
+        else if (!m.armed)
+            refuse(VT_ERR_NOT_ARMED);
+        else {
+            m.armed = 0;
+            m.pending = SWITCH_COMMIT;
+            m.pending_since = t;
+        }
+        return;
+    }
+
+    switch (m.command_value) {
+    case VT_CMD_ARM:
+        if (busy)
+            refuse(VT_ERR_BUSY);
+        else {
+            m.locked = 1;
+            walk_begin(WALK_ARM, t);
+        }
+        break;
+
+    case VT_CMD_DISARM:
+        /* The decision tick is known here because quiet_at() reads only earlier ticks */
+        if (m.pending == SWITCH_COMMIT && quiet_at(t))
+            refuse(VT_ERR_BUSY);
+        else if (m.walk == WALK_ARM || m.armed || m.pending == SWITCH_COMMIT) {
+            if (m.walk == WALK_ARM)
+                m.walk = WALK_NONE;
+            m.armed = 0;
+            m.pending = SWITCH_NONE;
+            m.locked = 0;
+        } else if (busy)
+            refuse(VT_ERR_BUSY);
+        else
+            refuse(VT_ERR_NOT_ARMED);
+        break;
+
+    case VT_CMD_ROLLBACK:
+        if (!m.lastgood_valid)
+            refuse(VT_ERR_NO_LASTGOOD);
+        else if (busy)
+            refuse(VT_ERR_BUSY);
+        else
+            walk_begin(WALK_ROLLBACK, t);
+        break;
+
+    default:
+        refuse(VT_ERR_BAD_COMMAND);
+        break;
+    }
+}
+
+static void walk_finish(long long t)
+{
+    if (m.walk == WALK_ARM) {
+        int bad = image_uncorrectable(STAGING);
+
+        m.last_crc = vt_model_image_crc(STAGING);
+        if (bad || m.last_crc != m.cfg_crc) {
+            m.last_error = bad ? VT_ERR_STAGING_ECC : VT_ERR_CRC_MISMATCH;
+            m.locked = 0;
+            raise_now(VT_IRQ_ARM_FAIL);
+        } else {
+            m.armed = 1;
+            raise_now(VT_IRQ_ARM_DONE);
+        }
+    } else if (image_uncorrectable(LASTGOOD)) {
+        if (m.walk == WALK_ROLLBACK)
+            m.last_error = VT_ERR_LASTGOOD_ECC;
+        m.lastgood_valid = 0;
+        raise_now(VT_IRQ_LASTGOOD_ECC);
+    } else {
+        m.pending = m.walk == WALK_ROLLBACK ? SWITCH_ROLLBACK : SWITCH_FALLBACK;
+        m.pending_since = t;
+    }
+    m.walk = WALK_NONE;
+}
+
+/* One walk read per tick on which the configuration bus carried no APB image access */
+static void walk_advance(long long previous)
+{
+    if (m.walk == WALK_NONE || m.walk_result >= 0)
+        return;
+    if (previous < m.walk_start || m.image_access == previous)
+        return;
+    if (--m.walk_remaining == 0)
+        m.walk_result = previous + 2;
+}
+
+static void switch_apply(long long t)
+{
+    uint8_t old_delay[MAX_LINES];
+    int kind = m.pending;
+
+    memcpy(old_delay, m.cfg.delay, sizeof old_delay);
+
+    if (kind == SWITCH_COMMIT) {
+        image_copy(LASTGOOD, ACTIVE);
+        m.lastgood_valid = !m.active_flag;
+        image_copy(ACTIVE, STAGING);
+        m.locked = 0;
+    } else {
+        image_copy(ACTIVE, LASTGOOD);
+        if (kind == SWITCH_FALLBACK)
+            raise_now(VT_IRQ_FALLBACK);
+    }
+    raise_now(VT_IRQ_SWITCH);
+    m.pending = SWITCH_NONE;
+    m.active_flag = 0;
+    m.epoch = (m.epoch + 1) & 0xFFFF;
+    memset(m.prescale_count, 0, sizeof m.prescale_count);
+    config_decode();
+
+    /* A changed delay makes every sample up to D - 1 read high, and the
+       stored filter level is high too, so the refill gives no leading edge. */
+    for (int c = 0; c < m.b.lines; c++)
+        if (m.cfg.delay[c] != old_delay[c]) {
+            m.force_until[c] = t - 2;
+            m.level_prev[c] = 1;
+        }
+}
+
+/*
+ * Injection timing is given only as a bound. The model reads the word on
+ * the tick after the write and lands it INJECT_TICKS after the access.
+ */
+static void inject_apply(long long t)
+{
+    int image = (int)((m.inj_ctrl & VT_INJ_IMAGE_MASK) >> VT_INJ_IMAGE_SHIFT);
+    int address = (int)((m.inj_ctrl & VT_INJ_ADDR_MASK) >> VT_INJ_ADDR_SHIFT);
+
+    m.inj_ctrl &= ~VT_INJ_START;
+    m.inject_due = -1;
+    if (image > LASTGOOD || m.kind[address] == HOLE)
+        return;
+    m.data[image][address] ^= m.inj_data & m.field_mask[address];
+    if (m.kind[address] == ECC)
+        m.check[image][address] ^= (uint8_t)(m.inj_check & VT_INJ_CHECK_MASK);
+    if (image == ACTIVE)
+        m.cfg_dirty = 1;
+    (void)t;
+}
+
+/*
+ * The scrubber is bounded, not exact. It reads one ECC word per idle tick,
+ * active and last-good in turn, and skips last-good while it is invalid.
+ * Each uncorrectable read is counted.
+ */
+static void scrub_advance(long long previous)
+{
+    int image, address, status;
+    uint32_t value;
+
+    if (!(m.scrub_ctrl & VT_SCRUB_ENABLE) || m.walk != WALK_NONE || m.inject_due >= 0 || m.image_access == previous)
+        return;
+
+    image = m.scrub_lastgood ? LASTGOOD : ACTIVE;
+    address = m.ecc_order[m.scrub_position];
+    if (m.scrub_lastgood)
+        m.scrub_position = (m.scrub_position + 1) % m.b.ecc_words;
+    m.scrub_lastgood = !m.scrub_lastgood;
+    if (image == LASTGOOD && !m.lastgood_valid)
+        return;
+
+    value = image_read(image, address, &status);
+    if (status == 1) {
+        m.data[image][address] = value;
+        m.check[image][address] = (uint8_t)vt_model_secded_check(value);
+        if (m.scrub_corrected < 0xFFFF)
+            m.scrub_corrected++;
+        raise_next(VT_IRQ_SCRUB_FIX);
+        if (image == ACTIVE)
+            m.cfg_dirty = 1;
+    } else if (status == 2) {
+        if (m.scrub_uncorrectable < 0xFFFF)
+            m.scrub_uncorrectable++;
+        if (image == ACTIVE)
+            active_error(previous);
+        else
+            lastgood_lost();
+    }
+}
+
+/* Quiet test, decision tick and hold of tick t */
+static void switch_decide(long long t)
+{
+    m.hold = 0;
+    if (m.pending == SWITCH_NONE || m.decision >= 0)
+        return;
+    if (quiet_at(t)) {
+        m.decision = t;
+        m.block_from = t;
+        m.block_to = t + BLOCK_TICKS - 1;
+    } else if (t >= m.pending_since + (long long)(m.cfg_bound & VT_CFG_BOUND_MASK) + 1)
+        m.hold = 1;
+}
+
+/* ---------------------------------------------------------------- time */
+
+static void strobe_capture(long long s)
+{
+    uint32_t *snap = m.snap[0];
+
+    memcpy(m.snap[1], m.snap[0], sizeof m.snap[0]);
+    snap[VT_SNAP_TIME_LO / 4] = (uint32_t)s;
+    snap[VT_SNAP_TIME_HI / 4] = (uint32_t)((unsigned long long)s >> 32);
+    for (int i = 0; i < COUNTERS; i++)
+        snap[VT_SNAP_LIVE / 4 + i] = m.counter[i];
+    memset(m.counter, 0, sizeof m.counter);
+    m.snap_count++;
+    m.time_flywheel = m.strobe_prev == STROBE_FLYWHEEL;
+    raise_now(VT_IRQ_STROBE | (m.time_flywheel ? VT_IRQ_FLYWHEEL : 0));
+}
+
+/*
+ * A PPS strobe and a flywheel strobe on the same tick are one strobe,
+ * counted as PPS.
+ */
+static void strobe_decide(long long t, int pps)
+{
+    uint32_t period = m.fly_period < 2 ? 2 : m.fly_period;
+    int from_pps = m.strobe_due[t & 7];
+
+    m.strobe_due[t & 7] = 0;
+    if (pps && !m.pps_prev)
+        m.strobe_due[(t + PPS_LAG) & 7] = 1;
+    m.pps_prev = (uint8_t)pps;
+
+    m.strobe_prev = STROBE_NONE;
+    if (from_pps)
+        m.strobe_prev = STROBE_PPS;
+    else if (t - m.last_strobe >= (long long)period)
+        m.strobe_prev = STROBE_FLYWHEEL;
+    if (m.strobe_prev != STROBE_NONE)
+        m.last_strobe = t;
+}
+
+/* ---------------------------------------------------------------- channel chain */
+
+static inline int sample(int c, long long k)
+{
+    if (k < 0)
+        return 0;
+    if (k <= m.force_until[c])
+        return 1;
+    return m.raw[k & (RAW_DEPTH - 1)][c];
+}
+
+static void channel_chain(long long t)
+{
+    const struct build *b = &m.b;
+    const struct config *c = &m.cfg;
+    long long a = t - CHANNEL_LAG;
+    struct aligned *out;
+    unsigned hit_low[3] = { 0, 0, 0 }, edge_low[3] = { 0, 0, 0 };
+    int high_count = 0, low_count = 0;
+    unsigned word = 0;
+
+    if (a < 0)
+        return;
+    out = &m.aligned[a & (ALIGNED_DEPTH - 1)];
+    memset(out, 0, sizeof *out);
+
+    /* condition every channel */
+    for (int ch = 0; ch < b->lines; ch++) {
+        int k = m.channel_class[ch];
+        unsigned filter = c->filter[k];
+        long long base = a - c->delay[ch];
+        int level = sample(ch, base);
+
+        if (filter >= 2)
+            level &= sample(ch, base + 1);
+        if (filter >= 3)
+            level &= sample(ch, base + 2);
+
+        int rise = level && !m.level_prev[ch];
+        m.level_prev[ch] = (uint8_t)level;
+        if (rise)
+            m.age[ch] = 0;
+        else if (m.age[ch] < 511)
+            m.age[ch]++;
+
+        int on = !c->masked[ch];
+        m.line[ch] = (uint8_t)(on && m.age[ch] < c->stretch[k]);
+        m.edge[ch] = (uint8_t)(on && rise);
+        m.stale[ch] = (uint8_t)(m.line[ch] && m.age[ch] >= c->stale[k]);
+    }
+
+    /* shield tiles */
+    for (int i = 0; i < b->tiles; i++) {
+        int low = b->tracker_lines + i;
+        int high = low + b->tiles;
+
+        if (m.line[low]) {
+            hit_low[i / 32] |= 1u << (i % 32);
+            low_count++;
+        }
+        if (m.edge[low])
+            edge_low[i / 32] |= 1u << (i % 32);
+        high_count += m.line[high];
+    }
+    out->prompt[0] = hit_low[0] | (uint64_t)hit_low[1] << 32;
+    out->prompt[1] = hit_low[2];
+    out->tile_edges[0] = edge_low[0] | (uint64_t)edge_low[1] << 32;
+    out->tile_edges[1] = edge_low[2];
+    out->multiplicity = (uint8_t)low_count;
+    out->cno = c->cno_threshold != 0 && high_count >= (int)c->cno_threshold;
+    out->map_error = (uint8_t)c->map_error;
+
+    /* tracker towers and shadows */
+    for (int tower = 0; tower < b->towers; tower++) {
+        unsigned hits = 0, run = c->run[tower], full = (1u << run) - 1;
+        int first = -1;
+
+        for (int p = 0; p < b->pairs; p++) {
+            int x = m.line[(tower * b->pairs + p) * 2];
+            int y = m.line[(tower * b->pairs + p) * 2 + 1];
+            int hit = c->or_mode[tower] ? (x | y) : (x & y);
+
+            if (hit && !((c->layer_mask[tower] >> p) & 1))
+                hits |= 1u << p;
+        }
+        for (int p = 0; p + (int)run <= b->pairs; p++)
+            if (((hits >> p) & full) == full) {
+                first = p;
+                break;
+            }
+        if (first < 0)
+            continue;
+
+        out->towers |= (uint16_t)(1u << tower);
+        out->first_pairs |= (uint64_t)first << (4 * tower);
+        for (int p = 0; p < b->pairs; p++) {
+            int x = (tower * b->pairs + p) * 2;
+            if (m.stale[x] | m.stale[x + 1])
+                out->stale_layers |= (uint16_t)(1u << p);
+        }
+        for (int j = 0; j < b->map_words_per_tower; j++)
+            if (c->map[tower][j] & hit_low[j])
+                word |= VT_COND_ROI;
+    }
+
+    /* condition word */
+    int ext = b->tracker_lines + 2 * b->tiles;
+    if (out->towers)
+        word |= VT_COND_TKR;
+    if (m.line[ext + 0])
+        word |= VT_COND_CAL_LO;
+    if (m.line[ext + 1])
+        word |= VT_COND_CAL_HI;
+    if (out->cno)
+        word |= VT_COND_CNO;
+    if (m.line[ext + 2])
+        word |= VT_COND_PERIODIC;
+    if (m.line[ext + 3])
+        word |= VT_COND_SOLICITED;
+    for (int j = 0; j < 4; j++)
+        if (((c->spare_enable >> j) & 1) && m.line[ext + 4 + j])
+            word |= VT_COND_EXTERNAL;
+    out->word = (uint8_t)word;
+
+    if (c->map_error)
+        active_error(t);
+}
+
+/* ---------------------------------------------------------------- requests */
+
+static void request_form(long long t)
+{
+    long long a = t - REQUEST_LAG;
+    struct request *r = &m.request[t & (REQUEST_DEPTH - 1)];
+    const struct config *c = &m.cfg;
+    int blocked = t >= m.block_from && t <= m.block_to;
+    memset(r, 0, sizeof *r);
+    r->config = (uint8_t)(blocked || m.hold);
+    m.pileup[t & (PILEUP_DEPTH - 1)] = 0;
+    if (a < 0 || blocked)
+        return;
+
+    const struct aligned *now = &m.aligned[a & (ALIGNED_DEPTH - 1)];
+    const struct aligned *before = &m.aligned[(a - 1) & (ALIGNED_DEPTH - 1)];
+    unsigned previous_word = a > 0 ? before->word : 0;
+    unsigned previous_towers = a > 0 ? before->towers : 0;
+    int rise = (c->request_mask & now->word & ~previous_word) != 0;
+
+    if ((c->request_mask & VT_COND_TKR) && (now->towers & ~previous_towers))
+        rise = 1;
+    if (!rise)
+        return;
+
+    m.pileup[t & (PILEUP_DEPTH - 1)] = 1;
+    if (m.hold)
+        return;
+    m.last_formed = t;
+
+    /* table and prescaler */
+    int table_error = c->table_error[now->word / 2];
+    unsigned engines = c->table[now->word] & ~c->inhibit;
+
+    r->word = now->word;
+    r->ecc = (uint8_t)(now->map_error | table_error);
+    if (table_error)
+        active_error(t);
+    if (!engines)
+        return;
+    int e = __builtin_ctz(engines);
+    r->engine = (uint8_t)e;
+    r->mode = (uint8_t)c->mode[e];
+    if (++m.prescale_count[e] > c->prescale[e]) {
+        m.prescale_count[e] = 0;
+        r->pass = 1;
+    }
+}
+
+/* ---------------------------------------------------------------- accept stage and events */
+
+static struct record *record_current(void)
+{
+    return &m.rec[m.window_record];
+}
+
+static void event_accept(long long t, const struct request *r)
+{
+    const struct aligned *al = &m.aligned[(t - ACCEPT_LAG) & (ALIGNED_DEPTH - 1)];
+    const struct config *c = &m.cfg;
+    struct message *msg;
+    struct record *rec;
+    int pre = 0;
+
+    if (m.msg_tail - m.msg_head >= QUEUE_DEPTH || m.rec_tail - m.rec_head >= QUEUE_DEPTH) {
+        fprintf(stderr, "vt_model: output queue overflow at tick %lld\n", t);
+        return;
+    }
+
+    for (unsigned i = 1; i <= c->pre_window; i++) {
+        long long request_tick = t - (long long)i - DECISION_LAG;
+        if (request_tick >= 0 && m.pileup[request_tick & (PILEUP_DEPTH - 1)])
+            pre = 1;
+    }
+
+    msg = &m.msg[m.msg_tail++ % QUEUE_DEPTH];
+    msg->beat[0] = m.seq_next | (uint64_t)(m.epoch & 0xFFFF) << 32 | (uint64_t)(r->engine & 0xF) << 48 |
+                   (uint64_t)(r->mode & 0xF) << 52 | (uint64_t)r->word << 56;
+    msg->beat[1] = (uint64_t)t;
+    msg->due = t;
+
+    m.window_record = (int)(m.rec_tail % QUEUE_DEPTH);
+    rec = &m.rec[m.rec_tail++ % QUEUE_DEPTH];
+    memset(rec, 0, sizeof *rec);
+    rec->beat[0] = (uint64_t)t;
+    rec->beat[1] = msg->beat[0];
+    rec->beat[2] = al->towers | (uint64_t)(al->multiplicity & 0x7F) << 16 | (uint64_t)(al->cno & 1) << 24 |
+                   (uint64_t)(r->ecc & 1) << 25 | (uint64_t)pre << 26 | (uint64_t)(al->stale_layers & 0xFFF) << 32;
+    rec->beat[3] = al->first_pairs;
+    rec->beat[4] = al->prompt[0];
+    rec->beat[5] = al->prompt[1] & 0xFFFFFFFFu;
+    rec->due = t + c->window;
+
+    m.seq_next++;
+    m.accepts++;
+    m.window_valid = 1;
+    m.window_accept = t;
+    m.window_last = t + c->window - 1;
+}
+
+/* Pile-up and late tiles for the open window at accept time t */
+static void window_collect(long long t)
+{
+    struct record *rec = record_current();
+    long long request_tick = t - DECISION_LAG;
+    long long a = t - ACCEPT_LAG;
+
+    if (request_tick >= 0 && m.pileup[request_tick & (PILEUP_DEPTH - 1)]) {
+        unsigned count = (unsigned)(rec->beat[2] >> 48);
+        rec->beat[2] |= 1ull << 27;
+        if (count < 0xFFFF)
+            rec->beat[2] = (rec->beat[2] & 0x0000FFFFFFFFFFFFull) | (uint64_t)(count + 1) << 48;
+    }
+    if (a >= 0) {
+        const struct aligned *al = &m.aligned[a & (ALIGNED_DEPTH - 1)];
+        uint64_t late0 = al->tile_edges[0], late1 = al->tile_edges[1];
+        rec->beat[5] |= (late0 & 0xFFFFFFFFu) << 32;
+        rec->beat[6] |= (late0 >> 32) | late1 << 32;
+    }
+}
+
+static int accept_stage(long long t)
+{
+    const struct config *c = &m.cfg;
+    long long request_tick = t - DECISION_LAG;
+    const struct request *r = request_tick >= 0 ? &m.request[request_tick & (REQUEST_DEPTH - 1)] : NULL;
+    unsigned busy = t >= BUSY_LAG ? m.busy[(t - BUSY_LAG) & 7] : 0;
+    int class;
+
+    m.level_msg = (unsigned)(m.accepts - m.msg_handshakes_prev2);
+    m.level_rec = (unsigned)(m.accepts - m.rec_handshakes_prev2);
+
+    if (window_open_at(t))
+        class = CLASS_WINDOW;
+    else if (busy & c->busy_enable)
+        class = CLASS_BUSY;
+    else if (m.level_msg >= 8 || m.level_rec >= 4)
+        class = CLASS_FIFO;
+    else if (r && r->config)
+        class = CLASS_CONFIG;
+    else
+        class = CLASS_LIVE;
+
+    m.class_prev = class;
+    m.lost_prev = -1;
+    m.accept_now = 0;
+
+    if (window_open_at(t))
+        window_collect(t);
+
+    if (r && r->pass) {
+        if (class == CLASS_LIVE) {
+            event_accept(t, r);
+            m.accept_now = 1;
+        } else if (class == CLASS_WINDOW)
+            m.lost_prev = COUNT_LOST_WINDOW;
+        else if (class == CLASS_BUSY)
+            m.lost_prev = COUNT_LOST_BUSY;
+        else if (class == CLASS_FIFO)
+            m.lost_prev = COUNT_LOST_FIFO;
+    }
+    return m.accept_now;
+}
+
+/* ---------------------------------------------------------------- tick */
+
+/* Register updates of clock edge t, from the decisions of tick t - 1 */
+static void edge_update(long long t)
+{
+    long long previous = t - 1;
+
+    m.irq_status &= ~m.irq_clear;
+    m.irq_clear = 0;
+    m.irq_status |= m.irq_next;
+    m.irq_next = 0;
+
+    if (previous >= 0) {
+        static const int count_of_class[] = { COUNT_LIVE, COUNT_DEAD_WINDOW, COUNT_DEAD_BUSY,
+                                              COUNT_DEAD_FIFO, COUNT_DEAD_CONFIG };
+        int index = count_of_class[m.class_prev];
+        m.counter[index] = saturate_add32(m.counter[index]);
+        if (m.lost_prev >= 0)
+            m.counter[m.lost_prev] = saturate_add32(m.counter[m.lost_prev]);
+        if (m.strobe_prev != STROBE_NONE)
+            strobe_capture(previous);
+    }
+    m.evt_seq = m.seq_next;
+
+    m.msg_handshakes_prev2 = m.msg_handshakes_prev;
+    m.msg_handshakes_prev = m.msg_handshakes;
+    m.rec_handshakes_prev2 = m.rec_handshakes_prev;
+    m.rec_handshakes_prev = m.rec_handshakes;
+
+    if (previous >= 0) {
+        walk_advance(previous);
+        scrub_advance(previous);
+    }
+
+    if (m.decision >= 0 && m.decision == previous) {
+        if (m.pending != SWITCH_NONE)
+            switch_apply(t);
+        m.decision = -1;
+    }
+
+    if (m.inject_due == t)
+        inject_apply(t);
+
+    if (m.command != COMMAND_NONE) {
+        command_execute(t);
+        m.command = COMMAND_NONE;
+    }
+
+    if (m.walk != WALK_NONE && m.walk_result == t)
+        walk_finish(t);
+
+    if (m.cfg_dirty)
+        config_decode();
+}
+
+int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_hs, int rec_last_hs)
+{
+    long long t = ++m.tick;
+    uint8_t *raw = m.raw[t & (RAW_DEPTH - 1)];
+
+    edge_update(t);
+
+    /* capture inputs */
+    for (int c = 0; c < m.b.lines; c++)
+        raw[c] = (uint8_t)((lines[c >> 5] >> (c & 31)) & 1);
+    m.busy[t & 7] = (uint8_t)(fe_busy & 0xF);
+
+    strobe_decide(t, pps & 1);
+    switch_decide(t);
+    channel_chain(t);
+    request_form(t);
+
+    int accept = accept_stage(t);
+
+    if (acc_last_hs)
+        m.msg_handshakes++;
+    if (rec_last_hs)
+        m.rec_handshakes++;
+    return accept;
+}
+
+/* ---------------------------------------------------------------- registers */
+
+static uint32_t status_word(void)
+{
+    uint32_t value = 0;
+
+    if (m.armed)
+        value |= VT_STATUS_ARMED;
+    if (m.walk == WALK_ARM)
+        value |= VT_STATUS_ARMING;
+    if (m.pending != SWITCH_NONE)
+        value |= VT_STATUS_PENDING;
+    if (m.hold)
+        value |= VT_STATUS_HOLD;
+    if (m.lastgood_valid)
+        value |= VT_STATUS_LASTGOOD_VALID;
+    if (m.active_flag)
+        value |= VT_STATUS_ACTIVE_DERR;
+    if (m.walk == WALK_ROLLBACK || m.walk == WALK_FALLBACK)
+        value |= VT_STATUS_VERIFYING;
+    if (m.locked)
+        value |= VT_STATUS_LOCKED;
+    value |= ((uint32_t)m.last_error << VT_STATUS_ERROR_SHIFT) & VT_STATUS_ERROR_MASK;
+    value |= (m.epoch << VT_STATUS_EPOCH_SHIFT) & VT_STATUS_EPOCH_MASK;
+    return value;
+}
+
+static int image_window(unsigned addr)
+{
+    if (addr >= VT_IMG_STAGING && addr < VT_IMG_STAGING + WINDOW_BYTES)
+        return STAGING;
+    if (addr >= VT_IMG_ACTIVE && addr < VT_IMG_ACTIVE + WINDOW_BYTES)
+        return ACTIVE;
+    if (addr >= VT_IMG_LASTGOOD && addr < VT_IMG_LASTGOOD + WINDOW_BYTES)
+        return LASTGOOD;
+    return -1;
+}
+
+static unsigned window_base(int image)
+{
+    return image == STAGING ? VT_IMG_STAGING : image == ACTIVE ? VT_IMG_ACTIVE : VT_IMG_LASTGOOD;
+}
+
+/* Unaligned addresses are unmapped */
+int vt_model_apb_read(int address, unsigned *data)
+{
+    unsigned addr = (unsigned)address & 0xFFFF;
+    int image = image_window(addr);
+
+    *data = 0;
+    if (addr & 3)
+        return 1;
+
+    if (image >= 0) {
+        int word = (int)((addr - window_base(image)) >> 2);
+        m.image_access = m.tick;
+        *data = m.kind[word] == HOLE ? 0 : m.data[image][word];
+        return 0;
+    }
+
+    if (addr >= VT_REG_SNAP_LAST && addr < VT_REG_SNAP_LAST + 4 * REG_SNAP_WORDS) {
+        *data = m.snap[0][(addr - VT_REG_SNAP_LAST) >> 2];
+        return 0;
+    }
+    if (addr >= VT_REG_SNAP_PREV && addr < VT_REG_SNAP_PREV + 4 * REG_SNAP_WORDS) {
+        *data = m.snap[1][(addr - VT_REG_SNAP_PREV) >> 2];
+        return 0;
+    }
+
+    switch (addr) {
+    case VT_REG_ID: *data = VT_ID_VALUE; break;
+    case VT_REG_BUILD: *data = m.b.build_register; break;
+    case VT_REG_CFG_CMD: break;
+    case VT_REG_CFG_KEY: break;
+    case VT_REG_CFG_CRC: *data = m.cfg_crc; break;
+    case VT_REG_CFG_BOUND: *data = m.cfg_bound; break;
+    case VT_REG_CFG_STATUS: *data = status_word(); break;
+    case VT_REG_CFG_LAST_CRC: *data = m.last_crc; break;
+    case VT_REG_SCRUB_CTRL: *data = m.scrub_ctrl; break;
+    case VT_REG_SCRUB_STATUS: *data = m.scrub_corrected << VT_SCRUB_FIXED_SHIFT | m.scrub_uncorrectable << VT_SCRUB_FAILED_SHIFT; break;
+    case VT_REG_INJ_DATA: *data = m.inj_data; break;
+    case VT_REG_INJ_CHECK: *data = m.inj_check; break;
+    case VT_REG_INJ_CTRL: *data = m.inj_ctrl; break;
+    case VT_REG_TIME_LO:
+        *data = (uint32_t)m.tick;
+        m.time_hi = (uint32_t)((unsigned long long)m.tick >> 32);
+        break;
+    case VT_REG_TIME_HI: *data = m.time_hi; break;
+    case VT_REG_FLY_PERIOD: *data = m.fly_period; break;
+    case VT_REG_TIME_STATUS: *data = (uint32_t)m.time_flywheel; break;
+    case VT_REG_SNAP_COUNT: *data = m.snap_count; break;
+    case VT_REG_EVT_SEQ: *data = m.evt_seq; break;
+    case VT_REG_EVT_LEVEL: *data = ((m.level_msg << VT_EVT_MSG_LEVEL_SHIFT) & VT_EVT_MSG_LEVEL_MASK) |
+                                    ((m.level_rec << VT_EVT_REC_LEVEL_SHIFT) & VT_EVT_REC_LEVEL_MASK); break;
+    case VT_REG_IRQ_STATUS: *data = m.irq_status; break;
+    case VT_REG_IRQ_ENABLE: *data = m.irq_enable; break;
+    default: return 1;
+    }
+    return 0;
+}
+
+static int staging_write(int word, uint32_t value)
+{
+    if (m.kind[word] == HOLE || m.locked)
+        return 1;
+    m.image_access = m.tick;
+    m.data[STAGING][word] = value & m.field_mask[word];
+    m.check[STAGING][word] = m.kind[word] == ECC ? (uint8_t)vt_model_secded_check(value) : 0;
+    return 0;
+}
+
+int vt_model_apb_write(int address, unsigned data, int strb)
+{
+    unsigned addr = (unsigned)address & 0xFFFF;
+    int image = image_window(addr);
+
+    if ((strb & 0xF) != 0xF || (addr & 3))
+        return 1;
+
+    if (image >= 0) {
+        if (image != STAGING)
+            return 1;
+        return staging_write((int)((addr - VT_IMG_STAGING) >> 2), data);
+    }
+
+    switch (addr) {
+    case VT_REG_CFG_CMD:
+    case VT_REG_CFG_KEY:
+        m.command = addr == VT_REG_CFG_CMD ? COMMAND_CMD : COMMAND_KEY;
+        m.command_value = data;
+        break;
+    case VT_REG_CFG_CRC: m.cfg_crc = data; break;
+    case VT_REG_CFG_BOUND: m.cfg_bound = data & VT_CFG_BOUND_MASK; break;
+    case VT_REG_SCRUB_CTRL: m.scrub_ctrl = data & VT_SCRUB_ENABLE; break;
+    case VT_REG_INJ_DATA: m.inj_data = data; break;
+    case VT_REG_INJ_CHECK: m.inj_check = data & VT_INJ_CHECK_MASK; break;
+    case VT_REG_INJ_CTRL:
+        m.inj_ctrl = (data & (VT_INJ_ADDR_MASK | VT_INJ_IMAGE_MASK)) | (m.inj_ctrl & VT_INJ_START);
+        if (data & VT_INJ_START) {
+            m.inj_ctrl |= VT_INJ_START;
+            m.inject_due = m.tick + INJECT_TICKS;
+        }
+        break;
+    case VT_REG_FLY_PERIOD: m.fly_period = data; break;
+    case VT_REG_IRQ_STATUS: m.irq_clear |= data & VT_IRQ_ALL; break;
+    case VT_REG_IRQ_ENABLE: m.irq_enable = data & VT_IRQ_ALL; break;
+    default: return 1;
+    }
+    return 0;
+}
+
+/* ---------------------------------------------------------------- streams and introspection */
+
+static void put64(svBitVecVal *out, int index, uint64_t value)
+{
+    out[2 * index] = (svBitVecVal)(uint32_t)value;
+    out[2 * index + 1] = (svBitVecVal)(uint32_t)(value >> 32);
+}
+
+int vt_model_pop_msg(svBitVecVal *beat0, svBitVecVal *beat1)
+{
+    struct message *msg;
+
+    if (m.msg_head == m.msg_tail)
+        return 0;
+    msg = &m.msg[m.msg_head % QUEUE_DEPTH];
+    if (msg->due > m.tick)
+        return 0;
+    put64(beat0, 0, msg->beat[0]);
+    put64(beat1, 0, msg->beat[1]);
+    m.msg_head++;
+    return 1;
+}
+
+int vt_model_pop_rec(svBitVecVal *record)
+{
+    struct record *rec;
+
+    if (m.rec_head == m.rec_tail)
+        return 0;
+    rec = &m.rec[m.rec_head % QUEUE_DEPTH];
+    if (rec->due > m.tick)
+        return 0;
+    for (int b = 0; b < 8; b++)
+        put64(record, b, rec->beat[b]);
+    m.rec_head++;
+    return 1;
+}
+
+unsigned long long vt_model_tick(void) { return (unsigned long long)m.tick; }
+int vt_model_epoch(void) { return (int)m.epoch; }
+int vt_model_window_open(void) { return window_open_at(m.tick); }
+
+unsigned vt_model_counter(int set, int index)
+{
+    if (set < 0 || set > 1 || index < 0 || index >= (int)REG_SNAP_WORDS)
+        return 0;
+    return m.snap[set][index];
+}
+
+/* ---------------------------------------------------------------- build and reset */
+
+void vt_model_reset(void)
+{
+    int small = m.small;
+    struct build b = m.b;
+
+    memset(&m, 0, sizeof m);
+    m.small = small;
+    m.b = b;
+    hsiao_init();
+    layout_init();
+    for (int image = 0; image < 3; image++)
+        image_load_default(image);
+
+    for (int c = 0; c < m.b.lines; c++) {
+        int k = c < m.b.tracker_lines ? 0 : c < m.b.tracker_lines + m.b.tiles ? 1
+                : c < m.b.tracker_lines + 2 * m.b.tiles ? 2 : 3;
+        m.channel_class[c] = (uint8_t)k;
+        m.age[c] = 511;
+        m.force_until[c] = -1;
+    }
+
+    m.tick = -1;
+    m.last_formed = -1000;
+    m.window_valid = 0;
+    m.class_prev = CLASS_LIVE;
+    m.lost_prev = -1;
+    m.last_strobe = 0;
+    m.pending_since = -1;
+    m.decision = -1;
+    m.block_from = -1;
+    m.block_to = -2;
+    m.lastgood_valid = 1;
+    m.walk_result = -1;
+    m.image_access = -1;
+    m.inject_due = -1;
+    m.cfg_bound = VT_CFG_BOUND_RESET;
+    m.scrub_ctrl = VT_SCRUB_CTRL_RESET;
+    m.fly_period = VT_FLY_PERIOD_RESET;
+    config_decode();
+}
+
+void vt_model_init(int small_build)
+{
+    struct build *b = &m.b;
+
+    m.small = small_build != 0;
+    b->towers = m.small ? 4 : 16;
+    b->pairs = m.small ? 8 : 12;
+    b->tiles = m.small ? 32 : 96;
+    b->tracker_lines = b->towers * b->pairs * 2;
+    b->lines = b->tracker_lines + 2 * b->tiles + EXT_LINES;
+    b->mask_words = ceil_div(b->lines, 32);
+    b->delay_words = ceil_div(b->lines, 8);
+    b->map_words_per_tower = ceil_div(b->tiles, 32);
+    b->build_register = (uint32_t)b->towers << VT_BUILD_TOWERS_SHIFT | (uint32_t)b->pairs << VT_BUILD_PAIRS_SHIFT |
+                        (uint32_t)b->tiles << VT_BUILD_TILES_SHIFT | (uint32_t)EXT_LINES << VT_BUILD_EXT_SHIFT;
+    vt_model_reset();
+}

@@ -1,0 +1,57 @@
+/* Vulpecula-TRG reference model */
+
+#ifndef VT_MODEL_H
+#define VT_MODEL_H
+
+#include <stdint.h>
+
+#if defined(__has_include)
+#if __has_include("svdpi.h")
+#include "svdpi.h"
+#define VT_MODEL_HAVE_SVDPI 1
+#endif
+#endif
+#ifndef VT_MODEL_HAVE_SVDPI
+typedef uint32_t svBitVecVal;
+#endif
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Build and reset */
+void vt_model_init(int small_build);
+void vt_model_reset(void);
+
+/* One call per tick, tick 0 first */
+int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_hs, int rec_last_hs);
+
+/* APB transfers on their access tick, after the step of that tick */
+int vt_model_apb_write(int addr, unsigned data, int strb);
+int vt_model_apb_read(int addr, unsigned *data);
+
+/* Expected stream contents in order */
+int vt_model_pop_msg(svBitVecVal *beat0, svBitVecVal *beat1);
+int vt_model_pop_rec(svBitVecVal *record);
+
+/* Introspection */
+unsigned long long vt_model_tick(void);
+int vt_model_epoch(void);
+int vt_model_window_open(void);
+unsigned vt_model_counter(int set, int index);
+
+/* Building blocks, also used by the self-test */
+uint32_t vt_model_crc32(uint32_t crc, const uint8_t *bytes, unsigned length);
+uint32_t vt_model_secded_check(uint32_t data);
+int vt_model_secded_decode(uint32_t data, uint32_t check, uint32_t *corrected);
+uint32_t vt_model_image_crc(int image);
+int vt_model_image_words(void);
+int vt_model_ecc_words(void);
+uint32_t vt_model_image_word(int image, int address);
+uint32_t vt_model_image_check(int image, int address);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -144,47 +144,154 @@ static void test_secded(void)
 /* ---------------------------------------------------------------- datapath cases */
 
 static svBitVecVal lines[LINE_WORDS];
-static int accepted[4096];
+static unsigned char accepted[8192];
 
-static void set_line(int channel, int value)
+/* Scenario: pulses on channels, one PPS edge, APB accesses between steps */
+struct pulse {
+    int channel;
+    long long first, last;
+};
+
+static struct pulse pulses[32];
+static int pulse_count, pairs_per_tower = 12;
+static long long pps_tick = -1, now = -1;
+
+static void scenario(int small)
 {
-    if (value)
-        lines[channel / 32] |= 1u << (channel % 32);
-    else
-        lines[channel / 32] &= ~(1u << (channel % 32));
+    vt_model_init(small);
+    pairs_per_tower = small ? 8 : 12;
+    pulse_count = 0;
+    pps_tick = -1;
+    now = -1;
+    memset(accepted, 0, sizeof accepted);
 }
 
-/* Drive tower 0 pairs 0 to 2, both planes, for the given capture ticks */
-static void tower_pulse(int tower, int pairs_per_tower, int value)
+static void pulse(int channel, long long first, long long last)
 {
-    for (int p = 0; p < 3; p++) {
-        set_line((tower * pairs_per_tower + p) * 2, value);
-        set_line((tower * pairs_per_tower + p) * 2 + 1, value);
+    pulses[pulse_count++] = (struct pulse){ channel, first, last };
+}
+
+/* Pairs 0 to 2 of a tower, both planes */
+static void tower_pulse(int tower, long long first, long long last)
+{
+    for (int p = 0; p < 3; p++)
+        for (int q = 0; q < 2; q++)
+            pulse((tower * pairs_per_tower + p) * 2 + q, first, last);
+}
+
+/* Step until the model is on tick t */
+static void advance(long long t)
+{
+    while (now < t) {
+        now++;
+        memset(lines, 0, sizeof lines);
+        for (int i = 0; i < pulse_count; i++)
+            if (now >= pulses[i].first && now <= pulses[i].last)
+                lines[pulses[i].channel / 32] |= 1u << (pulses[i].channel % 32);
+        accepted[now] = (unsigned char)vt_model_step(lines, now == pps_tick, 0, 0, 0);
     }
 }
 
-static long long pulse_first = -1, pulse_last = -1;
-
-static void step_once(long long t, int pps)
+static long long first_accept(long long from, long long to)
 {
-    tower_pulse(0, 12, t >= pulse_first && t <= pulse_last);
-    accepted[t] = vt_model_step(lines, pps, 0, 0, 0);
-}
-
-static void run(long long from, long long to, long long pulse_from, long long pulse_to, int pps_tick)
-{
-    pulse_first = pulse_from;
-    pulse_last = pulse_to;
-    for (long long t = from; t < to; t++)
-        step_once(t, t == pps_tick);
-}
-
-static int first_accept(long long from, long long to)
-{
+    advance(to);
     for (long long t = from; t < to; t++)
         if (accepted[t])
-            return (int)t;
+            return t;
     return -1;
+}
+
+static unsigned reg(unsigned address)
+{
+    unsigned value;
+
+    vt_model_apb_read((int)address, &value);
+    return value;
+}
+
+/* Image words as an array, straight from the word table, with changes */
+struct change {
+    int address;
+    uint32_t value;
+};
+
+static unsigned image_bytes(int small, const struct change *changes, int count, uint8_t *out)
+{
+    int towers = small ? 4 : 16, lines_all = small ? 136 : 584, tiles = small ? 32 : 96;
+    uint32_t words[512];
+    unsigned char present[512];
+    unsigned n = 0;
+
+    memset(present, 0, sizeof present);
+    memset(words, 0, sizeof words);
+    for (int i = 0; i < 4; i++)
+        present[i] = 1;
+    words[0] = 0x000F03C0u;
+    words[2] = 1;
+    words[3] = 0x00000F01u;
+    for (int i = 0; i < 4; i++) {
+        present[0x10 + i] = 1;
+        words[0x10 + i] = 0x001FF210u;
+    }
+    for (int t = 0; t < towers; t++) {
+        present[0x20 + t] = 1;
+        words[0x20 + t] = 0x00060000u;
+    }
+    for (int e = 0; e < 16; e++)
+        present[0x30 + e] = 1;
+    for (int i = 0; i < (lines_all + 31) / 32; i++)
+        present[0x40 + i] = 1;
+    for (int i = 0; i < (lines_all + 7) / 8; i++)
+        present[0x80 + i] = 1;
+    for (int i = 0; i < 128; i++) {
+        present[0x100 + i] = 1;
+        words[0x100 + i] = 0x00010001u;
+    }
+    for (int i = 0; i < towers * ((tiles + 31) / 32); i++)
+        present[0x180 + i] = 1;
+
+    for (int i = 0; i < count; i++)
+        words[changes[i].address] = changes[i].value;
+    for (int a = 0; a < 512; a++)
+        if (present[a])
+            for (int b = 0; b < 4; b++)
+                out[n++] = (uint8_t)(words[a] >> (8 * b));
+    return n;
+}
+
+/* Write staging, arm on tick 102 and commit on tick 414, so the decision tick is 415 */
+static long long commit(int small, const struct change *changes, int count, int check_timing)
+{
+    uint8_t image[4 * 512];
+    unsigned n = image_bytes(small, changes, count, image);
+    long long arm_access = 102, words = small ? 182 : 308;
+
+    advance(100 - count);
+    for (int i = 0; i < count; i++) {
+        vt_model_apb_write(0x1000 + 4 * changes[i].address, changes[i].value, 0xF);
+        advance(now + 1);
+    }
+    advance(101);
+    vt_model_apb_write(0x018, crc_by_table(image, n), 0xF);
+    advance(arm_access);
+    vt_model_apb_write(0x010, 1, 0xF);
+
+    advance(arm_access + words + 2);
+    if (check_timing)
+        check((reg(0x020) & 0x83) == 0x82, "arming and locked on w + N + 2");
+    advance(arm_access + words + 3);
+    if (check_timing)
+        check((reg(0x020) & 0x83) == 0x81, "armed on w + N + 3");
+
+    advance(414);
+    vt_model_apb_write(0x014, 0x5654434B, 0xF);
+    advance(415);
+    if (check_timing)
+        check((reg(0x020) & 0x4) && (reg(0x020) >> 16) == 0, "pending with epoch 0 on the decision tick");
+    advance(416);
+    if (check_timing)
+        check((reg(0x020) & 0x85) == 0 && (reg(0x020) >> 16) == 1, "epoch 1, unlocked, nothing pending on D + 1");
+    return 415;
 }
 
 static void test_latency(void)
@@ -192,141 +299,219 @@ static void test_latency(void)
     svBitVecVal beat0[2], beat1[2], record[16];
 
     printf("Latency and events\n");
-    memset(lines, 0, sizeof lines);
-    vt_model_init(0);
-    run(0, 1100, 20, 20, 2000);
+    scenario(0);
+    tower_pulse(0, 20, 20);
     check(first_accept(0, 1100) == 60 && first_accept(61, 1100) < 0, "pulse captured on tick 20 accepted on tick 60 only");
 
-    vt_model_init(0);
-    run(0, 61, 20, 20, 2000);
+    scenario(1);
+    tower_pulse(3, 20, 20);
+    check(first_accept(0, 200) == 60 && first_accept(61, 200) < 0, "small build: tower 3 accepted on tick 60");
+
+    scenario(0);
+    tower_pulse(0, 20, 20);
+    pulse(384 + 5, 20, 20);
+    pulse(384 + 70, 20, 20);
+    pulse(480 + 1, 20, 20);
+    advance(60);
     check(vt_model_pop_msg(beat0, beat1) == 1, "message due on its accept tick");
-    check(beat0[0] == 0 && beat0[1] == 0x01000000u && beat1[0] == 60 && beat1[1] == 0,
-          "message: sequence 0, epoch 0, engine 0, word TKR, tick 60");
-    run(61, 1019, -1, -1, 2000);
+    check(beat0[0] == 0 && beat0[1] == 0x11000000u && beat1[0] == 60 && beat1[1] == 0,
+          "message: sequence 0, epoch 0, engine 0, word TKR and CNO, tick 60");
+    advance(1019);
     check(vt_model_pop_rec(record) == 0, "record not due before A + L (1020)");
-    run(1019, 1021, -1, -1, 2000);
+    advance(1020);
     check(vt_model_pop_rec(record) == 1, "record due on A + L");
-    check(record[0] == 60 && record[2] == beat0[0] && record[3] == beat0[1] && record[4] == 1 && record[6] == 0,
-          "record: tick, message beat, tower vector 1, first pair 0");
+    check(record[0] == 60 && record[2] == beat0[0] && record[3] == beat0[1], "record beats 0 and 1");
+    check(record[4] == (1u | 2u << 16 | 1u << 24) && record[5] == 0 && record[6] == 0,
+          "record: tower 0, multiplicity 2, CNO, first pair 0");
+    check(record[8] == 1u << 5 && record[9] == 0 && record[10] == 1u << 6, "prompt tiles 5 and 70");
+    check(reg(0x0E0) == 1, "EVT_SEQ is 1 after one accept");
 }
 
-static void test_window_and_counters(void)
+static void test_stretch(void)
 {
-    unsigned value;
+    printf("Stretch and coincidence\n");
+    scenario(0);
+    for (int q = 0; q < 2; q++) {
+        pulse(0 + q, 20, 20);
+        pulse(2 + q, 20, 20);
+        pulse(4 + q, 35, 35);
+    }
+    check(first_accept(0, 200) == 75, "third pair 15 ticks later still meets a stretch of 16");
 
-    printf("Window and counters\n");
-    memset(lines, 0, sizeof lines);
-    vt_model_init(0);
+    scenario(0);
+    for (int q = 0; q < 2; q++) {
+        pulse(0 + q, 20, 20);
+        pulse(2 + q, 20, 20);
+        pulse(4 + q, 36, 36);
+    }
+    check(first_accept(0, 200) < 0, "third pair 16 ticks later misses it");
 
-    /* second pulse lands in the window of the first */
-    run(0, 100, 20, 20, 150);
-    run(100, 260, 100, 100, 150);
+    scenario(0);
+    pulse(0, 20, 20);
+    pulse(2, 20, 20);
+    pulse(4, 20, 20);
+    check(first_accept(0, 200) < 0, "x planes alone do not trigger in AND mode");
+}
+
+static void test_window_and_pileup(void)
+{
+    svBitVecVal beat0[2], beat1[2], record[16];
+
+    printf("Window, pile-up and counters\n");
+    scenario(0);
+    tower_pulse(0, 20, 20);
+    tower_pulse(0, 100, 100);
+    pulse(384 + 40, 300, 300);
+    pps_tick = 150;
     check(first_accept(0, 260) == 60 && first_accept(61, 260) < 0, "second request inside the window is lost");
 
-    /* strobe on 153, captured covering ticks 0 to 153 */
-    vt_model_apb_read(0x050, &value);
-    check(value == 1, "one strobe from the PPS edge on tick 150");
-    vt_model_apb_read(0x060, &value);
-    check(value == 153, "strobe tick 153");
+    check(reg(0x050) == 1, "one strobe from the PPS edge on tick 150");
+    check(reg(0x060) == 153, "strobe tick 153");
     unsigned live = vt_model_counter(0, 2), window = vt_model_counter(0, 3), lost = vt_model_counter(0, 7);
     check(live + window + vt_model_counter(0, 4) + vt_model_counter(0, 5) + vt_model_counter(0, 6) == 154,
           "live plus dead equals 154 ticks");
     check(window == 153 - 60 && lost == 1, "dead window 93, lost window 1");
-}
 
-/* Write a staging word, arm and commit; returns the decision tick */
-static long long commit_case(uint32_t class0, int check_timing, int pulse_offset, int pulse_length)
-{
-    uint8_t image[4 * 512];
-    unsigned n = default_image_bytes(0, image, class0), value;
-    long long t = 0, arm_access, commit_access;
-
-    /* the decision tick is 415 */
-    memset(lines, 0, sizeof lines);
-    vt_model_init(0);
-    pulse_first = pulse_length ? 415 + pulse_offset : -1;
-    pulse_last = pulse_first + pulse_length - 1;
-    for (; t < 100; t++)
-        step_once(t, 0);
-
-    step_once(t, 0);
-    vt_model_apb_write(0x1000 + 4 * 0x010, class0, 0xF);
-    t++;
-    step_once(t, 0);
-    vt_model_apb_write(0x018, crc_by_table(image, n), 0xF);
-    t++;
-    step_once(t, 0);
-    arm_access = t++;
-    vt_model_apb_write(0x010, 1, 0xF);
-
-    /* armed from w + N + 3 */
-    for (; t < arm_access + 308 + 3; t++)
-        step_once(t, 0);
-    vt_model_apb_read(0x020, &value);
-    if (check_timing)
-        check((value & 0x83) == 0x82, "arming and locked on w + N + 2");
-    step_once(t, 0);
-    vt_model_apb_read(0x020, &value);
-    t++;
-    if (check_timing)
-        check((value & 0x83) == 0x81, "armed on w + N + 3");
-
-    step_once(t, 0);
-    commit_access = t++;
-    vt_model_apb_write(0x014, 0x5654434B, 0xF);
-
-    /* quiet, so the command tick is the decision tick */
-    step_once(t, 0);
-    t++;
-    vt_model_apb_read(0x020, &value);
-    if (check_timing)
-        check((value & 0x4) && (value >> 16) == 0, "pending with epoch 0 on the decision tick");
-    step_once(t, 0);
-    t++;
-    vt_model_apb_read(0x020, &value);
-    if (check_timing) {
-        check((value & 0x85) == 0 && (value >> 16) == 1, "epoch 1, unlocked, nothing pending on D + 1");
-        vt_model_apb_read(0x1800 + 4 * 0x010, &value);
-        check(value == class0, "active holds the committed class word");
-        vt_model_apb_read(0x2000 + 4 * 0x010, &value);
-        check(value == 0x001FF210u, "last-good holds the old class word");
-    }
-    return commit_access + 1;
-}
-
-static void steps_from_d1(long long d, long long to, int pps_tick)
-{
-    for (long long t = d + 2; t < to; t++)
-        step_once(t, t == pps_tick);
+    advance(1020);
+    vt_model_pop_msg(beat0, beat1);
+    check(vt_model_pop_rec(record) == 1, "record of the first accept");
+    check(((record[5] >> 16) & 0xFFFF) == 1 && ((record[4] >> 27) & 1) && !((record[4] >> 26) & 1),
+          "pile-up in flag and count 1, no pre flag");
+    check(record[11] == 0 && record[12] == 1u << 8, "late tile 40");
 }
 
 static void test_commit(void)
 {
-    long long d;
-    uint32_t filter3 = 0x001FF010u | (3u << 9);
+    struct change filter3 = { 0x010, 0x001FF010u | (3u << 9) };
+    svBitVecVal beat0[2], beat1[2], record[16];
 
     printf("Commit, block and filter\n");
-    d = commit_case(filter3, 1, 0, 0);
-    check(d == 415, "decision tick 415 is the commit's command tick");
+    scenario(0);
+    check(commit(0, &filter3, 1, 1) == 415, "decision tick 415 is the commit's command tick");
+    check(reg(0x1800 + 4 * 0x010) == filter3.value, "active holds the committed class word");
+    check(reg(0x2000 + 4 * 0x010) == 0x001FF210u, "last-good holds the old class word");
 
-    /* rise on aligned D - 4 is request tick D + 8: blocked */
-    d = commit_case(filter3, 0, -4, 3);
-    steps_from_d1(d, d + 200, (int)(d + 100));
-    check(first_accept(d + 2, d + 200) < 0, "rise on request tick D + 8 forms nothing");
+    scenario(0);
+    tower_pulse(0, 411, 413);
+    pps_tick = 500;
+    commit(0, &filter3, 1, 0);
+    check(first_accept(416, 600) < 0, "rise on request tick D + 8 forms nothing");
     check(vt_model_counter(0, 6) == 9, "nine Config ticks from D + 28 to D + 36");
 
-    /* rise on aligned D - 3 is request tick D + 9: accepted on D + 37 */
-    d = commit_case(filter3, 0, -3, 3);
-    steps_from_d1(d, d + 200, -1);
-    check(first_accept(d + 2, d + 200) == d + 37, "rise on request tick D + 9 accepted on D + 37");
+    scenario(0);
+    tower_pulse(0, 412, 414);
+    commit(0, &filter3, 1, 0);
+    check(first_accept(416, 600) == 415 + 37, "rise on request tick D + 9 accepted on D + 37");
+    vt_model_pop_msg(beat0, beat1);
+    check(beat0[1] == 0x01000001u, "its message carries epoch 1");
 
-    /* a two-tick pulse does not pass a filter of 3, a three-tick pulse keeps its first tick */
-    d = commit_case(filter3, 0, 20, 2);
-    steps_from_d1(d, d + 200, -1);
-    check(first_accept(d + 2, d + 200) < 0, "two-sample pulse removed by F = 3");
-    d = commit_case(filter3, 0, 20, 3);
-    steps_from_d1(d, d + 200, -1);
-    check(first_accept(d + 2, d + 200) == d + 60, "three-sample pulse accepted 40 ticks after its first sample");
+    scenario(0);
+    tower_pulse(0, 435, 436);
+    commit(0, &filter3, 1, 0);
+    check(first_accept(416, 600) < 0, "two-sample pulse removed by F = 3");
+
+    scenario(0);
+    tower_pulse(0, 435, 437);
+    commit(0, &filter3, 1, 0);
+    check(first_accept(416, 600) == 475, "three-sample pulse accepted 40 ticks after its first sample");
+
+    /* stale threshold 4 */
+    struct change stale4 = { 0x010, 0x00004210u };
+    scenario(0);
+    for (int q = 0; q < 2; q++) {
+        pulse(0 + q, 430, 430);
+        pulse(2 + q, 430, 430);
+        pulse(4 + q, 435, 435);
+    }
+    commit(0, &stale4, 1, 0);
+    check(first_accept(416, 600) == 475, "coincidence on aligned tick 435");
+    advance(475 + 960);
+    vt_model_pop_msg(beat0, beat1);
+    vt_model_pop_rec(record);
+    check(record[5] == 3, "pairs 0 and 1 stale at age 5 with H = 4");
+}
+
+static void test_delay(void)
+{
+    struct change delay4 = { 0x080, 4 };
+
+    printf("Alignment delay and the switch\n");
+    scenario(0);
+    pulse(0, 436, 436);
+    pulse(1, 440, 440);
+    pulse(2, 440, 440);
+    pulse(3, 440, 440);
+    pulse(4, 440, 440);
+    pulse(5, 440, 440);
+    commit(0, &delay4, 1, 0);
+    check(first_accept(416, 600) == 480, "x line delayed by 4 meets the others on aligned tick 440");
+
+    scenario(0);
+    pulse(0, 413, 413);
+    for (int c = 1; c < 6; c++)
+        pulse(c, 417, 417);
+    commit(0, &delay4, 1, 0);
+    check(first_accept(416, 600) < 0, "samples up to D - 1 read high: no edge on the delayed line");
+
+    scenario(0);
+    pulse(0, 418, 418);
+    for (int c = 1; c < 6; c++)
+        pulse(c, 422, 422);
+    commit(0, &delay4, 1, 0);
+    check(first_accept(416, 600) == 462, "first edge after the switch is seen after its new delay");
+}
+
+static void test_hold(void)
+{
+    struct change filter1 = { 0x011, 0x001FF211u };
+    svBitVecVal beat0[2], beat1[2], record[16];
+
+    printf("Hold behind a window\n");
+    scenario(0);
+    tower_pulse(0, 20, 20);
+    tower_pulse(0, 500, 500);
+    pps_tick = 1200;
+    advance(50);
+    vt_model_apb_write(0x01C, 10, 0xF);
+    commit(0, &filter1, 1, 0);
+    advance(425);
+    check(!(reg(0x020) & 0x8), "no hold on p + B");
+    advance(426);
+    check((reg(0x020) & 0xC) == 0xC, "hold from p + B + 1");
+    advance(1020);
+    check((reg(0x020) & 0xC) == 0x4 && (reg(0x020) >> 16) == 0, "decision tick 1020 after the window, hold ended");
+    advance(1021);
+    check((reg(0x020) >> 16) == 1, "epoch 1 from 1021");
+    vt_model_pop_msg(beat0, beat1);
+    vt_model_pop_rec(record);
+    check(((record[5] >> 16) & 0xFFFF) == 1 && ((record[4] >> 27) & 1), "held rise still counted as pile-up");
+    advance(1210);
+    check(vt_model_counter(0, 6) == 37, "held commit costs 28 + 9 = 37 Config ticks");
+    check(first_accept(61, 1210) < 0, "held rise formed no request");
+}
+
+static void test_rollback(void)
+{
+    struct change filter3 = { 0x010, 0x001FF010u | (3u << 9) };
+    long long access = 500;
+
+    printf("Rollback\n");
+    scenario(0);
+    commit(0, &filter3, 1, 0);
+    advance(access);
+    vt_model_apb_write(0x010, 3, 0xF);
+    advance(access + 176 + 2);
+    check((reg(0x020) & 0x44) == 0x40, "verifying on w + E + 2");
+    advance(access + 176 + 3);
+    check((reg(0x020) & 0x44) == 0x04, "restore pending on w + E + 3, the decision tick");
+    advance(access + 176 + 4);
+    check((reg(0x020) >> 16) == 2 && reg(0x1800 + 4 * 0x010) == 0x001FF210u, "epoch 2 with the old class word");
+    check((reg(0x0F0) & 0x0D) == 0x05, "arm-done and switch interrupts, no command error");
+
+    advance(access + 200);
+    vt_model_apb_write(0x014, 0x12345678, 0xF);
+    advance(access + 202);
+    check(((reg(0x020) >> 8) & 0xF) == 4 && (reg(0x0F0) & 0x08), "bad key refused with code 4");
 }
 
 static void test_speed(void)
@@ -357,8 +542,12 @@ int main(void)
     test_crc();
     test_secded();
     test_latency();
-    test_window_and_counters();
+    test_stretch();
+    test_window_and_pileup();
     test_commit();
+    test_delay();
+    test_hold();
+    test_rollback();
     test_speed();
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;

@@ -4,7 +4,7 @@
 #include <string.h>
 
 #include "vt_model.h"
-#include "vt_regs.h"
+#include "../../sw/vt_regs.h"
 
 enum {
     MAX_TOWERS = 16,
@@ -992,23 +992,23 @@ static int accept_stage(long long t)
     long long request_tick = t - DECISION_LAG;
     const struct request *r = request_tick >= 0 ? &m.request[request_tick & (REQUEST_DEPTH - 1)] : NULL;
     unsigned busy = t >= BUSY_LAG ? m.busy[(t - BUSY_LAG) & 7] : 0;
-    int class;
+    int tick_class;
 
     m.level_msg = (unsigned)(m.accepts - m.msg_handshakes_prev2);
     m.level_rec = (unsigned)(m.accepts - m.rec_handshakes_prev2);
 
     if (window_open_at(t))
-        class = CLASS_WINDOW;
+        tick_class = CLASS_WINDOW;
     else if (busy & c->busy_enable)
-        class = CLASS_BUSY;
+        tick_class = CLASS_BUSY;
     else if (m.level_msg >= 8 || m.level_rec >= 4)
-        class = CLASS_FIFO;
+        tick_class = CLASS_FIFO;
     else if (r && r->config)
-        class = CLASS_CONFIG;
+        tick_class = CLASS_CONFIG;
     else
-        class = CLASS_LIVE;
+        tick_class = CLASS_LIVE;
 
-    m.class_prev = class;
+    m.class_prev = tick_class;
     m.lost_prev = -1;
     m.accept_now = 0;
 
@@ -1016,14 +1016,14 @@ static int accept_stage(long long t)
         window_collect(t);
 
     if (r && r->pass) {
-        if (class == CLASS_LIVE) {
+        if (tick_class == CLASS_LIVE) {
             event_accept(t, r);
             m.accept_now = 1;
-        } else if (class == CLASS_WINDOW)
+        } else if (tick_class == CLASS_WINDOW)
             m.lost_prev = COUNT_LOST_WINDOW;
-        else if (class == CLASS_BUSY)
+        else if (tick_class == CLASS_BUSY)
             m.lost_prev = COUNT_LOST_BUSY;
-        else if (class == CLASS_FIFO)
+        else if (tick_class == CLASS_FIFO)
             m.lost_prev = COUNT_LOST_FIFO;
     }
     return m.accept_now;

@@ -1,0 +1,81 @@
+# Vulpecula-TRG checks and builds
+
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD_DIR ?= build
+BUILDS := large small
+SIM ?= verilator
+SYNTH_TOP ?= vt_top
+MACRO_MODELS := $(sort $(wildcard rtl/asap7/*.sv))
+
+include tools/tools.mk
+
+# Top of a build's lint and design check: vt_top once its list holds it, else every
+# module file of the list (set in the shell as $$tops)
+TOPS_OF_LIST = if grep -qx 'rtl/vt_top.sv' "$$list"; then tops=vt_top; else \
+  tops=$$(grep '\.sv$$' "$$list" | grep -v -e '/vt_pkg\.sv$$' $(1) | xargs -n1 basename | \
+  sed 's/\.sv$$//'); fi
+
+VERILATOR_LINT = verilator --lint-only -Wall lint/verilator.vlt
+SLANG_LINT = slang -q -Wextra -Werror
+
+.PHONY: help lint test elab synth mutants clean
+
+help:
+	@echo "make lint      Verilator -Wall and slang on both builds"
+	@echo "make test      run dv/tests.list (SIM=verilator, or the team simulator by name)"
+	@echo "make elab      design rule check of both builds at elaboration"
+	@echo "make synth     synthesis of the large build at the slow corner"
+	@echo "make mutants   run the mutant table against its tests"
+
+lint:
+	@mkdir -p $(BUILD_DIR)/lint
+	@passed=0; failed=0; \
+	for build in $(BUILDS); do \
+	  list=rtl/vt_$$build.f; $(call TOPS_OF_LIST); \
+	  for top in $$tops; do \
+	    log=$(BUILD_DIR)/lint/$$build-$$top.log; \
+	    if $(VERILATOR_LINT) -f $$list --top-module $$top > $$log 2>&1 && \
+	       $(SLANG_LINT) -f $$list --top $$top >> $$log 2>&1; then \
+	      echo "lint $$build $$top: clean"; passed=$$((passed + 1)); \
+	    else \
+	      echo "lint $$build $$top: FAILED"; grep -E -A3 'Warning|Error|error|warning' $$log | head -40; \
+	      failed=$$((failed + 1)); \
+	    fi; \
+	  done; \
+	done; \
+	echo "lint: $$passed passed, $$failed failed"; test $$failed -eq 0
+
+test:
+	@$(if $(filter verilator,$(SIM)),,$(if $(SIM_CMD_$(SIM)),,echo "unknown simulator $(SIM)"; exit 1;)) \
+	dv/run_tests --work $(BUILD_DIR)/test$(if $(filter verilator,$(SIM)),,-$(SIM) \
+	  --jobs $(SIM_JOBS_$(SIM)) --sim-cmd '$(SIM_CMD_$(SIM))')
+
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@passed=0; failed=0; \
+	for build in $(BUILDS); do \
+	  list=rtl/vt_$$build.f; $(call TOPS_OF_LIST,-e '^rtl/asap7/'); \
+	  files=$(BUILD_DIR)/elab/$$build.f; grep -v '^rtl/asap7/' $$list > $$files; \
+	  for top in $$tops; do \
+	    log=$(BUILD_DIR)/elab/$$build-$$top.log; \
+	    if $(ELAB_CMD) > $$log 2>&1; then \
+	      echo "elab $$build $$top: clean"; passed=$$((passed + 1)); \
+	    else \
+	      echo "elab $$build $$top: FAILED"; tail -20 $$log; failed=$$((failed + 1)); \
+	    fi; \
+	  done; \
+	done; \
+	echo "elab: $$passed passed, $$failed failed"; test $$failed -eq 0
+
+synth:
+	@$(SYNTH_CMD) $(BUILD_DIR)/synth $(SYNTH_TOP) rtl/vt_large.f syn/vt_top.sdc
+
+mutants:
+	@dv/mutants/mutants run --work $(BUILD_DIR)/mutants
+
+clean:
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/test-* $(BUILD_DIR)/elab \
+	  $(BUILD_DIR)/synth $(BUILD_DIR)/mutants

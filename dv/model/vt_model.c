@@ -8,8 +8,6 @@
 
 enum {
     MAX_TOWERS = 16,
-    MAX_PAIRS = 12,
-    MAX_TILES = 96,
     EXT_LINES = 8,
     MAX_LINES = 584,
     IMAGE_SIZE = (int)VT_IMG_WORDS,
@@ -25,7 +23,6 @@ enum {
     BLOCK_TICKS = 9,
     BUSY_LAG = 3,
     PPS_LAG = 3,
-    HANDSHAKE_LAG = 2,
     INJECT_TICKS = 3
 };
 
@@ -156,7 +153,7 @@ static struct model {
     int hold, lastgood_valid, active_flag, last_error;
     unsigned epoch;
     uint32_t last_crc;
-    int command, command_value_valid;
+    int command;
     uint32_t command_value;
     long long image_access;
     long long inject_due;
@@ -183,7 +180,7 @@ static uint32_t saturate_add32(uint32_t value)
     return value == 0xFFFFFFFFu ? value : value + 1;
 }
 
-/* ---------------------------------------------------------------- codes */
+/* SEC-DED and CRC-32 */
 
 static uint8_t hsiao_column[32];
 
@@ -237,7 +234,7 @@ uint32_t vt_model_crc32(uint32_t crc, const uint8_t *bytes, unsigned length)
     return ~crc;
 }
 
-/* ---------------------------------------------------------------- image */
+/* Images */
 
 static void layout_plain(int address, uint32_t mask, uint32_t value)
 {
@@ -262,13 +259,13 @@ static void layout_init(void)
     memset(m.field_mask, 0, sizeof m.field_mask);
     memset(m.default_word, 0, sizeof m.default_word);
 
-    /* global words */
+    /* lay out global words */
     layout_plain(VT_IMG_RO_CTRL, VT_RO_WINDOW_LEN_MASK | VT_RO_BUSY_ENABLE_MASK, VT_DEFAULT_RO_CTRL);
     layout_plain(VT_IMG_PU_CTRL, VT_PU_PRE_WINDOW_MASK, VT_DEFAULT_PU_CTRL);
     layout_plain(VT_IMG_ACD_CTRL, VT_ACD_CNO_MIN_MASK, VT_DEFAULT_ACD_CTRL);
     layout_plain(VT_IMG_MENU_CTRL, VT_MENU_REQUEST_MASK_MASK | VT_MENU_SPARE_ENABLE_MASK, VT_DEFAULT_MENU_CTRL);
 
-    /* class words, stretch is 7 bits outside the tracker */
+    /* lay out class words, stretch is 7 bits outside the tracker */
     for (unsigned k = 0; k < VT_NUM_IN_CLASSES; k++)
         layout_plain((int)(VT_IMG_IN_CLASS_BASE + k),
                      (k == VT_CLASS_TRK ? VT_IN_STRETCH_MASK : 0x7Fu) | VT_IN_FILTER_MASK | VT_IN_STALE_MASK,
@@ -281,7 +278,7 @@ static void layout_init(void)
         layout_plain(VT_IMG_ENGINE_BASE + e, VT_ENGINE_PRESCALE_MASK | VT_ENGINE_MODE_MASK | VT_ENGINE_INHIBIT,
                      VT_DEFAULT_ENGINE_CTRL);
 
-    /* masks and delays, the last word may be partial */
+    /* lay out masks and delays, the last word may be partial */
     for (int i = 0; i < b->mask_words; i++) {
         int bits = b->lines - 32 * i;
         layout_plain(VT_IMG_MASK_BASE + i, bits >= 32 ? 0xFFFFFFFFu : (1u << bits) - 1, 0);
@@ -429,7 +426,7 @@ static void config_decode(void)
     m.cfg_dirty = 0;
 }
 
-/* ---------------------------------------------------------------- configuration control */
+/* Configuration control */
 
 static void raise_now(uint32_t bits)
 {
@@ -477,7 +474,11 @@ static void lastgood_lost(void)
         m.pending = SWITCH_NONE;
 }
 
-/* First uncorrectable word read from active: flag it and fall back when last-good allows */
+/*
+ * Flag the first uncorrectable word read from active and fall back when
+ * last-good allows. Cancelling an arm here also unlocks staging, as a
+ * disarm would.
+ */
 static void active_error(long long t)
 {
     if (m.active_flag)
@@ -492,6 +493,12 @@ static void active_error(long long t)
     walk_begin(WALK_FALLBACK, t);
 }
 
+/*
+ * Refusal codes are checked in this order: a bad key before a pending
+ * switch before not armed, and no valid last-good before busy. A disarm
+ * with nothing to cancel is refused as not armed, and one that meets a
+ * rollback or fallback as busy.
+ */
 static void command_execute(long long t)
 {
     int busy = m.walk != WALK_NONE || m.armed || m.pending != SWITCH_NONE;
@@ -552,6 +559,7 @@ static void command_execute(long long t)
     }
 }
 
+/* An uncorrectable staging word outranks a CRC mismatch, and only a rollback's check reports code 8 */
 static void walk_finish(long long t)
 {
     if (m.walk == WALK_ARM) {
@@ -578,7 +586,7 @@ static void walk_finish(long long t)
     m.walk = WALK_NONE;
 }
 
-/* One walk read per tick on which the configuration bus carried no APB image access */
+/* Read one walk word on every tick without an APB image access */
 static void walk_advance(long long previous)
 {
     if (m.walk == WALK_NONE || m.walk_result >= 0)
@@ -613,8 +621,8 @@ static void switch_apply(long long t)
     memset(m.prescale_count, 0, sizeof m.prescale_count);
     config_decode();
 
-    /* A changed delay makes every sample up to D - 1 read high, and the
-       stored filter level is high too, so the refill gives no leading edge. */
+    /* Read every sample up to D - 1 of a re-delayed channel as high. The stored
+       filter level is set high as well, so the refill gives no leading edge. */
     for (int c = 0; c < m.b.lines; c++)
         if (m.cfg.delay[c] != old_delay[c]) {
             m.force_until[c] = t - 2;
@@ -626,7 +634,7 @@ static void switch_apply(long long t)
  * Injection timing is given only as a bound. The model reads the word on
  * the tick after the write and lands it INJECT_TICKS after the access.
  */
-static void inject_apply(long long t)
+static void inject_apply(void)
 {
     int image = (int)((m.inj_ctrl & VT_INJ_IMAGE_MASK) >> VT_INJ_IMAGE_SHIFT);
     int address = (int)((m.inj_ctrl & VT_INJ_ADDR_MASK) >> VT_INJ_ADDR_SHIFT);
@@ -640,7 +648,6 @@ static void inject_apply(long long t)
         m.check[image][address] ^= (uint8_t)(m.inj_check & VT_INJ_CHECK_MASK);
     if (image == ACTIVE)
         m.cfg_dirty = 1;
-    (void)t;
 }
 
 /*
@@ -683,7 +690,7 @@ static void scrub_advance(long long previous)
     }
 }
 
-/* Quiet test, decision tick and hold of tick t */
+/* Decide the switch and the hold of tick t */
 static void switch_decide(long long t)
 {
     m.hold = 0;
@@ -697,7 +704,7 @@ static void switch_decide(long long t)
         m.hold = 1;
 }
 
-/* ---------------------------------------------------------------- time */
+/* Time and snapshots */
 
 static void strobe_capture(long long s)
 {
@@ -715,8 +722,10 @@ static void strobe_capture(long long s)
 }
 
 /*
- * A PPS strobe and a flywheel strobe on the same tick are one strobe,
- * counted as PPS.
+ * Count a PPS strobe and a flywheel strobe on the same tick as one PPS
+ * strobe. The PPS sample before tick 0 is taken as low, and the flywheel
+ * fires once the ticks since the last strobe reach the period, so a
+ * shortened period strobes on the next tick.
  */
 static void strobe_decide(long long t, int pps)
 {
@@ -737,7 +746,7 @@ static void strobe_decide(long long t, int pps)
         m.last_strobe = t;
 }
 
-/* ---------------------------------------------------------------- channel chain */
+/* Channel chain, tracker, shield and condition word */
 
 static inline int sample(int c, long long k)
 {
@@ -748,6 +757,12 @@ static inline int sample(int c, long long k)
     return m.raw[k & (RAW_DEPTH - 1)][c];
 }
 
+/*
+ * Condition aligned tick t - 5 under the image active on tick t. The
+ * delay is taken from that image too, so a switch on D changes the delay
+ * from aligned tick D - 4. An uncorrectable map word flags every decision,
+ * whichever towers trigger.
+ */
 static void channel_chain(long long t)
 {
     const struct build *b = &m.b;
@@ -788,7 +803,7 @@ static void channel_chain(long long t)
         m.stale[ch] = (uint8_t)(m.line[ch] && m.age[ch] >= c->stale[k]);
     }
 
-    /* shield tiles */
+    /* collect shield tiles */
     for (int i = 0; i < b->tiles; i++) {
         int low = b->tracker_lines + i;
         int high = low + b->tiles;
@@ -809,7 +824,7 @@ static void channel_chain(long long t)
     out->cno = c->cno_threshold != 0 && high_count >= (int)c->cno_threshold;
     out->map_error = (uint8_t)c->map_error;
 
-    /* tracker towers and shadows */
+    /* find tower runs and shadows */
     for (int tower = 0; tower < b->towers; tower++) {
         unsigned hits = 0, run = c->run[tower], full = (1u << run) - 1;
         int first = -1;
@@ -842,7 +857,7 @@ static void channel_chain(long long t)
                 word |= VT_COND_ROI;
     }
 
-    /* condition word */
+    /* assemble condition word */
     int ext = b->tracker_lines + 2 * b->tiles;
     if (out->towers)
         word |= VT_COND_TKR;
@@ -865,14 +880,20 @@ static void channel_chain(long long t)
         active_error(t);
 }
 
-/* ---------------------------------------------------------------- requests */
+/* Requests, table and prescalers */
 
+/*
+ * Form the request of request tick t from aligned tick t - 12. Every
+ * formed rise is a pile-up request, even one that the table rejects or a
+ * prescaler drops. The table is read only for formed requests.
+ */
 static void request_form(long long t)
 {
     long long a = t - REQUEST_LAG;
     struct request *r = &m.request[t & (REQUEST_DEPTH - 1)];
     const struct config *c = &m.cfg;
     int blocked = t >= m.block_from && t <= m.block_to;
+
     memset(r, 0, sizeof *r);
     r->config = (uint8_t)(blocked || m.hold);
     m.pileup[t & (PILEUP_DEPTH - 1)] = 0;
@@ -895,7 +916,7 @@ static void request_form(long long t)
         return;
     m.last_formed = t;
 
-    /* table and prescaler */
+    /* select engine and prescale */
     int table_error = c->table_error[now->word / 2];
     unsigned engines = c->table[now->word] & ~c->inhibit;
 
@@ -914,7 +935,7 @@ static void request_form(long long t)
     }
 }
 
-/* ---------------------------------------------------------------- accept stage and events */
+/* Accept stage, pile-up and events */
 
 static struct record *record_current(void)
 {
@@ -965,7 +986,7 @@ static void event_accept(long long t, const struct request *r)
     m.window_last = t + c->window - 1;
 }
 
-/* Pile-up and late tiles for the open window at accept time t */
+/* Add pile-up and late tiles of accept time t to the open window */
 static void window_collect(long long t)
 {
     struct record *rec = record_current();
@@ -994,6 +1015,7 @@ static int accept_stage(long long t)
     unsigned busy = t >= BUSY_LAG ? m.busy[(t - BUSY_LAG) & 7] : 0;
     int tick_class;
 
+    /* EVT_LEVEL shows the same count as the Fifo test */
     m.level_msg = (unsigned)(m.accepts - m.msg_handshakes_prev2);
     m.level_rec = (unsigned)(m.accepts - m.rec_handshakes_prev2);
 
@@ -1029,9 +1051,13 @@ static int accept_stage(long long t)
     return m.accept_now;
 }
 
-/* ---------------------------------------------------------------- tick */
+/* Tick */
 
-/* Register updates of clock edge t, from the decisions of tick t - 1 */
+/*
+ * Apply the register updates of clock edge t. Counters, snapshots,
+ * EVT_SEQ and most interrupts show the events of tick t - 1 from tick t.
+ * Commands, walk results and the switch change the state on their own tick.
+ */
 static void edge_update(long long t)
 {
     long long previous = t - 1;
@@ -1070,7 +1096,7 @@ static void edge_update(long long t)
     }
 
     if (m.inject_due == t)
-        inject_apply(t);
+        inject_apply();
 
     if (m.command != COMMAND_NONE) {
         command_execute(t);
@@ -1110,7 +1136,7 @@ int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_h
     return accept;
 }
 
-/* ---------------------------------------------------------------- registers */
+/* Registers */
 
 static uint32_t status_word(void)
 {
@@ -1153,7 +1179,11 @@ static unsigned window_base(int image)
     return image == STAGING ? VT_IMG_STAGING : image == ACTIVE ? VT_IMG_ACTIVE : VT_IMG_LASTGOOD;
 }
 
-/* Unaligned addresses are unmapped */
+/*
+ * Treat unaligned addresses as unmapped. The write-only command registers
+ * read as zero without an error. Every image window read is a bus access
+ * that delays a walk.
+ */
 int vt_model_apb_read(int address, unsigned *data)
 {
     unsigned addr = (unsigned)address & 0xFFFF;
@@ -1211,6 +1241,7 @@ int vt_model_apb_read(int address, unsigned *data)
     return 0;
 }
 
+/* Count only staging writes that reach the bus as walk delays; refused writes stay local */
 static int staging_write(int word, uint32_t value)
 {
     if (m.kind[word] == HOLE || m.locked)
@@ -1261,7 +1292,7 @@ int vt_model_apb_write(int address, unsigned data, int strb)
     return 0;
 }
 
-/* ---------------------------------------------------------------- streams and introspection */
+/* Streams and introspection */
 
 static void put64(svBitVecVal *out, int index, uint64_t value)
 {
@@ -1310,7 +1341,7 @@ unsigned vt_model_counter(int set, int index)
     return m.snap[set][index];
 }
 
-/* ---------------------------------------------------------------- build and reset */
+/* Build and reset */
 
 void vt_model_reset(void)
 {

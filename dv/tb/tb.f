@@ -1,0 +1,6 @@
++incdir+dv/tb
+dv/model/vt_model.c
+dv/tb/vt_tb_regs.c
+dv/tb/vt_tb_if.sv
+dv/tb/vt_tb_pkg.sv
+dv/tb/tb_top.sv

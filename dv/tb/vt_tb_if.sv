@@ -1,0 +1,64 @@
+// Testbench build constants and port bundle
+
+package vt_tb_build_pkg;
+
+`ifdef VT_BUILD_SMALL
+  localparam bit SmallBuild = 1'b1;
+  localparam int Towers = 4;
+  localparam int Pairs = 8;
+  localparam int Tiles = 32;
+`else
+  localparam bit SmallBuild = 1'b0;
+  localparam int Towers = 16;
+  localparam int Pairs = 12;
+  localparam int Tiles = 96;
+`endif
+  localparam int ExtLines = 8;
+  localparam int BusyLines = 4;
+  localparam int TrkLines = Towers * Pairs * 2;
+  localparam int NumLines = TrkLines + 2 * Tiles + ExtLines;
+  localparam int TileWords = (Tiles + 31) / 32;
+  localparam int MaskWords = (NumLines + 31) / 32;
+  localparam int DelayWords = (NumLines + 7) / 8;
+  localparam int ImageWords = SmallBuild ? 182 : 308;
+  localparam int EccWords = SmallBuild ? 132 : 176;
+
+  // first channel of each group
+  localparam int ChanLo = TrkLines;
+  localparam int ChanHi = TrkLines + Tiles;
+  localparam int ChanExt = TrkLines + 2 * Tiles;
+
+endpackage
+
+interface vt_tb_if;
+  import vt_tb_build_pkg::*;
+
+  logic                clk;
+  logic                rst_n;
+  logic [TrkLines-1:0] trk;
+  logic [   Tiles-1:0] acd_lo;
+  logic [   Tiles-1:0] acd_hi;
+  logic [ExtLines-1:0] ext;
+  logic                pps;
+  logic [BusyLines-1:0] fe_busy;
+  logic                trig_accept;
+  logic [        63:0] acc_tdata;
+  logic                acc_tvalid;
+  logic                acc_tready;
+  logic                acc_tlast;
+  logic [        63:0] rec_tdata;
+  logic                rec_tvalid;
+  logic                rec_tready;
+  logic                rec_tlast;
+  logic [        15:0] paddr;
+  logic                psel;
+  logic                penable;
+  logic                pwrite;
+  logic [        31:0] pwdata;
+  logic [         3:0] pstrb;
+  logic [         2:0] pprot;
+  logic                pready;
+  logic [        31:0] prdata;
+  logic                pslverr;
+  logic                irq;
+endinterface

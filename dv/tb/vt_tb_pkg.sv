@@ -1,0 +1,1201 @@
+// Top-level testbench classes
+
+// Tick arithmetic mixes 32-bit draws and settings with 64-bit ticks throughout.
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+package vt_tb_pkg;
+  import vt_tb_build_pkg::*;
+
+  typedef bit [NumLines-1:0] lines_t;
+  typedef bit [511:0] item_t;
+
+  // reference model
+  import "DPI-C" function void vt_model_init(input int small_build);
+  import "DPI-C" function void vt_model_reset();
+  import "DPI-C" function int vt_model_step(input lines_t lines, input int pps, input int fe_busy,
+                                            input int acc_last_hs, input int rec_last_hs);
+  import "DPI-C" function int vt_model_apb_write(input int addr, input int unsigned data, input int strb);
+  import "DPI-C" function int vt_model_apb_read(input int addr, output int unsigned data);
+  import "DPI-C" function int vt_model_pop_msg(output bit [63:0] beat0, output bit [63:0] beat1);
+  import "DPI-C" function int vt_model_pop_rec(output bit [511:0] record);
+  import "DPI-C" function longint unsigned vt_model_tick();
+  import "DPI-C" function int vt_model_epoch();
+  import "DPI-C" function int vt_model_window_open();
+  import "DPI-C" function int unsigned vt_model_counter(input int set, input int index);
+
+  // constants of the software register header
+  import "DPI-C" function int vt_tb_const(input string name);
+
+  // Condition word bits
+  localparam int CondTkr = 0;
+  localparam int CondRoi = 1;
+  localparam int CondCalLo = 2;
+  localparam int CondCalHi = 3;
+  localparam int CondCno = 4;
+  localparam int CondPeriodic = 5;
+  localparam int CondSolicited = 6;
+  localparam int CondExternal = 7;
+
+  // Clock period in time units
+  localparam int Period = 4;
+
+  function automatic int trk_chan(int tower, int pair, int plane);
+    return (tower * Pairs + pair) * 2 + plane;
+  endfunction
+
+  // xorshift64* generator
+  class vt_rng;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 1;
+      void'(next());
+    endfunction
+
+    function longint unsigned next();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return state * 64'd2685821657736338717;
+    endfunction
+
+    function int unsigned below(int unsigned n);
+      longint unsigned x;
+      if (n == 0) return 0;
+      x = next() >> 32;
+      return int'(x % longint'(n));
+    endfunction
+
+    function int range(int lo, int hi);
+      return lo + int'(below(hi - lo + 1));
+    endfunction
+
+    function real uniform();
+      return real'(next() >> 11) / 9007199254740992.0;
+    endfunction
+
+    function bit chance(real p);
+      return uniform() < p;
+    endfunction
+
+    // Exponential gap for Poisson arrivals, at least one tick
+    function int gap(real mean);
+      real u;
+      u = 1.0 - uniform();
+      return int'(-mean * $ln(u)) + 1;
+    endfunction
+  endclass
+
+  // Configuration image, kept the way software writes it
+  class vt_image;
+    bit [31:0] word[512];
+
+    function new();
+      set_default();
+    endfunction
+
+    static function bit listed(int a);
+      if (a >= 0 && a <= 3) return 1;
+      if (a >= 'h010 && a <= 'h013) return 1;
+      if (a >= 'h020 && a < 'h020 + Towers) return 1;
+      if (a >= 'h030 && a <= 'h03F) return 1;
+      if (a >= 'h040 && a < 'h040 + MaskWords) return 1;
+      if (a >= 'h080 && a < 'h080 + DelayWords) return 1;
+      if (a >= 'h100 && a < 'h180 + Towers * TileWords) return 1;
+      return 0;
+    endfunction
+
+    static function bit is_ecc(int a);
+      return a >= 'h100 && a < 'h180 + Towers * TileWords;
+    endfunction
+
+    function void set_default();
+      foreach (word[a]) word[a] = 0;
+      word['h000] = 32'h000F_03C0;
+      word['h001] = 0;
+      word['h002] = 1;
+      word['h003] = 32'h0000_0F01;
+      for (int c = 0; c < 4; c++) word['h010 + c] = 32'h001F_F210;
+      for (int t = 0; t < Towers; t++) word['h020 + t] = 32'h0006_0000;
+      for (int w = 'h100; w < 'h180; w++) word[w] = 32'h0001_0001;
+    endfunction
+
+    function vt_image copy();
+      vt_image c = new();
+      c.word = word;
+      return c;
+    endfunction
+
+    // CRC-32 of the image, reflected, as zlib computes it
+    function bit [31:0] crc();
+      bit [31:0] c = 32'hFFFF_FFFF;
+      for (int a = 0; a < 512; a++) begin
+        if (!listed(a)) continue;
+        for (int b = 0; b < 4; b++) begin
+          c ^= 32'(word[a][8*b+:8]);
+          for (int k = 0; k < 8; k++) c = c[0] ? ((c >> 1) ^ 32'hEDB8_8320) : (c >> 1);
+        end
+      end
+      return ~c;
+    endfunction
+
+    // Field accessors
+    function int window();
+      int l = int'(word['h000][15:0]);
+      return l < 64 ? 64 : l;
+    endfunction
+
+    function void set_window(int l);
+      word['h000][15:0] = 16'(l);
+    endfunction
+
+    function void set_busy_enables(bit [3:0] en);
+      word['h000][19:16] = en;
+    endfunction
+
+    function void set_menu(bit [7:0] request_mask, bit [3:0] spares);
+      word['h003] = {20'h0, spares, request_mask};
+    endfunction
+
+    function void set_class(int cls, int stretch, int filter, int stale);
+      word['h010 + cls] = {11'h0, 9'(stale), 1'b0, 2'(filter), 9'(stretch)};
+    endfunction
+
+    function int stretch(int cls);
+      return int'(word['h010 + cls][8:0]);
+    endfunction
+
+    function int filter(int cls);
+      int f = int'(word['h010 + cls][10:9]);
+      return f == 0 ? 1 : f;
+    endfunction
+
+    function void set_tower(int t, bit [15:0] layer_mask, bit or_mode, int run);
+      word['h020 + t] = {12'h0, 3'(run), or_mode, layer_mask};
+    endfunction
+
+    function void set_engine(int e, int prescale, int mode, bit inhibit);
+      word['h030 + e] = {11'h0, inhibit, 4'(mode), 16'(prescale)};
+    endfunction
+
+    function void set_mask(int chan, bit m);
+      word['h040 + chan / 32][chan % 32] = m;
+    endfunction
+
+    function bit masked(int chan);
+      return word['h040 + chan / 32][chan % 32];
+    endfunction
+
+    function void set_delay(int chan, int d);
+      word['h080 + chan / 8][4*(chan%8)+:4] = 4'(d);
+    endfunction
+
+    function int delay(int chan);
+      return int'(word['h080 + chan / 8][4*(chan%8)+:4]);
+    endfunction
+
+    function void set_entry(int w, bit [15:0] engines);
+      word['h100 + w / 2][16*(w%2)+:16] = engines;
+    endfunction
+
+    function void set_map(int t, int tile, bit v);
+      word['h180 + t * TileWords + tile / 32][tile % 32] = v;
+    endfunction
+
+    function bit map_bit(int t, int tile);
+      return word['h180 + t * TileWords + tile / 32][tile % 32];
+    endfunction
+
+    function int class_of(int chan);
+      if (chan < ChanLo) return 0;
+      if (chan < ChanHi) return 1;
+      if (chan < ChanExt) return 2;
+      return 3;
+    endfunction
+
+    // Random legal settings; the knobs keep windows and stretches short enough for a test
+    function void randomize_legal(vt_rng rng, int lmin, int lmax, real delay_prob, real mask_prob);
+      set_default();
+      set_window(rng.range(lmin, lmax));
+      set_busy_enables(4'(rng.below(16)));
+      word['h001] = rng.below(1024);
+      word['h002] = rng.chance(0.4) ? 0 : rng.range(3, 12);
+      set_menu(8'(rng.below(256)) | (rng.chance(0.85) ? 8'h01 : 8'h00) | 8'h04,
+               4'(rng.below(16)));
+      set_class(0, rng.range(8, 60), rng.below(4), rng.below(512));
+      set_class(1, rng.range(4, 60), rng.below(4), rng.below(512));
+      set_class(2, rng.range(4, 60), rng.below(4), rng.below(512));
+      set_class(3, rng.range(2, 60), rng.below(4), rng.below(512));
+      for (int t = 0; t < Towers; t++) begin
+        bit [15:0] lm = 0;
+        if (rng.chance(0.2)) lm[rng.below(Pairs)] = 1'b1;
+        set_tower(t, lm, rng.chance(0.2), rng.below(8));
+      end
+      for (int e = 0; e < 16; e++)
+        set_engine(e, rng.chance(0.6) ? 0 : rng.range(1, 4), rng.below(16), rng.chance(0.15));
+      for (int c = 0; c < NumLines; c++) begin
+        if (rng.chance(mask_prob)) set_mask(c, 1'b1);
+        if (rng.chance(delay_prob)) set_delay(c, rng.below(16));
+      end
+      for (int w = 0; w < 256; w++) begin
+        bit [15:0] set = 0;
+        for (int e = 0; e < 16; e++) if (rng.chance(0.2)) set[e] = 1'b1;
+        if (set == 0 && rng.chance(0.9)) set[rng.below(16)] = 1'b1;
+        set_entry(w, set);
+      end
+      for (int t = 0; t < Towers; t++) begin
+        int n = rng.range(1, 3);
+        for (int i = 0; i < n; i++) set_map(t, rng.below(Tiles), 1'b1);
+      end
+    endfunction
+
+    // Route one condition word to a plain engine: lowest in its set, not inhibited, no prescale
+    function void make_plain(int cond_word, int engine);
+      set_entry(cond_word, 16'(1 << engine));
+      word['h030 + engine][15:0] = 0;
+      word['h030 + engine][20] = 1'b0;
+    endfunction
+  endclass
+
+  // Line, PPS and busy levels built from scheduled pulses
+  class vt_lines;
+    localparam int PpsChan = NumLines;
+    localparam int BusyChan = NumLines + 1;
+    localparam int AllChans = NumLines + 1 + BusyLines;
+
+    int unsigned count[AllChans];
+    int sched[longint][$];
+    int noisy[$];
+    real noise_prob;
+    vt_rng rng;
+    lines_t level;
+    bit pps;
+    bit [BusyLines-1:0] busy;
+
+    function new(vt_rng rng);
+      this.rng = rng;
+      noise_prob = 0.0;
+    endfunction
+
+    // Pulse present at capture edges start to start+len-1
+    function void pulse(int chan, longint start, int len);
+      if (len <= 0) return;
+      sched[start].push_back(chan * 2 + 1);
+      sched[start+len].push_back(chan * 2);
+    endfunction
+
+    function void clear();
+      sched.delete();
+      noisy.delete();
+      foreach (count[c]) count[c] = 0;
+      level = '0;
+      pps = 0;
+      busy = 0;
+    endfunction
+
+    // Levels present at capture edge cyc
+    function void advance(longint cyc);
+      int now[$];
+      foreach (noisy[i])
+        if (rng.chance(noise_prob)) pulse(noisy[i], cyc, rng.range(1, 3));
+      if (!sched.exists(cyc)) return;
+      now = sched[cyc];
+      foreach (now[i]) begin
+        int chan = now[i] >> 1;
+        if (now[i] & 1) count[chan]++;
+        else if (count[chan] > 0) count[chan]--;
+        if (chan < NumLines) level[chan] = count[chan] != 0;
+        else if (chan == PpsChan) pps = count[chan] != 0;
+        else busy[chan-BusyChan] = count[chan] != 0;
+      end
+      sched.delete(cyc);
+    endfunction
+  endclass
+
+  // AXI4-Stream sink with random ready
+  class vt_sink;
+    string name;
+    int beats_per_item;
+    vt_rng rng;
+    real ready_prob;
+    bit hold_off;
+    bit ready;
+    bit [63:0] beats[$];
+    item_t done_items[$];
+    bit stalled;
+    bit [63:0] stall_data;
+    bit stall_last;
+    longint valid_ticks;
+    longint hs_beats;
+    longint items;
+    bit presented_first;
+
+    function new(string name, int beats_per_item, vt_rng rng);
+      this.name = name;
+      this.beats_per_item = beats_per_item;
+      this.rng = rng;
+      ready_prob = 1.0;
+    endfunction
+
+    function void draw();
+      if (hold_off) ready = 0;
+      else if (ready_prob >= 1.0) ready = 1;
+      else ready = rng.chance(ready_prob);
+    endfunction
+
+    function void flush();
+      beats.delete();
+      done_items.delete();
+      stalled = 0;
+      presented_first = 0;
+    endfunction
+  endclass
+
+  class vt_apb_txn;
+    bit write;
+    int addr;
+    bit [31:0] data;
+    bit [3:0] strb;
+    bit [31:0] rdata;
+    bit err;
+    bit done;
+    bit aborted;
+    int waits;
+    longint tick;
+    bit check;  // compare against the model
+  endclass
+
+  typedef class vt_env;
+
+  // Test base
+  class vt_test;
+    vt_env env;
+    string name;
+
+    function new(vt_env env, string name);
+      this.env = env;
+      this.name = name;
+    endfunction
+
+    virtual task run();
+    endtask
+  endclass
+
+  // Drivers, monitors and scoreboard around the model
+  class vt_env;
+    virtual vt_tb_if vif;
+    vt_rng rng;
+    vt_lines lines;
+    vt_sink acc;
+    vt_sink rec;
+    vt_image staged;
+    vt_image active;
+    vt_image lastgood;
+
+    // time
+    longint cyc;
+    longint tick;
+    longint tick0_edge;
+    bit in_reset;
+    int high_edges;
+    longint max_ticks;
+    event tick_ev;
+
+    // captured inputs of the current tick
+    lines_t cap_lines;
+    bit cap_pps;
+    bit [BusyLines-1:0] cap_busy;
+
+    // APB
+    vt_apb_txn apb_q[$];
+    vt_apb_txn apb_cur;
+    int apb_state;
+    int reg_cache[string];
+
+    // scoreboard
+    int errors;
+    int max_errors;
+    longint accepts;
+    longint last_accept;
+    int unsigned next_msg_seq;
+    int unsigned next_rec_seq;
+    item_t exp_msg[$];
+    longint exp_msg_due[$];
+    item_t exp_rec[$];
+    longint exp_rec_due[$];
+    longint msg_last_hs_tick;
+    longint rec_last_hs_tick;
+    bit exp_acc[longint];
+    bit strict_accepts;
+    longint quiet_until;
+    int epoch_seen;
+    int window_floor;
+    item_t last_msg;
+    item_t last_rec;
+
+    // snapshot bookkeeping
+    longint snap_tick[int];
+
+    // cover
+    bit [7:0] cov_cond;
+    bit [3:0] cov_engine;
+    bit [3:0] cov_mode;
+    int cov_error;
+    int cov_class;
+
+    covergroup cg_msg;
+      cp_tkr: coverpoint cov_cond[CondTkr];
+      cp_roi: coverpoint cov_cond[CondRoi];
+      cp_cal_lo: coverpoint cov_cond[CondCalLo];
+      cp_cal_hi: coverpoint cov_cond[CondCalHi];
+      cp_cno: coverpoint cov_cond[CondCno];
+      cp_periodic: coverpoint cov_cond[CondPeriodic];
+      cp_solicited: coverpoint cov_cond[CondSolicited];
+      cp_external: coverpoint cov_cond[CondExternal];
+      cp_engine: coverpoint cov_engine;
+      cp_mode: coverpoint cov_mode;
+      x_tkr_roi: cross cp_tkr, cp_roi;
+    endgroup
+
+    covergroup cg_cmd;
+      cp_error: coverpoint cov_error {
+        bins none = {0};
+        bins crc = {1};
+        bins staging_ecc = {2};
+        bins bad_command = {3};
+        bins bad_key = {4};
+        bins not_armed = {5};
+        bins busy = {6};
+        bins no_lastgood = {7};
+        bins lastgood_ecc = {8};
+      }
+    endgroup
+
+    covergroup cg_class;
+      cp_class: coverpoint cov_class {
+        bins live = {0};
+        bins window = {1};
+        bins busy = {2};
+        bins fifo = {3};
+        bins configuration = {4};
+        bins lost_window = {5};
+        bins lost_busy = {6};
+        bins lost_fifo = {7};
+      }
+    endgroup
+
+    function new(virtual vt_tb_if vif, longint unsigned seed);
+      this.vif = vif;
+      rng = new(seed);
+      lines = new(rng);
+      acc = new("acc", 2, rng);
+      rec = new("rec", 8, rng);
+      staged = new();
+      active = new();
+      lastgood = new();
+      max_errors = 10;
+      max_ticks = 2_000_000;
+      in_reset = 1;
+      last_accept = -1;
+      window_floor = 64;
+      cg_msg = new();
+      cg_cmd = new();
+      cg_class = new();
+    endfunction
+
+    // Reporting
+    function void err(string msg);
+      errors++;
+      $display("ERROR tick %0d: %s", tick, msg);
+      if (errors >= max_errors) begin
+        $display("TEST FAILED (%0d errors)", errors);
+        $fatal(1, "too many errors");
+      end
+    endfunction
+
+    function void note(string msg);
+      $display("[tick %0d] %s", tick, msg);
+    endfunction
+
+    function longint edge_of(longint t);
+      return tick0_edge + t;
+    endfunction
+
+    // Register offsets and codes from the software header
+    function int c(string name);
+      if (!reg_cache.exists(name)) begin
+        int v = vt_tb_const(name);
+        if (v == -1) $fatal(1, "register header has no constant %s", name);
+        reg_cache[name] = v;
+      end
+      return reg_cache[name];
+    endfunction
+
+    // The header's image layout and snapshot order must be the ones the images here are built with
+    function void check_header();
+      string names[$] = '{"IMG_TRK_BASE", "IMG_ENGINE_BASE", "IMG_MASK_BASE", "IMG_DELAY_BASE", "IMG_TABLE_BASE",
+                          "IMG_MAP_BASE", "IN_FILTER_MASK", "IN_STALE_MASK", "TRK_RUN_LEN_MASK", "ENGINE_INHIBIT",
+                          "SNAP_LIVE", "SNAP_DEAD_WINDOW", "SNAP_DEAD_BUSY", "SNAP_DEAD_FIFO", "SNAP_DEAD_CONFIG",
+                          "SNAP_LOST_WINDOW", "SNAP_LOST_BUSY", "SNAP_LOST_FIFO"};
+      int values[$] = '{'h020, 'h030, 'h040, 'h080, 'h100, 'h180, 'h600, 'h1F_F000, 'hE_0000, 'h10_0000,
+                        8, 12, 16, 20, 24, 28, 32, 36};
+      foreach (names[i])
+        if (c(names[i]) != values[i]) err($sformatf("register header gives %s = 0x%0h, expected 0x%0h", names[i], c(names[i]), values[i]));
+    endfunction
+
+    // Per-cycle loop: edge bookkeeping, drive at the falling edge, check before the next edge
+    task run();
+      vif.rst_n = 0;
+      drive_idle();
+      forever begin
+        @(posedge vif.clk);
+        cyc++;
+        if (vif.rst_n !== 1'b1) begin
+          high_edges = 0;
+          in_reset = 1;
+        end else begin
+          high_edges++;
+          if (in_reset && high_edges == 2) begin
+            in_reset = 0;
+            tick = 0;
+            tick0_edge = cyc;
+          end else if (!in_reset) tick++;
+        end
+        if (!in_reset && tick > max_ticks) begin
+          $display("TEST FAILED (watchdog at tick %0d)", tick);
+          $fatal(1, "watchdog");
+        end
+        #(Period / 2);
+        drive();
+        #(Period / 4);
+        if (in_reset) check_reset_outputs();
+        else check_tick();
+        ->tick_ev;
+      end
+    endtask
+
+    function void drive_idle();
+      vif.trk = '0;
+      vif.acd_lo = '0;
+      vif.acd_hi = '0;
+      vif.ext = '0;
+      vif.pps = 0;
+      vif.fe_busy = 0;
+      vif.acc_tready = 0;
+      vif.rec_tready = 0;
+      vif.psel = 0;
+      vif.penable = 0;
+      vif.pwrite = 0;
+      vif.paddr = 0;
+      vif.pwdata = 0;
+      vif.pstrb = 0;
+      vif.pprot = 0;
+    endfunction
+
+    function void drive();
+      lines_t l;
+      cap_lines = lines.level;
+      cap_pps = lines.pps;
+      cap_busy = lines.busy;
+      lines.advance(cyc + 1);
+      l = lines.level;
+      vif.trk = l[TrkLines-1:0];
+      vif.acd_lo = l[ChanLo+:Tiles];
+      vif.acd_hi = l[ChanHi+:Tiles];
+      vif.ext = l[ChanExt+:ExtLines];
+      vif.pps = lines.pps;
+      vif.fe_busy = lines.busy;
+      acc.draw();
+      rec.draw();
+      vif.acc_tready = acc.ready;
+      vif.rec_tready = rec.ready;
+      drive_apb();
+    endfunction
+
+    function void drive_apb();
+      if (vif.rst_n !== 1'b1) begin
+        vif.psel = 0;
+        vif.penable = 0;
+        return;
+      end
+      if (apb_state == 2) return;
+      if (apb_state == 1) begin
+        vif.penable = 1;
+        apb_state = 2;
+        return;
+      end
+      if (apb_q.size() != 0) begin
+        apb_cur = apb_q.pop_front();
+        vif.psel = 1;
+        vif.penable = 0;
+        vif.pwrite = apb_cur.write;
+        vif.paddr = 16'(apb_cur.addr);
+        vif.pwdata = apb_cur.write ? apb_cur.data : rng.next() >> 32;
+        vif.pstrb = apb_cur.write ? apb_cur.strb : 4'(rng.below(16));
+        vif.pprot = 3'(rng.below(8));
+        apb_state = 1;
+      end else begin
+        vif.psel = 0;
+        vif.penable = 0;
+        vif.paddr = 16'(rng.below(65536));
+      end
+    endfunction
+
+    function void check_reset_outputs();
+      if (vif.pready !== 1'b0) err("pready_o not low in reset");
+      if (vif.acc_tvalid !== 1'b0) err("acc_tvalid_o not low in reset");
+      if (vif.rec_tvalid !== 1'b0) err("rec_tvalid_o not low in reset");
+      if (vif.trig_accept !== 1'b0) err("trig_accept_o not low in reset");
+      if (vif.irq !== 1'b0) err("irq_o not low in reset");
+      // a transfer in progress across the reset is dropped
+      if (apb_state != 0 && vif.rst_n !== 1'b1) begin
+        apb_cur.done = 1;
+        apb_cur.aborted = 1;
+        apb_state = 0;
+      end
+    endfunction
+
+    // Stream monitor: AXI4-Stream rules, beat assembly; returns the last-beat handshake
+    function bit observe(vt_sink s, bit valid_in, bit [63:0] data, bit last, ref bit started);
+      bit hs;
+      started = 0;
+      if (valid_in === 1'bx || valid_in === 1'bz) err($sformatf("%s_tvalid_o unknown", s.name));
+      if (s.stalled) begin
+        if (valid_in !== 1'b1) err($sformatf("%s_tvalid_o dropped while stalled", s.name));
+        else if (data !== s.stall_data || last !== s.stall_last)
+          err($sformatf("%s tdata/tlast changed while stalled", s.name));
+      end
+      s.stalled = 0;
+      if (valid_in !== 1'b1) return 0;
+      s.valid_ticks++;
+      if (!s.presented_first) begin
+        started = 1;
+        s.presented_first = 1;
+      end
+      if (!s.ready) begin
+        s.stalled = 1;
+        s.stall_data = data;
+        s.stall_last = last;
+        return 0;
+      end
+      hs = 1;
+      s.hs_beats++;
+      s.beats.push_back(data);
+      if (last !== (s.beats.size() == s.beats_per_item))
+        err($sformatf("%s_tlast_o %0b on beat %0d", s.name, last, s.beats.size() - 1));
+      if (last === 1'b1 || s.beats.size() == s.beats_per_item) begin
+        item_t it = '0;
+        foreach (s.beats[b]) it[64*b+:64] = s.beats[b];
+        s.done_items.push_back(it);
+        s.beats.delete();
+        s.presented_first = 0;
+        s.items++;
+        return last === 1'b1;
+      end
+      return 0;
+    endfunction
+
+    function void check_tick();
+      bit acc_hs, rec_hs, acc_start, rec_start;
+      int exp_accept;
+      bit [63:0] b0, b1;
+      item_t r;
+
+      // streams
+      acc_hs = observe(acc, vif.acc_tvalid, vif.acc_tdata, vif.acc_tlast, acc_start);
+      rec_hs = observe(rec, vif.rec_tvalid, vif.rec_tdata, vif.rec_tlast, rec_start);
+
+      // model tick
+      exp_accept = vt_model_step(cap_lines, int'(cap_pps), int'(cap_busy), int'(acc_hs), int'(rec_hs));
+      if (vt_model_tick() != longint'(tick) + 1 && vt_model_tick() != longint'(tick))
+        err($sformatf("model tick %0d out of step", vt_model_tick()));
+
+      // accept line
+      if (vif.trig_accept !== 1'(exp_accept))
+        err($sformatf("trig_accept_o %b, model %0d", vif.trig_accept, exp_accept));
+      if (exp_acc.exists(tick)) begin
+        if (vif.trig_accept !== 1'b1) err("testbench-predicted accept missing");
+        exp_acc.delete(tick);
+      end else if (strict_accepts && vif.trig_accept === 1'b1) err("accept not predicted by the testbench");
+      if (vif.trig_accept === 1'b1) begin
+        if (last_accept >= 0 && tick - last_accept < window_floor)
+          err($sformatf("accept inside the window of the accept on tick %0d", last_accept));
+        accepts++;
+        last_accept = tick;
+      end
+
+      // APB access phase
+      if (apb_state == 2 && vif.psel && vif.penable) begin
+        if (vif.pready === 1'b1) apb_complete();
+        else if (vif.pready !== 1'b0) err("pready_o unknown");
+        else begin
+          apb_cur.waits++;
+          if (apb_cur.waits == 1 && apb_cur.addr < c("IMG_STAGING"))
+            err($sformatf("APB access to local register 0x%04h with a wait state", apb_cur.addr));
+          if (apb_cur.waits == 9) err($sformatf("APB access to 0x%04h over 8 wait states", apb_cur.addr));
+        end
+      end
+
+      // expected stream contents
+      while (vt_model_pop_msg(b0, b1)) begin
+        exp_msg.push_back({384'h0, b1, b0});
+        exp_msg_due.push_back(tick);
+      end
+      while (vt_model_pop_rec(r)) begin
+        exp_rec.push_back(r);
+        exp_rec_due.push_back(tick);
+      end
+
+      if (acc_start && exp_msg.size() == 0) err("accept message presented before it is due");
+      if (rec_start && exp_rec.size() == 0) err("record presented before it is due");
+      if (acc_hs) msg_last_hs_tick = tick;
+      if (rec_hs) rec_last_hs_tick = tick;
+
+      while (acc.done_items.size() != 0) compare_msg(acc.done_items.pop_front());
+      while (rec.done_items.size() != 0) compare_rec(rec.done_items.pop_front());
+
+      // first-beat bounds when nothing is ahead
+      if (exp_msg.size() != 0 && !acc.presented_first && acc.beats.size() == 0 &&
+          exp_msg_due[0] > msg_last_hs_tick && tick == exp_msg_due[0] + 5)
+        err($sformatf("accept message of tick %0d not presented by A+4", exp_msg_due[0]));
+      if (exp_rec.size() != 0 && !rec.presented_first && rec.beats.size() == 0 &&
+          exp_rec_due[0] > rec_last_hs_tick && tick == exp_rec_due[0] + 5)
+        err($sformatf("record due on tick %0d not presented by A+L+4", exp_rec_due[0]));
+    endfunction
+
+    function void compare_msg(item_t got);
+      item_t want;
+      if (exp_msg.size() == 0) begin
+        err($sformatf("unexpected accept message %h %h", got[127:64], got[63:0]));
+        return;
+      end
+      want = exp_msg.pop_front();
+      void'(exp_msg_due.pop_front());
+      if (got[127:0] != want[127:0])
+        err($sformatf("accept message %h_%h, model %h_%h", got[127:64], got[63:0], want[127:64], want[63:0]));
+      if (got[31:0] != next_msg_seq) err($sformatf("message sequence %0d, next is %0d", got[31:0], next_msg_seq));
+      next_msg_seq = got[31:0] + 1;
+      last_msg = got;
+      cov_cond = got[63:56];
+      cov_engine = got[51:48];
+      cov_mode = got[55:52];
+      cg_msg.sample();
+    endfunction
+
+    function void compare_rec(item_t got);
+      item_t want;
+      if (exp_rec.size() == 0) begin
+        err($sformatf("unexpected record %h", got));
+        return;
+      end
+      want = exp_rec.pop_front();
+      void'(exp_rec_due.pop_front());
+      for (int b = 0; b < 8; b++)
+        if (got[64*b+:64] != want[64*b+:64])
+          err($sformatf("record %0d beat %0d %h, model %h", got[95:64], b, got[64*b+:64], want[64*b+:64]));
+      if (got[95:64] != next_rec_seq) err($sformatf("record sequence %0d, next is %0d", got[95:64], next_rec_seq));
+      next_rec_seq = got[95:64] + 1;
+      last_rec = got;
+    endfunction
+
+    function void apb_complete();
+      int unsigned mdata;
+      int merr;
+      apb_cur.tick = tick;
+      apb_cur.err = vif.pslverr;
+      apb_cur.rdata = vif.prdata;
+      if (apb_cur.write) merr = vt_model_apb_write(apb_cur.addr, apb_cur.data, int'(apb_cur.strb));
+      else merr = vt_model_apb_read(apb_cur.addr, mdata);
+      if (vif.pslverr !== 1'(merr))
+        err($sformatf("APB %s 0x%04h pslverr %b, model %0d", apb_cur.write ? "write" : "read",
+                      apb_cur.addr, vif.pslverr, merr));
+      if (!apb_cur.write && apb_cur.check && vif.prdata !== mdata)
+        err($sformatf("APB read 0x%04h prdata %h, model %h", apb_cur.addr, vif.prdata, mdata));
+      apb_cur.done = 1;
+      apb_state = 0;
+    endfunction
+
+    // Waiting
+    task wait_ticks(longint n);
+      repeat (n) @(tick_ev);
+    endtask
+
+    task wait_tick(longint t);
+      while (in_reset || tick < t) @(tick_ev);
+    endtask
+
+    // Reset asserted now, released after the given number of cycles
+    task reset(int cycles);
+      vif.rst_n = 0;
+      vt_model_reset();
+      in_reset = 1;
+      high_edges = 0;
+      apb_q.delete();
+      if (apb_state != 0) begin
+        apb_cur.done = 1;
+        apb_cur.aborted = 1;
+        apb_state = 0;
+      end
+      acc.flush();
+      rec.flush();
+      exp_msg.delete();
+      exp_msg_due.delete();
+      exp_rec.delete();
+      exp_rec_due.delete();
+      exp_acc.delete();
+      next_msg_seq = 0;
+      next_rec_seq = 0;
+      msg_last_hs_tick = -1;
+      rec_last_hs_tick = -1;
+      accepts = 0;
+      last_accept = -1;
+      snap_tick.delete();
+      staged.set_default();
+      active.set_default();
+      lastgood.set_default();
+      epoch_seen = 0;
+      window_floor = 64;
+      repeat (cycles) @(tick_ev);
+      vif.rst_n = 1;
+    endtask
+
+    task wait_out_of_reset();
+      while (in_reset) @(tick_ev);
+    endtask
+
+    // APB transfers
+    function vt_apb_txn post(bit write, int addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+      vt_apb_txn t = new();
+      t.write = write;
+      t.addr = addr;
+      t.data = data;
+      t.strb = strb;
+      t.check = 1;
+      apb_q.push_back(t);
+      return t;
+    endfunction
+
+    task xfer(bit write, int addr, bit [31:0] data, bit [3:0] strb, output bit [31:0] rdata, output bit slverr);
+      vt_apb_txn t = post(write, addr, data, strb);
+      while (!t.done) @(tick_ev);
+      rdata = t.rdata;
+      slverr = t.err;
+    endtask
+
+    task wr(int addr, bit [31:0] data, output bit slverr);
+      bit [31:0] unused;
+      xfer(1, addr, data, 4'hF, unused, slverr);
+    endtask
+
+    task rd(int addr, output bit [31:0] data);
+      bit slverr;
+      xfer(0, addr, 0, 4'h0, data, slverr);
+    endtask
+
+    task reg_wr(string name, bit [31:0] data);
+      bit slverr;
+      wr(c(name), data, slverr);
+      if (slverr) err($sformatf("write to %s got pslverr", name));
+    endtask
+
+    task reg_rd(string name, output bit [31:0] data);
+      rd(c(name), data);
+    endtask
+
+    // Write access on the given tick exactly; the driver must be idle two ticks before
+    task wr_at(longint access_tick, int addr, bit [31:0] data, output bit slverr);
+      vt_apb_txn t;
+      wait_tick(access_tick - 2);
+      if (tick != access_tick - 2 || apb_state != 0 || apb_q.size() != 0)
+        err("APB driver not free for a timed access");
+      t = post(1, addr, data);
+      while (!t.done) @(tick_ev);
+      if (t.tick != access_tick) err($sformatf("timed access landed on tick %0d, not %0d", t.tick, access_tick));
+      slverr = t.err;
+    endtask
+
+    // Configuration
+    function int status_field(bit [31:0] status, string name);
+      int m = c(name);
+      return int'((status & m) >> $clog2(m & -m));
+    endfunction
+
+    task read_status(output bit [31:0] status);
+      reg_rd("CFG_STATUS", status);
+      cov_error = status_field(status, "CFG_STATUS_ERROR");
+      cg_cmd.sample();
+    endtask
+
+    task stage(vt_image img, bit full = 0);
+      bit slverr;
+      for (int a = 0; a < 512; a++) begin
+        if (!vt_image::listed(a)) continue;
+        if (!full && img.word[a] == staged.word[a]) continue;
+        wr(c("IMG_STAGING") + 4 * a, img.word[a], slverr);
+        if (slverr) err($sformatf("staging write of word 0x%03h got pslverr", a));
+        staged.word[a] = img.word[a];
+      end
+    endtask
+
+    // Arm with the image's CRC and wait for the walk; returns the status word
+    task arm(output bit [31:0] status, input bit [31:0] crc);
+      reg_wr("CFG_CRC", crc);
+      reg_wr("CFG_CMD", c("CMD_ARM"));
+      wait_ticks(2);
+      do begin
+        wait_ticks(16);
+        read_status(status);
+      end while ((status & (c("CFG_STATUS_ARMING") | c("CFG_STATUS_VERIFYING"))) != 0);
+    endtask
+
+    task epoch(output int e);
+      bit [31:0] status;
+      read_status(status);
+      e = status_field(status, "CFG_STATUS_EPOCH");
+    endtask
+
+    // Poll until the epoch moves on from the given value
+    task wait_switch(int from, longint limit = 200_000);
+      bit [31:0] status;
+      longint start = tick;
+      do begin
+        wait_ticks(8);
+        read_status(status);
+        if (tick - start > limit) begin
+          err($sformatf("no switch within %0d ticks", limit));
+          return;
+        end
+      end while (status_field(status, "CFG_STATUS_EPOCH") == from);
+      epoch_seen = status_field(status, "CFG_STATUS_EPOCH");
+    endtask
+
+    // Stage, arm and commit, without waiting for the switch
+    task arm_commit(vt_image img, output bit ok);
+      bit [31:0] status;
+      stage(img);
+      arm(status, img.crc());
+      ok = (status & c("CFG_STATUS_ARMED")) != 0;
+      if (!ok) begin
+        err($sformatf("arm refused, status %h", status));
+        return;
+      end
+      reg_wr("CFG_KEY", c("COMMIT_KEY"));
+    endtask
+
+    task configure(vt_image img);
+      bit ok;
+      int e0;
+      epoch(e0);
+      arm_commit(img, ok);
+      if (!ok) return;
+      wait_switch(e0);
+      take(img);
+    endtask
+
+    // Track the images after a commit switch
+    function void take(vt_image img);
+      lastgood = active;
+      active = img.copy();
+      window_floor = lastgood.window() < active.window() ? lastgood.window() : active.window();
+    endfunction
+
+    function bit [31:0] put(string name, int value);
+      int m = c(name);
+      return (32'(value) << $clog2(m & -m)) & m;
+    endfunction
+
+    // Snapshots: live plus dead equals the elapsed ticks of every interval seen
+    task check_snapshot();
+      bit [31:0] count0, count1;
+      bit [31:0] last[10];
+      bit [31:0] prev[10];
+      do begin
+        reg_rd("SNAP_COUNT", count0);
+        for (int i = 0; i < 10; i++) rd(c("SNAP_LAST") + 4 * i, last[i]);
+        for (int i = 0; i < 10; i++) rd(c("SNAP_PREV") + 4 * i, prev[i]);
+        reg_rd("SNAP_COUNT", count1);
+      end while (count0 != count1);
+      if (count0 == 0) return;
+      snap_tick[int'(count0)] = {last[1], last[0]};
+      if (count0 >= 2) snap_tick[int'(count0) - 1] = {prev[1], prev[0]};
+      check_interval(int'(count0), last);
+      if (count0 >= 2) check_interval(int'(count0) - 1, prev);
+    endtask
+
+    function void check_interval(int n, bit [31:0] set[10]);
+      longint elapsed;
+      longint sum = 0;
+      longint s = {set[1], set[0]};
+      if (n == 1) elapsed = s + 1;
+      else if (snap_tick.exists(n - 1)) elapsed = s - snap_tick[n-1];
+      else return;
+      for (int i = 2; i <= 6; i++) sum += longint'(set[i]);
+      if (sum != elapsed)
+        err($sformatf("snapshot %0d: live plus dead %0d over %0d ticks", n, sum, elapsed));
+      for (int i = 2; i <= 9; i++)
+        if (set[i] != 0) begin
+          cov_class = i - 2;
+          cg_class.sample();
+        end
+    endfunction
+
+    // Stimulus helpers, all times in capture ticks
+    function void pulse_at(int chan, longint t, int len);
+      lines.pulse(chan, edge_of(t), len);
+    endfunction
+
+    function void pps_at(longint t, int len = 4);
+      lines.pulse(vt_lines::PpsChan, edge_of(t), len);
+    endfunction
+
+    function void busy_at(int line, longint t, int len);
+      lines.pulse(vt_lines::BusyChan + line, edge_of(t), len);
+    endfunction
+
+    // Proton crossing a whole tower and the tiles that shadow it
+    function void proton(int t, longint at);
+      int len = rng.range(3, 6);
+      for (int p = 0; p < Pairs; p++)
+        for (int q = 0; q < 2; q++) pulse_at(trk_chan(t, p, q), at + rng.below(2), len);
+      for (int i = 0; i < Tiles; i++)
+        if (active.map_bit(t, i)) pulse_at(ChanLo + i, at + rng.below(3), len);
+    endfunction
+
+    // Gamma converting inside the tower, no shield hit
+    function void gamma(int t, longint at);
+      int start = rng.range(1, Pairs - 4);
+      int len = rng.range(3, 6);
+      for (int p = start; p < Pairs; p++)
+        for (int q = 0; q < 2; q++) pulse_at(trk_chan(t, p, q), at + rng.below(2), len);
+    endfunction
+
+    // Calorimeter backsplash: CAL lines first, shield tiles late inside the window
+    function void backsplash(longint at);
+      int late = rng.range(20, active.window() - 10);
+      pulse_at(ChanExt + 0, at, rng.range(3, 8));
+      if (rng.chance(0.5)) pulse_at(ChanExt + 1, at + rng.below(3), rng.range(3, 8));
+      if (rng.chance(0.5)) gamma(rng.below(Towers), at);
+      repeat (rng.range(1, 6)) pulse_at(ChanLo + rng.below(Tiles), at + late + rng.below(8), rng.range(3, 6));
+    endfunction
+
+    // Heavy ion: a track and many high-threshold tiles
+    function void heavy_ion(longint at);
+      int t = rng.below(Towers);
+      proton(t, at);
+      repeat (rng.range(8, Tiles / 2)) begin
+        int i = rng.below(Tiles);
+        pulse_at(ChanHi + i, at + rng.below(2), rng.range(3, 6));
+        pulse_at(ChanLo + i, at + rng.below(2), rng.range(3, 6));
+      end
+    endfunction
+
+    function void external(longint at);
+      pulse_at(ChanExt + rng.range(2, 7), at, rng.range(3, 6));
+    endfunction
+
+    function void random_event(longint at);
+      case (rng.below(6))
+        0, 1: proton(rng.below(Towers), at);
+        2: gamma(rng.below(Towers), at);
+        3: backsplash(at);
+        4: heavy_ion(at);
+        default: external(at);
+      endcase
+    endfunction
+
+    function void add_noise(int channels, real prob);
+      lines.noise_prob = prob;
+      repeat (channels) lines.noisy.push_back(rng.below(NumLines));
+    endfunction
+
+    // Poisson event traffic with the given mean gap, until the given tick
+    task traffic(real mean_gap, longint stop_tick);
+      longint t = tick + rng.gap(mean_gap);
+      while (t < stop_tick) begin
+        wait_tick(t - 4);
+        random_event(t);
+        t += rng.gap(mean_gap);
+      end
+    endtask
+
+    // Single-line probe with its accept predicted by the testbench
+    function longint probe_ext(int line, longint at, bit predict = 1);
+      int chan = ChanExt + line;
+      longint a = at + active.delay(chan);
+      pulse_at(chan, at, active.filter(3) + rng.below(3));
+      if (predict) exp_acc[a + 40] = 1;
+      return a + 40;
+    endfunction
+
+    // Tower track with all lines captured together; accept at the first aligned tick of a full run
+    function longint probe_tower(int t, longint at, bit predict = 1);
+      int len = active.filter(0) + rng.below(3);
+      int run_length = int'(active.word['h020 + t][19:17]);
+      bit [15:0] lm = active.word['h020 + t][15:0];
+      bit or_mode = active.word['h020 + t][16];
+      longint best = -1;
+      longint hit[Pairs];
+      run_length = run_length < 2 ? 2 : (run_length > 4 ? 4 : run_length);
+      for (int p = 0; p < Pairs; p++) begin
+        longint ex = at + active.delay(trk_chan(t, p, 0));
+        longint ey = at + active.delay(trk_chan(t, p, 1));
+        for (int q = 0; q < 2; q++) pulse_at(trk_chan(t, p, q), at, len);
+        hit[p] = lm[p] ? -1 : (or_mode ? (ex < ey ? ex : ey) : (ex > ey ? ex : ey));
+      end
+      for (int p = 0; p + run_length <= Pairs; p++) begin
+        longint m = 0;
+        bit ok = 1;
+        for (int k = p; k < p + run_length; k++) begin
+          if (hit[k] < 0) ok = 0;
+          else if (hit[k] > m) m = hit[k];
+        end
+        if (ok && (best < 0 || m < best)) best = m;
+      end
+      if (best < 0) return -1;
+      if (predict) exp_acc[best + 40] = 1;
+      return best + 40;
+    endfunction
+
+    // Let everything in flight finish, then check the counts
+    task drain(longint limit = 400_000);
+      longint start = tick;
+      acc.hold_off = 0;
+      rec.hold_off = 0;
+      acc.ready_prob = 1.0;
+      rec.ready_prob = 1.0;
+      lines.noise_prob = 0.0;
+      wait_ticks(80);
+      while (vt_model_window_open() || exp_msg.size() != 0 || exp_rec.size() != 0 ||
+             acc.beats.size() != 0 || rec.beats.size() != 0) begin
+        wait_ticks(16);
+        if (tick - start > limit) begin
+          err("streams did not drain");
+          break;
+        end
+      end
+      wait_ticks(16);
+      if (exp_acc.size() != 0) err($sformatf("%0d testbench-predicted accepts never checked", exp_acc.size()));
+      if (acc.items != rec.items || longint'(next_msg_seq) != accepts || longint'(next_rec_seq) != accepts)
+        err($sformatf("accepts %0d, messages %0d (next %0d), records %0d (next %0d)", accepts,
+                      acc.items, next_msg_seq, rec.items, next_rec_seq));
+    endtask
+
+    function void report(string name);
+      $display("%s: %0d ticks, %0d accepts, %0d messages, %0d records, %0d errors", name, tick, accepts,
+               acc.items, rec.items, errors);
+      if (errors == 0) $display("TEST PASSED");
+      else begin
+        $display("TEST FAILED");
+        $fatal(1, "%0d errors", errors);
+      end
+    endfunction
+  endclass
+
+  `include "vt_tb_tests.svh"
+
+endpackage
+
+// verilator lint_on WIDTHEXPAND
+// verilator lint_on WIDTHTRUNC

@@ -1,0 +1,119 @@
+/* Register header constants for the testbench */
+
+#include <string.h>
+
+#include "../../sw/vt_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+int vt_tb_const(const char *name);
+
+struct vt_tb_named {
+  const char *name;
+  unsigned value;
+};
+
+static const struct vt_tb_named vt_tb_table[] = {
+    /* local registers */
+    {"ID", VT_REG_ID},
+    {"BUILD", VT_REG_BUILD},
+    {"CFG_CMD", VT_REG_CFG_CMD},
+    {"CFG_KEY", VT_REG_CFG_KEY},
+    {"CFG_CRC", VT_REG_CFG_CRC},
+    {"CFG_BOUND", VT_REG_CFG_BOUND},
+    {"CFG_STATUS", VT_REG_CFG_STATUS},
+    {"CFG_LAST_CRC", VT_REG_CFG_LAST_CRC},
+    {"SCRUB_CTRL", VT_REG_SCRUB_CTRL},
+    {"SCRUB_STATUS", VT_REG_SCRUB_STATUS},
+    {"INJ_DATA", VT_REG_INJ_DATA},
+    {"INJ_CHECK", VT_REG_INJ_CHECK},
+    {"INJ_CTRL", VT_REG_INJ_CTRL},
+    {"TIME_LO", VT_REG_TIME_LO},
+    {"TIME_HI", VT_REG_TIME_HI},
+    {"FLY_PERIOD", VT_REG_FLY_PERIOD},
+    {"TIME_STATUS", VT_REG_TIME_STATUS},
+    {"SNAP_COUNT", VT_REG_SNAP_COUNT},
+    {"SNAP_LAST", VT_REG_SNAP_LAST},
+    {"SNAP_PREV", VT_REG_SNAP_PREV},
+    {"EVT_SEQ", VT_REG_EVT_SEQ},
+    {"EVT_LEVEL", VT_REG_EVT_LEVEL},
+    {"IRQ_STATUS", VT_REG_IRQ_STATUS},
+    {"IRQ_ENABLE", VT_REG_IRQ_ENABLE},
+    {"IMG_STAGING", VT_IMG_STAGING},
+    {"IMG_ACTIVE", VT_IMG_ACTIVE},
+    {"IMG_LASTGOOD", VT_IMG_LASTGOOD},
+
+    /* commands */
+    {"CMD_ARM", VT_CMD_ARM},
+    {"CMD_DISARM", VT_CMD_DISARM},
+    {"CMD_ROLLBACK", VT_CMD_ROLLBACK},
+    {"COMMIT_KEY", VT_COMMIT_KEY},
+
+    /* CFG_STATUS fields */
+    {"CFG_STATUS_ARMED", VT_STATUS_ARMED},
+    {"CFG_STATUS_ARMING", VT_STATUS_ARMING},
+    {"CFG_STATUS_PENDING", VT_STATUS_PENDING},
+    {"CFG_STATUS_HOLD", VT_STATUS_HOLD},
+    {"CFG_STATUS_LG_VALID", VT_STATUS_LASTGOOD_VALID},
+    {"CFG_STATUS_ACTIVE_DBE", VT_STATUS_ACTIVE_DERR},
+    {"CFG_STATUS_VERIFYING", VT_STATUS_VERIFYING},
+    {"CFG_STATUS_LOCKED", VT_STATUS_LOCKED},
+    {"CFG_STATUS_ERROR", VT_STATUS_ERROR_MASK},
+    {"CFG_STATUS_EPOCH", VT_STATUS_EPOCH_MASK},
+    {"ERR_NO_LASTGOOD", VT_ERR_NO_LASTGOOD},
+
+    /* scrubber and injection */
+    {"SCRUB_FIXED", VT_SCRUB_FIXED_MASK},
+    {"SCRUB_FAILED", VT_SCRUB_FAILED_MASK},
+    {"INJ_CTRL_ADDR", VT_INJ_ADDR_MASK},
+    {"INJ_CTRL_IMAGE", VT_INJ_IMAGE_MASK},
+    {"INJ_CTRL_START", VT_INJ_START},
+    {"IMAGE_ACTIVE", VT_IMAGE_ACTIVE},
+    {"IMAGE_LASTGOOD", VT_IMAGE_LASTGOOD},
+
+    /* time and snapshots */
+    {"TIME_STATUS_FLYWHEEL", VT_TIME_STATUS_FLYWHEEL},
+    {"SNAP_LIVE", VT_SNAP_LIVE},
+    {"SNAP_DEAD_WINDOW", VT_SNAP_DEAD_WINDOW},
+    {"SNAP_DEAD_BUSY", VT_SNAP_DEAD_BUSY},
+    {"SNAP_DEAD_FIFO", VT_SNAP_DEAD_FIFO},
+    {"SNAP_DEAD_CONFIG", VT_SNAP_DEAD_CONFIG},
+    {"SNAP_LOST_WINDOW", VT_SNAP_LOST_WINDOW},
+    {"SNAP_LOST_BUSY", VT_SNAP_LOST_BUSY},
+    {"SNAP_LOST_FIFO", VT_SNAP_LOST_FIFO},
+
+    /* interrupts */
+    {"IRQ_SWITCH", VT_IRQ_SWITCH},
+    {"IRQ_CMD_ERR", VT_IRQ_CMD_ERR},
+    {"IRQ_ACTIVE_ECC", VT_IRQ_ACTIVE_ECC},
+    {"IRQ_LASTGOOD_ECC", VT_IRQ_LASTGOOD_ECC},
+    {"IRQ_FALLBACK", VT_IRQ_FALLBACK},
+    {"IRQ_SCRUB_FIX", VT_IRQ_SCRUB_FIX},
+    {"IRQ_ALL", VT_IRQ_ALL},
+
+    /* image layout, checked against the testbench's own */
+    {"IMG_TRK_BASE", VT_IMG_TRK_BASE},
+    {"IMG_ENGINE_BASE", VT_IMG_ENGINE_BASE},
+    {"IMG_MASK_BASE", VT_IMG_MASK_BASE},
+    {"IMG_DELAY_BASE", VT_IMG_DELAY_BASE},
+    {"IMG_TABLE_BASE", VT_IMG_TABLE_BASE},
+    {"IMG_MAP_BASE", VT_IMG_MAP_BASE},
+    {"IN_FILTER_MASK", VT_IN_FILTER_MASK},
+    {"IN_STALE_MASK", VT_IN_STALE_MASK},
+    {"TRK_RUN_LEN_MASK", VT_TRK_RUN_LEN_MASK},
+    {"ENGINE_INHIBIT", VT_ENGINE_INHIBIT},
+};
+
+/* Look a constant up by name; -1 when the header has none of that name */
+int vt_tb_const(const char *name) {
+  unsigned i;
+  for (i = 0; i < sizeof vt_tb_table / sizeof vt_tb_table[0]; i++)
+    if (strcmp(vt_tb_table[i].name, name) == 0) return (int)vt_tb_table[i].value;
+  return -1;
+}
+
+#ifdef __cplusplus
+}
+#endif

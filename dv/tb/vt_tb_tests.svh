@@ -1,0 +1,797 @@
+// Tests
+
+// Common steps of the tests
+class vt_base_test extends vt_test;
+  function new(vt_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  function int arg(string name, int fallback);
+    int v;
+    if ($value$plusargs({name, "=%d"}, v)) return v;
+    return fallback;
+  endfunction
+
+  // Random legal image whose CAL_LO, CAL_HI and TKR words each reach a plain engine
+  function vt_image probe_image(int lmin, int lmax, real delay_prob);
+    vt_image img = new();
+    img.randomize_legal(env.rng, lmin, lmax, delay_prob, 0.0);
+    img.set_menu(img.word['h003][7:0] | 8'h0D, img.word['h003][11:8]);
+    img.set_class(0, env.rng.range(16, 80), env.rng.below(4), env.rng.below(512));
+    img.set_class(3, env.rng.range(4, 40), env.rng.below(4), env.rng.below(512));
+    img.make_plain('h01, env.rng.below(16));
+    img.make_plain('h04, env.rng.below(16));
+    img.make_plain('h08, env.rng.below(16));
+    return img;
+  endfunction
+
+  // Quiet image for the corner cases: short stretches, no delays, plain engine 0
+  function vt_image plain_image(int window, bit [7:0] request_mask);
+    vt_image img = new();
+    img.set_window(window);
+    img.set_menu(request_mask, 4'h0);
+    img.set_class(0, 20, 1, 511);
+    img.set_class(1, 8, 1, 511);
+    img.set_class(2, 8, 1, 511);
+    img.set_class(3, 4, 1, 511);
+    for (int w = 0; w < 256; w++) img.set_entry(w, 16'h0001);
+    for (int t = 0; t < Towers; t++) img.set_map(t, (3 * t + 1) % Tiles, 1'b1);
+    return img;
+  endfunction
+
+  // Arm now and commit with an access on tick w, so a quiet switch lands on w + 1
+  task commit_at(vt_image img, longint w);
+    bit [31:0] status;
+    bit slverr;
+    env.stage(img);
+    env.arm(status, img.crc());
+    if ((status & env.c("CFG_STATUS_ARMED")) == 0) env.err($sformatf("arm refused, status %h", status));
+    if (env.tick > w - 4) env.err($sformatf("arm finished on tick %0d, after the planned commit", env.tick));
+    env.wr_at(w, env.c("CFG_KEY"), env.c("COMMIT_KEY"), slverr);
+    env.take(img);
+  endtask
+
+  task quiet(int ticks);
+    env.wait_ticks(ticks);
+  endtask
+
+  task strobe_and_check();
+    env.pps_at(env.tick + 4);
+    env.wait_ticks(12);
+    env.check_snapshot();
+  endtask
+endclass
+
+// Accept exactly 40 ticks after the aligned tick, for every filter length and delay
+class vt_latency_test extends vt_base_test;
+  function new(vt_env env);
+    super.new(env, "latency");
+  endfunction
+
+  task run();
+    int rounds = arg("+ROUNDS", SmallBuild ? 16 : 8);
+    int probes = arg("+PROBES", 6);
+    longint t;
+
+    env.strict_accepts = 1;
+    for (int r = 0; r < rounds; r++) begin
+      vt_image img = probe_image(64, 160, 1.0);
+      for (int cls = 0; cls < 4; cls++)
+        img.set_class(cls, img.stretch(cls) < 16 && cls == 0 ? 16 : (img.stretch(cls) == 0 ? 4 : img.stretch(cls)),
+                      r % 4, int'(img.word['h010 + cls][20:12]));
+      img.set_delay(ChanExt + 0, r % 16);
+      img.set_delay(ChanExt + 1, (r + 7) % 16);
+      env.configure(img);
+      env.note($sformatf("round %0d: filter %0d, CAL_LO delay %0d, window %0d", r, r % 4, r % 16, img.window()));
+      t = env.tick + 20;
+      for (int p = 0; p < probes; p++) begin
+        longint a;
+        env.wait_tick(t - 4);
+        case (env.rng.below(3))
+          0: a = env.probe_ext(0, t);
+          1: a = env.probe_ext(1, t);
+          default: a = env.probe_tower(env.rng.below(Towers), t);
+        endcase
+        t = (a > t ? a : t) + img.window() + env.rng.range(40, 90);
+      end
+      env.wait_tick(t);
+    end
+
+    // Across commits: probes at random offsets from the decision tick, checked by the model
+    env.strict_accepts = 0;
+    for (int r = 0; r < rounds / 2; r++) begin
+      vt_image img = probe_image(64, 160, 0.3);
+      longint w, d;
+      quiet(env.active.window() + 60);
+      w = env.tick + 40;
+      d = w + 1;
+      fork
+        commit_at(img, w);
+      join_none
+      env.wait_tick(w - 30);
+      repeat (3) begin
+        longint at = d + env.rng.range(-20, 30);
+        if (env.rng.chance(0.5)) void'(env.probe_ext(env.rng.below(2), at, 0));
+        else void'(env.probe_tower(env.rng.below(Towers), at, 0));
+      end
+      env.wait_tick(d + 60);
+      wait fork;
+    end
+
+    // Several primitives at random relative offsets
+    for (int r = 0; r < rounds * 2; r++) begin
+      longint at = env.tick + 10;
+      int tw = env.rng.below(Towers);
+      quiet(env.active.window() + 60);
+      env.proton(tw, at + env.rng.range(-8, 8) + 8);
+      env.pulse_at(ChanExt + 0, at + env.rng.below(16), env.rng.range(1, 5));
+      env.pulse_at(ChanExt + 1, at + env.rng.below(16), env.rng.range(1, 5));
+      if (env.rng.chance(0.5)) env.pulse_at(ChanHi + env.rng.below(Tiles), at + env.rng.below(16), 3);
+    end
+    env.drain();
+  endtask
+endclass
+
+// 250 kHz Poisson requests against a 2 us window and a record sink ready 75% of the time
+class vt_throughput_test extends vt_base_test;
+  function new(vt_env env);
+    super.new(env, "throughput");
+  endfunction
+
+  task run();
+    int requests = arg("+REQUESTS", 120);
+    vt_image img = new();
+    longint start, stop;
+    img.randomize_legal(env.rng, 960, 960, 0.05, 0.0);
+    img.set_busy_enables(0);
+    for (int w = 0; w < 256; w++) img.set_entry(w, 16'h0001);
+    img.set_engine(0, 0, 3, 0);
+    img.set_menu(8'hFF, 4'hF);
+    env.configure(img);
+
+    env.rec.ready_prob = 0.75;
+    env.acc.ready_prob = 0.9;
+    start = env.tick;
+    env.traffic(1920.0, env.tick + longint'(requests) * 1920);
+    stop = env.tick;
+    env.note($sformatf("record port: tvalid on %0.1f%% of ticks, beats on %0.1f%%, %0d records",
+                       100.0 * real'(env.rec.valid_ticks) / real'(stop - start),
+                       100.0 * real'(env.rec.hs_beats) / real'(stop - start), env.rec.items));
+    env.note($sformatf("message port: tvalid on %0.2f%% of ticks, %0d accepts over %0d ticks",
+                       100.0 * real'(env.acc.valid_ticks) / real'(stop - start), env.accepts, stop - start));
+    env.drain();
+  endtask
+endclass
+
+// Random commits under 100 kHz traffic, each costing at most 44 Config ticks
+class vt_commits_test extends vt_base_test;
+  function new(vt_env env);
+    super.new(env, "commits");
+  endfunction
+
+  task run();
+    int commits = arg("+COMMITS", SmallBuild ? 24 : 10);
+    bit stop;
+    bit [31:0] last[10];
+
+    env.acc.ready_prob = 0.8;
+    env.rec.ready_prob = 0.8;
+    fork
+      env.traffic(4800.0, 64'h7FFF_FFFF_FFFF);
+    join_none
+    for (int i = 0; i < commits; i++) begin
+      vt_image img = new();
+      bit ok;
+      int e0;
+      img.randomize_legal(env.rng, 64, 400, 0.05, 0.01);
+      strobe_and_check();
+      env.epoch(e0);
+      env.arm_commit(img, ok);
+      if (ok) begin
+        env.wait_switch(e0);
+        env.take(img);
+      end
+      env.wait_ticks(60);
+      strobe_and_check();
+      for (int k = 0; k < 10; k++) env.rd(env.c("SNAP_LAST") + 4 * k, last[k]);
+      if (last[env.c("SNAP_DEAD_CONFIG") / 4] > 44) env.err($sformatf("commit %0d cost %0d Config ticks", i, last[env.c("SNAP_DEAD_CONFIG") / 4]));
+      if (i % 10 == 0) env.note($sformatf("commit %0d of %0d, epoch %0d", i, commits, e0 + 1));
+    end
+    disable fork;
+    env.drain();
+  endtask
+endclass
+
+// Dead-time accounting at every strobe, PPS and flywheel
+class vt_accounting_test extends vt_base_test;
+  function new(vt_env env);
+    super.new(env, "accounting");
+  endfunction
+
+  task run();
+    int strobes = arg("+STROBES", 12);
+    vt_image img = new();
+    bit [31:0] v;
+    img.randomize_legal(env.rng, 64, 300, 0.05, 0.0);
+    img.set_busy_enables(4'hF);
+    env.configure(img);
+    env.reg_wr("FLY_PERIOD", 4000);
+    env.acc.ready_prob = 0.3;
+    env.rec.ready_prob = 0.3;
+    fork
+      env.traffic(500.0, 64'h7FFF_FFFF_FFFF);
+      forever begin
+        env.busy_at(env.rng.below(BusyLines), env.tick + 5, env.rng.range(1, 60));
+        env.wait_ticks(env.rng.range(100, 900));
+      end
+    join_none
+    for (int i = 0; i < strobes; i++) begin
+      int gap = env.rng.range(1000, 6000);
+      if (env.rng.chance(0.6)) begin
+        env.pps_at(env.tick + gap, env.rng.range(1, 20));
+        env.wait_ticks(gap + 30);
+      end else env.wait_ticks(gap);
+      env.check_snapshot();
+      env.reg_rd("TIME_STATUS", v);
+      env.reg_rd("TIME_LO", v);
+      env.reg_rd("TIME_HI", v);
+    end
+    disable fork;
+    env.drain();
+    env.check_snapshot();
+  endtask
+endclass
+
+// Reset in mid-traffic and mid-commit
+class vt_reset_test extends vt_base_test;
+  function new(vt_env env);
+    super.new(env, "reset");
+  endfunction
+
+  task first_access();
+    vt_apb_txn t;
+    env.acc.ready_prob = 1.0;
+    env.rec.ready_prob = 1.0;
+    t = env.post(0, env.c("ID"), 0);
+    while (!t.done) @(env.tick_ev);
+    if (t.tick != 0) env.err($sformatf("first access landed on tick %0d", t.tick));
+  endtask
+
+  task run();
+    vt_image img = new();
+    bit ok;
+    img.randomize_legal(env.rng, 64, 300, 0.05, 0.0);
+    env.configure(img);
+
+    // mid-traffic
+    fork
+      env.traffic(300.0, env.tick + 6000);
+    join_none
+    env.wait_ticks(env.rng.range(2000, 5000));
+    env.note("reset in mid-traffic");
+    fork
+      env.reset(env.rng.range(1, 6));
+    join
+    first_access();
+    wait fork;
+    env.lines.clear();
+    env.wait_ticks(200);
+
+    // mid-commit: pending behind a long window
+    img = new();
+    img.randomize_legal(env.rng, 4000, 4000, 0.0, 0.0);
+    img.make_plain('h04, 0);
+    img.set_menu(8'h04, 0);
+    env.configure(img);
+    void'(env.probe_ext(0, env.tick + 10, 0));
+    env.wait_ticks(100);
+    img = new();
+    img.randomize_legal(env.rng, 64, 300, 0.05, 0.0);
+    env.arm_commit(img, ok);
+    env.wait_ticks(50);
+    env.note("reset in mid-commit");
+    env.reset(3);
+    first_access();
+    env.configure(img);
+    fork
+      env.traffic(400.0, env.tick + 8000);
+    join
+    env.drain();
+  endtask
+endclass
+
+// Both streams stalled until the queues fill
+class vt_backpressure_test extends vt_base_test;
+  function new(vt_env env);
+    super.new(env, "backpressure");
+  endfunction
+
+  task run();
+    vt_image img = plain_image(64, 8'h0D);
+    bit [31:0] last[10];
+    longint accepts_before;
+    env.configure(img);
+    env.acc.hold_off = 1;
+    env.rec.hold_off = 1;
+    accepts_before = env.accepts;
+    env.traffic(150.0, env.tick + 20000);
+    env.pps_at(env.tick + 4);
+    env.wait_ticks(12);
+    env.check_snapshot();
+    for (int k = 0; k < 10; k++) env.rd(env.c("SNAP_LAST") + 4 * k, last[k]);
+    if (env.accepts - accepts_before > 4) env.err($sformatf("%0d accepts with the record stream stalled", env.accepts - accepts_before));
+    if (last[env.c("SNAP_DEAD_FIFO") / 4] == 0 || last[env.c("SNAP_LOST_FIFO") / 4] == 0) env.err("no Fifo dead time or Fifo loss with both streams stalled");
+    env.note($sformatf("stalled: %0d accepts, Fifo dead %0d, lost %0d", env.accepts - accepts_before, last[env.c("SNAP_DEAD_FIFO") / 4], last[env.c("SNAP_LOST_FIFO") / 4]));
+    env.acc.hold_off = 0;
+    env.rec.hold_off = 0;
+    env.acc.ready_prob = 0.5;
+    env.rec.ready_prob = 0.5;
+    env.traffic(400.0, env.tick + 20000);
+    env.drain();
+  endtask
+endclass
+
+// Corner cases, one scenario per test name
+class vt_corner_test extends vt_base_test;
+  function new(vt_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  task run();
+    case (name)
+      "corner_commit_accept": commit_on_accept();
+      "corner_map_pipeline": map_in_pipeline();
+      "corner_prescale": prescale_restart();
+      "corner_window_edge": window_edge();
+      "corner_stale_switch": stale_switch();
+      "corner_delay_change": delay_change();
+      "corner_consecutive": consecutive_requests();
+      "corner_held_commit": held_commit();
+      "corner_locked_staging": locked_staging();
+      "corner_active_dbe": active_double_error();
+      "corner_double_error": double_error();
+      "corner_scrub": scrub_single();
+      "corner_stretch_shrink": stretch_shrink();
+      "corner_hold_pileup": hold_pileup();
+      "corner_unmask_veto": unmask_veto();
+      "corner_pps_flywheel": pps_after_flywheel();
+      default: env.err({"no corner named ", name});
+    endcase
+    env.drain();
+  endtask
+
+  // Commit command tick equal to an accept tick: the switch waits for the window
+  task commit_on_accept();
+    vt_image img = plain_image(300, 8'h0C);
+    vt_image next;
+    longint a;
+    bit [31:0] status;
+    bit slverr;
+    int e0;
+    env.configure(img);
+    next = img.copy();
+    next.set_engine(0, 0, 5, 0);
+    env.stage(next);
+    env.arm(status, next.crc());
+    env.epoch(e0);
+    a = env.probe_ext(0, env.tick + 20);
+    env.wr_at(a - 1, env.c("CFG_KEY"), env.c("COMMIT_KEY"), slverr);
+    env.take(next);
+    env.wait_ticks(20);
+    read_status_expect("pending behind the window", "CFG_STATUS_PENDING", 1);
+    env.wait_switch(e0);
+    env.wait_ticks(img.window() + 20);
+    if (env.last_rec[64+32+:16] != 16'(e0)) env.err("record of the accept on the commit tick does not carry the old epoch");
+  endtask
+
+  task read_status_expect(string what, string field, int value);
+    bit [31:0] status;
+    env.read_status(status);
+    if (env.status_field(status, field) != value)
+      env.err($sformatf("%s: %s is %0d, expected %0d", what, field, env.status_field(status, field), value));
+  endtask
+
+  // A tower's map entry changed while its coincidence is in the pipeline
+  task map_in_pipeline();
+    vt_image img = plain_image(100, 8'h03);
+    int tw = Towers - 1;
+    int tile = 5;
+    img.set_entry('h03, 16'h0002);
+    img.set_engine(1, 0, 9, 0);
+    env.configure(img);
+    for (int off = -14; off <= 14; off += 2) begin
+      vt_image next = env.active.copy();
+      longint w;
+      next.set_map(tw, tile, !next.map_bit(tw, tile));
+      quiet(next.window() + 80);
+      w = env.tick + 30;
+      fork
+        commit_at(next, w);
+      join_none
+      env.wait_tick(w - 20);
+      for (int p = 0; p < Pairs; p++)
+        for (int q = 0; q < 2; q++) env.pulse_at(trk_chan(tw, p, q), w + 1 + off, 4);
+      env.pulse_at(ChanLo + tile, w + 1 + off, 4);
+      wait fork;
+    end
+  endtask
+
+  // Prescale count restarts at every switch
+  task prescale_restart();
+    vt_image img = plain_image(64, 8'h04);
+    longint t;
+    img.set_engine(0, 2, 1, 0);
+    env.configure(img);
+    env.strict_accepts = 1;
+    t = env.tick + 20;
+    for (int i = 1; i <= 5; i++) begin
+      env.wait_tick(t - 4);
+      void'(env.probe_ext(0, t, i == 3));
+      t += 120;
+    end
+    // same prescale value, other fields changed: the third probe after the switch passes
+    img = img.copy();
+    img.set_engine(0, 2, 7, 0);
+    env.wait_tick(t);
+    env.configure(img);
+    t = env.tick + 20;
+    for (int i = 1; i <= 4; i++) begin
+      env.wait_tick(t - 4);
+      void'(env.probe_ext(0, t, i == 3));
+      t += 120;
+    end
+    // prescale changed after one selection
+    img = img.copy();
+    img.set_engine(0, 1, 7, 0);
+    env.wait_tick(t);
+    env.configure(img);
+    t = env.tick + 20;
+    for (int i = 1; i <= 4; i++) begin
+      env.wait_tick(t - 4);
+      void'(env.probe_ext(0, t, i == 2 || i == 4));
+      t += 120;
+    end
+    env.wait_tick(t);
+  endtask
+
+  // Accept tick on A+L-1 is lost, on A+L is accepted
+  task window_edge();
+    int l = 100;
+    vt_image img = plain_image(l, 8'h0C);
+    longint a;
+    bit [31:0] lost0, lost1;
+    env.configure(img);
+    env.strict_accepts = 1;
+    a = env.probe_ext(0, env.tick + 20);
+    void'(env.probe_ext(1, a - 40 + l - 1, 0));
+    env.wait_tick(a + 2 * l);
+    a = env.probe_ext(0, env.tick + 20);
+    void'(env.probe_ext(1, a - 40 + l));
+    env.wait_tick(a + 3 * l);
+    env.pps_at(env.tick + 4);
+    env.wait_ticks(12);
+    env.check_snapshot();
+    env.rd(env.c("SNAP_LAST") + env.c("SNAP_LOST_WINDOW"), lost0);
+    if (lost0 != 1) env.err($sformatf("%0d requests lost to the window, expected 1", lost0));
+  endtask
+
+  // A new image enables spare line 4 and drops tile 7 from tower 3 while all three are stretched
+  task stale_switch();
+    vt_image img = plain_image(100, 8'h88);
+    vt_image next;
+    int tw = Towers > 3 ? 3 : Towers - 1;
+    longint w, d;
+    img.set_class(0, 200, 1, 511);
+    img.set_class(1, 100, 1, 511);
+    img.set_class(3, 100, 1, 511);
+    img.set_map(tw, 7, 1'b1);
+    env.configure(img);
+    next = img.copy();
+    next.set_menu(8'h88, 4'h1);
+    next.set_map(tw, 7, 1'b0);
+    quiet(200);
+    w = env.tick + 60;
+    d = w + 1;
+    fork
+      commit_at(next, w);
+    join_none
+    env.wait_tick(d - 45);
+    for (int p = 0; p < Pairs; p++)
+      for (int q = 0; q < 2; q++) env.pulse_at(trk_chan(tw, p, q), d - 40, 3);
+    env.pulse_at(ChanLo + 7, d - 38, 3);
+    env.pulse_at(ChanExt + 4, d - 36, 3);
+    env.strict_accepts = 1;
+    wait fork;
+    env.wait_tick(d + 150);
+    env.strict_accepts = 0;
+    void'(env.probe_ext(1, env.tick + 10));
+  endtask
+
+  // Delay change: edges of the changed channel lost as predicted, an unchanged channel stays live
+  task delay_change();
+    vt_image img = plain_image(200, 8'h0C);
+    vt_image next;
+    longint w, d;
+    img.word['h001] = 100;
+    img.set_class(3, 2, 1, 511);
+    img.set_delay(ChanExt + 0, 2);
+    img.set_delay(ChanExt + 1, 3);
+    img.set_engine(1, 1000, 0, 0);
+    img.set_entry('h04, 16'h0002);
+    env.configure(img);
+    next = img.copy();
+    next.set_delay(ChanExt + 0, 12);
+    quiet(300);
+    w = env.tick + 60;
+    d = w + 1;
+    fork
+      commit_at(next, w);
+    join_none
+    env.wait_tick(d - 20);
+    for (longint k = d - 14; k < d + 150; k += 5) env.pulse_at(ChanExt + 0, k, 2);
+    wait fork;
+    void'(env.probe_ext(1, d + 5));
+    env.wait_tick(d + 500);
+  endtask
+
+  // Requests on 28 consecutive ticks; the accepted record carries its own context
+  task consecutive_requests();
+    vt_image img = plain_image(100, 8'h0C);
+    longint t;
+    img.set_class(3, 1, 1, 511);
+    env.configure(img);
+    t = env.tick + 20;
+    for (int i = 0; i < 28; i++) env.pulse_at(ChanExt + (i % 2), t + i, 1);
+    env.exp_acc[t + 40] = 1;
+    env.wait_tick(t + 300);
+  endtask
+
+  // Bound 0 and a channel chattering every 2 ticks: the held switch costs at most 44 Config ticks
+  task held_commit();
+    vt_image img = plain_image(64, 8'h04);
+    vt_image next;
+    bit ok;
+    int e0;
+    bit [31:0] dead;
+    img.set_class(3, 1, 1, 511);
+    env.configure(img);
+    env.reg_wr("CFG_BOUND", 0);
+    next = img.copy();
+    next.set_engine(0, 0, 3, 0);
+    for (longint k = env.tick + 10; k < env.tick + 4000; k += 2) env.pulse_at(ChanExt + 0, k, 1);
+    env.wait_ticks(200);
+    env.pps_at(env.tick + 4);
+    env.wait_ticks(10);
+    env.epoch(e0);
+    env.arm_commit(next, ok);
+    env.wait_switch(e0);
+    env.take(next);
+    env.wait_ticks(100);
+    env.pps_at(env.tick + 4);
+    env.wait_ticks(12);
+    env.check_snapshot();
+    env.rd(env.c("SNAP_LAST") + env.c("SNAP_DEAD_CONFIG"), dead);
+    if (dead > 44) env.err($sformatf("held switch cost %0d Config ticks", dead));
+    env.note($sformatf("held switch cost %0d Config ticks", dead));
+    env.wait_ticks(4000);
+  endtask
+
+  // Staging writes behind a 65,535-tick window get pslverr; the applied image is the checked one
+  task locked_staging();
+    vt_image img = plain_image(65535, 8'h04);
+    vt_image next;
+    bit ok, slverr;
+    int e0;
+    bit [31:0] v;
+    env.configure(img);
+    void'(env.probe_ext(0, env.tick + 10));
+    env.wait_ticks(200);
+    next = plain_image(64, 8'h0C);
+    next.set_engine(2, 3, 4, 0);
+    env.epoch(e0);
+    env.arm_commit(next, ok);
+    env.wait_ticks(2000);
+    read_status_expect("commit behind the window", "CFG_STATUS_PENDING", 1);
+    for (int i = 0; i < 6; i++) begin
+      int a = 'h030 + i;
+      env.wr(env.c("IMG_STAGING") + 4 * a, 32'h0000_1234 + i, slverr);
+      if (!slverr) env.err($sformatf("staging write to word 0x%03h accepted while locked", a));
+    end
+    env.wait_switch(e0, 80_000);
+    env.take(next);
+    for (int a = 0; a < 512; a++) begin
+      if (!vt_image::listed(a)) continue;
+      env.rd(env.c("IMG_ACTIVE") + 4 * a, v);
+      if (v != next.word[a]) env.err($sformatf("active word 0x%03h %h, checked image %h", a, v, next.word[a]));
+    end
+  endtask
+
+  task inject(int image, int addr, bit [31:0] data, bit [6:0] check);
+    bit [31:0] v;
+    env.reg_wr("INJ_DATA", data);
+    env.reg_wr("INJ_CHECK", 32'(check));
+    env.reg_wr("INJ_CTRL", env.put("INJ_CTRL_ADDR", addr) | env.put("INJ_CTRL_IMAGE", image) |
+                            env.put("INJ_CTRL_START", 1));
+    do begin
+      env.wait_ticks(4);
+      env.reg_rd("INJ_CTRL", v);
+    end while ((v & env.c("INJ_CTRL_START")) != 0);
+  endtask
+
+  // Double-bit upset in the active map during a window: fallback to last-good
+  task active_double_error();
+    vt_image img = plain_image(400, 8'h0D);
+    int e0;
+    bit [31:0] v;
+    env.configure(img);
+    env.reg_wr("IRQ_ENABLE", 32'hFFFF_FFFF);
+    env.epoch(e0);
+    void'(env.probe_tower(0, env.tick + 10));
+    env.wait_ticks(100);
+    inject(env.c("IMAGE_ACTIVE"), 'h180, 32'h0000_0003, 7'h0);
+    env.wait_switch(e0);
+    env.take(env.lastgood);
+    read_status_expect("after the fallback", "CFG_STATUS_ACTIVE_DBE", 0);
+    env.reg_rd("IRQ_STATUS", v);
+    env.reg_wr("IRQ_STATUS", v);
+    env.wait_ticks(100);
+    void'(env.probe_ext(0, env.tick + 10, 0));
+    env.wait_ticks(1000);
+  endtask
+
+  // Double error in last-good, then in active: rollback refused, records flagged, a commit recovers
+  task double_error();
+    vt_image img = plain_image(100, 8'h0D);
+    vt_image next;
+    bit [31:0] v;
+    env.configure(img);
+    inject(env.c("IMAGE_LASTGOOD"), 'h100, 32'h0000_0300, 7'h0);
+    env.wait_ticks(3000);
+    read_status_expect("last-good upset", "CFG_STATUS_LG_VALID", 0);
+    inject(env.c("IMAGE_ACTIVE"), 'h180, 32'h0000_0006, 7'h0);
+    env.wait_ticks(200);
+    read_status_expect("active upset", "CFG_STATUS_ACTIVE_DBE", 1);
+    void'(env.probe_tower(0, env.tick + 10, 0));
+    env.wait_ticks(300);
+    if (env.last_rec[128+25] != 1'b1) env.err("record of a decision on the upset map word not flagged");
+    env.reg_wr("CFG_CMD", env.c("CMD_ROLLBACK"));
+    env.wait_ticks(4);
+    read_status_expect("rollback without last-good", "CFG_STATUS_ERROR", env.c("ERR_NO_LASTGOOD"));
+    next = plain_image(120, 8'h0D);
+    next.set_engine(0, 0, 2, 0);
+    env.configure(next);
+    read_status_expect("commit over a flagged image", "CFG_STATUS_LG_VALID", 0);
+    read_status_expect("commit over a flagged image", "CFG_STATUS_ACTIVE_DBE", 0);
+    void'(env.probe_tower(0, env.tick + 10, 0));
+    env.wait_ticks(300);
+    if (env.last_rec[128+25] != 1'b0) env.err("record after the recovering commit still flagged");
+    env.reg_rd("SCRUB_STATUS", v);
+  endtask
+
+  // A single-bit error is scrubbed and counted
+  task scrub_single();
+    vt_image img = plain_image(100, 8'h0D);
+    bit [31:0] v;
+    env.configure(img);
+    inject(env.c("IMAGE_ACTIVE"), 'h101, 32'h0001_0000, 7'h0);
+    env.wait_ticks(2000);
+    env.reg_rd("SCRUB_STATUS", v);
+    env.rd(env.c("IMG_ACTIVE") + 4 * 'h101, v);
+    if (v != img.word['h101]) env.err($sformatf("scrubbed word reads %h, written %h", v, img.word['h101]));
+    env.reg_rd("IRQ_STATUS", v);
+    void'(env.probe_ext(0, env.tick + 10));
+    env.wait_ticks(300);
+  endtask
+
+  // A stretch started under the old image ends at the new, shorter length
+  task stretch_shrink();
+    vt_image img = plain_image(100, 8'h08);
+    vt_image next;
+    longint w, d;
+    img.set_class(3, 100, 1, 511);
+    img.set_entry('h0C, 16'h0001);
+    env.configure(img);
+    next = img.copy();
+    next.set_class(3, 10, 1, 511);
+    quiet(200);
+    w = env.tick + 60;
+    d = w + 1;
+    fork
+      commit_at(next, w);
+    join_none
+    env.wait_tick(d - 40);
+    env.pulse_at(ChanExt + 0, d - 30, 3);
+    wait fork;
+    void'(env.probe_ext(1, d + 20));
+    env.wait_tick(d + 80);
+    if (env.last_msg[56+CondCalLo] != 1'b0) env.err("CAL_LO still stretched under the shorter stretch");
+  endtask
+
+  // A hold inside a long window still flags in-window pile-up
+  task hold_pileup();
+    vt_image img = plain_image(3000, 8'h0C);
+    vt_image next;
+    longint a;
+    bit ok;
+    int e0;
+    env.configure(img);
+    env.reg_wr("CFG_BOUND", 10);
+    next = img.copy();
+    next.set_engine(0, 0, 6, 0);
+    a = env.probe_ext(0, env.tick + 10);
+    env.wait_tick(a + 50);
+    env.epoch(e0);
+    env.arm_commit(next, ok);
+    env.wait_ticks(50);
+    read_status_expect("held behind the window", "CFG_STATUS_HOLD", 1);
+    for (int i = 0; i < 5; i++) env.pulse_at(ChanExt + 1, env.tick + 20 + 40 * i, 2);
+    env.wait_switch(e0);
+    env.take(next);
+    env.wait_ticks(200);
+    if (env.last_rec[128+27] != 1'b1) env.err("held rises inside the window not flagged as pile-up");
+  endtask
+
+  // A tile unmasked by the new image vetoes a track right after the block
+  task unmask_veto();
+    vt_image img = plain_image(100, 8'h01);
+    vt_image next;
+    int tw = 1;
+    int tile = 9;
+    longint w, d;
+    img.set_class(1, 100, 1, 511);
+    img.set_map(tw, tile, 1'b1);
+    img.set_entry('h03, 16'h0000);
+    img.set_mask(ChanLo + tile, 1'b1);
+    env.configure(img);
+    next = img.copy();
+    next.set_mask(ChanLo + tile, 1'b0);
+    quiet(200);
+    w = env.tick + 60;
+    d = w + 1;
+    fork
+      commit_at(next, w);
+    join_none
+    env.wait_tick(d - 40);
+    env.pulse_at(ChanLo + tile, d - 30, 3);
+    for (int p = 0; p < Pairs; p++)
+      for (int q = 0; q < 2; q++) env.pulse_at(trk_chan(tw, p, q), d - 3, 3);
+    env.strict_accepts = 1;
+    wait fork;
+    env.wait_tick(d + 200);
+  endtask
+
+  // A PPS right after a flywheel strobe keeps both intervals
+  task pps_after_flywheel();
+    bit [31:0] count, v;
+    env.reg_wr("FLY_PERIOD", 3000);
+    env.wait_tick(2990);
+    env.pps_at(3002, 5);
+    env.wait_tick(3100);
+    env.check_snapshot();
+    env.reg_rd("SNAP_COUNT", count);
+    if (count != 2) env.err($sformatf("SNAP_COUNT %0d after a flywheel strobe and a PPS", count));
+    env.reg_rd("TIME_STATUS", v);
+    env.wait_tick(6200);
+    env.check_snapshot();
+    env.reg_rd("TIME_STATUS", v);
+  endtask
+endclass
+
+function automatic vt_test make_test(vt_env env, string name);
+  vt_latency_test latency;
+  vt_throughput_test throughput;
+  vt_commits_test commits;
+  vt_accounting_test accounting;
+  vt_reset_test reset;
+  vt_backpressure_test backpressure;
+  vt_corner_test corner;
+  case (name)
+    "latency": begin latency = new(env); return latency; end
+    "throughput": begin throughput = new(env); return throughput; end
+    "commits": begin commits = new(env); return commits; end
+    "accounting": begin accounting = new(env); return accounting; end
+    "reset": begin reset = new(env); return reset; end
+    "backpressure": begin backpressure = new(env); return backpressure; end
+    default: begin corner = new(env, name); return corner; end
+  endcase
+endfunction

@@ -41,8 +41,10 @@ if grep -q 'SDC-002' "$out/synth.log"; then
   exit 1
 fi
 
-# Time the netlist with OpenSTA, no wires
+# Time the netlist with OpenSTA, no wires. Recovery and removal are left out because
+# the reset net is not buffered before placement.
 {
+  echo "set sta_recovery_removal_checks_enabled 0"
   for lib in "${libs[@]}"; do echo "read_liberty $lib"; done
   echo "read_verilog $out/$top.v"
   echo "link_design $top"

@@ -68,7 +68,11 @@ module tb_top;
     repeat (4) @(env.tick_ev);
     bus.rst_n = 1;
     env.wait_out_of_reset();
-    test.run();
+
+    // run the test in a process of its own, so its wait fork sees only its own threads
+    fork
+      test.run();
+    join
     env.report(name);
     $finish;
   end

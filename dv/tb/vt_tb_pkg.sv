@@ -346,6 +346,9 @@ package vt_tb_pkg;
     endfunction
 
     function void flush();
+      valid_ticks = 0;
+      hs_beats = 0;
+      items = 0;
       beats.delete();
       done_items.delete();
       stalled = 0;
@@ -432,6 +435,7 @@ package vt_tb_pkg;
     longint quiet_until;
     int epoch_seen;
     int window_floor;
+    bit trace;
     item_t last_msg;
     item_t last_rec;
 
@@ -496,6 +500,7 @@ package vt_tb_pkg;
       active = new();
       lastgood = new();
       max_errors = 10;
+      trace = $test$plusargs("TRACE");
       max_ticks = 2_000_000;
       in_reset = 1;
       last_accept = -1;
@@ -709,8 +714,12 @@ package vt_tb_pkg;
 
       // model tick
       exp_accept = vt_model_step(cap_lines, int'(cap_pps), int'(cap_busy), int'(acc_hs), int'(rec_hs));
-      if (vt_model_tick() != longint'(tick) + 1 && vt_model_tick() != longint'(tick))
-        err($sformatf("model tick %0d out of step", vt_model_tick()));
+      if (vt_model_tick() != longint'(tick)) err($sformatf("model tick %0d out of step", vt_model_tick()));
+
+      if (trace)
+        $display("[tick %0d] ext %b pps %b busy %b, epoch %0d, window %0d, accept %b model %0d", tick,
+                 cap_lines[ChanExt+:ExtLines], cap_pps, cap_busy, vt_model_epoch(), vt_model_window_open(),
+                 vif.trig_accept, exp_accept);
 
       // accept line
       if (vif.trig_accept !== 1'(exp_accept))
@@ -720,7 +729,7 @@ package vt_tb_pkg;
         exp_acc.delete(tick);
       end else if (strict_accepts && vif.trig_accept === 1'b1) err("accept not predicted by the testbench");
       if (vif.trig_accept === 1'b1) begin
-        if (last_accept >= 0 && tick - last_accept < window_floor)
+        if ((last_accept >= 0 && tick - last_accept < window_floor) || vt_model_window_open() != 0)
           err($sformatf("accept inside the window of the accept on tick %0d", last_accept));
         accepts++;
         last_accept = tick;
@@ -1043,6 +1052,7 @@ package vt_tb_pkg;
 
     // Stimulus helpers, all times in capture ticks
     function void pulse_at(int chan, longint t, int len);
+      if (edge_of(t) <= cyc + 1) err($sformatf("pulse on channel %0d scheduled for past tick %0d", chan, t));
       lines.pulse(chan, edge_of(t), len);
     endfunction
 

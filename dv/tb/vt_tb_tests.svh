@@ -2,6 +2,8 @@
 
 // Common steps of the tests
 class vt_base_test extends vt_test;
+  int epoch_before;
+
   function new(vt_env env, string name);
     super.new(env, name);
   endfunction
@@ -39,16 +41,25 @@ class vt_base_test extends vt_test;
     return img;
   endfunction
 
-  // Arm now and commit with an access on tick w, so a quiet switch lands on w + 1
-  task commit_at(vt_image img, longint w);
+  // Stage and arm; the commit follows with a timed access
+  task prepare(vt_image img);
     bit [31:0] status;
-    bit slverr;
+    env.epoch(epoch_before);
     env.stage(img);
     env.arm(status, img.crc());
     if ((status & env.c("CFG_STATUS_ARMED")) == 0) env.err($sformatf("arm refused, status %h", status));
-    if (env.tick > w - 4) env.err($sformatf("arm finished on tick %0d, after the planned commit", env.tick));
+  endtask
+
+  // Commit access on tick w, so a switch on a quiet tick lands on w + 1
+  task commit_at(vt_image img, longint w);
+    bit slverr;
     env.wr_at(w, env.c("CFG_KEY"), env.c("COMMIT_KEY"), slverr);
     env.take(img);
+  endtask
+
+  // Wait for the switch of the last prepared commit
+  task settle();
+    env.wait_switch(epoch_before);
   endtask
 
   task quiet(int ticks);
@@ -102,6 +113,7 @@ class vt_latency_test extends vt_base_test;
     for (int r = 0; r < rounds / 2; r++) begin
       vt_image img = probe_image(64, 160, 0.3);
       longint w, d;
+      prepare(img);
       quiet(env.active.window() + 60);
       w = env.tick + 40;
       d = w + 1;
@@ -116,13 +128,15 @@ class vt_latency_test extends vt_base_test;
       end
       env.wait_tick(d + 60);
       wait fork;
+      settle();
     end
 
     // Several primitives at random relative offsets
     for (int r = 0; r < rounds * 2; r++) begin
-      longint at = env.tick + 10;
+      longint at;
       int tw = env.rng.below(Towers);
       quiet(env.active.window() + 60);
+      at = env.tick + 10;
       env.proton(tw, at + env.rng.range(-8, 8) + 8);
       env.pulse_at(ChanExt + 0, at + env.rng.below(16), env.rng.range(1, 5));
       env.pulse_at(ChanExt + 1, at + env.rng.below(16), env.rng.range(1, 5));
@@ -403,6 +417,7 @@ class vt_corner_test extends vt_base_test;
       vt_image next = env.active.copy();
       longint w;
       next.set_map(tw, tile, !next.map_bit(tw, tile));
+      prepare(next);
       quiet(next.window() + 80);
       w = env.tick + 30;
       fork
@@ -413,6 +428,7 @@ class vt_corner_test extends vt_base_test;
         for (int q = 0; q < 2; q++) env.pulse_at(trk_chan(tw, p, q), w + 1 + off, 4);
       env.pulse_at(ChanLo + tile, w + 1 + off, 4);
       wait fork;
+      settle();
     end
   endtask
 
@@ -489,6 +505,7 @@ class vt_corner_test extends vt_base_test;
     next = img.copy();
     next.set_menu(8'h88, 4'h1);
     next.set_map(tw, 7, 1'b0);
+    prepare(next);
     quiet(200);
     w = env.tick + 60;
     d = w + 1;
@@ -502,6 +519,7 @@ class vt_corner_test extends vt_base_test;
     env.pulse_at(ChanExt + 4, d - 36, 3);
     env.strict_accepts = 1;
     wait fork;
+    settle();
     env.wait_tick(d + 150);
     env.strict_accepts = 0;
     void'(env.probe_ext(1, env.tick + 10));
@@ -521,6 +539,7 @@ class vt_corner_test extends vt_base_test;
     env.configure(img);
     next = img.copy();
     next.set_delay(ChanExt + 0, 12);
+    prepare(next);
     quiet(300);
     w = env.tick + 60;
     d = w + 1;
@@ -529,8 +548,9 @@ class vt_corner_test extends vt_base_test;
     join_none
     env.wait_tick(d - 20);
     for (longint k = d - 14; k < d + 150; k += 5) env.pulse_at(ChanExt + 0, k, 2);
-    wait fork;
     void'(env.probe_ext(1, d + 5));
+    wait fork;
+    settle();
     env.wait_tick(d + 500);
   endtask
 
@@ -635,7 +655,8 @@ class vt_corner_test extends vt_base_test;
     env.reg_rd("IRQ_STATUS", v);
     env.reg_wr("IRQ_STATUS", v);
     env.wait_ticks(100);
-    void'(env.probe_ext(0, env.tick + 10, 0));
+    env.strict_accepts = 1;
+    void'(env.probe_tower(1, env.tick + 10));
     env.wait_ticks(1000);
   endtask
 
@@ -693,6 +714,7 @@ class vt_corner_test extends vt_base_test;
     env.configure(img);
     next = img.copy();
     next.set_class(3, 10, 1, 511);
+    prepare(next);
     quiet(200);
     w = env.tick + 60;
     d = w + 1;
@@ -701,10 +723,12 @@ class vt_corner_test extends vt_base_test;
     join_none
     env.wait_tick(d - 40);
     env.pulse_at(ChanExt + 0, d - 30, 3);
-    wait fork;
     void'(env.probe_ext(1, d + 20));
+    wait fork;
+    settle();
     env.wait_tick(d + 80);
-    if (env.last_msg[56+CondCalLo] != 1'b0) env.err("CAL_LO still stretched under the shorter stretch");
+    if (env.acc.items == 0) env.err("no accept message from the probe after the switch");
+    else if (env.last_msg[56+CondCalLo] != 1'b0) env.err("CAL_LO still stretched under the shorter stretch");
   endtask
 
   // A hold inside a long window still flags in-window pile-up
@@ -745,6 +769,7 @@ class vt_corner_test extends vt_base_test;
     env.configure(img);
     next = img.copy();
     next.set_mask(ChanLo + tile, 1'b0);
+    prepare(next);
     quiet(200);
     w = env.tick + 60;
     d = w + 1;
@@ -757,7 +782,10 @@ class vt_corner_test extends vt_base_test;
       for (int q = 0; q < 2; q++) env.pulse_at(trk_chan(tw, p, q), d - 3, 3);
     env.strict_accepts = 1;
     wait fork;
+    settle();
     env.wait_tick(d + 200);
+    void'(env.probe_tower(0, env.tick + 10));
+    env.wait_ticks(100);
   endtask
 
   // A PPS right after a flywheel strobe keeps both intervals

@@ -19,7 +19,7 @@ TOPS_OF_LIST = if grep -qx 'rtl/vt_top.sv' "$$list"; then tops=vt_top; else \
   sed 's/\.sv$$//'); fi
 
 VERILATOR_LINT = verilator --lint-only -Wall lint/verilator.vlt
-SLANG_LINT = slang -q -Wextra -Werror
+SLANG_LINT = slang -q -Wextra -Werror -f lint/slang.f
 
 .PHONY: help lint test elab synth mutants clean
 

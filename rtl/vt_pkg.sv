@@ -50,7 +50,6 @@ package vt_pkg;
   endfunction
 
   // Channel conditioning
-  localparam int unsigned SyncStages = 2;
   localparam int unsigned FilterWidth = 2;
   localparam int unsigned DelayWidth = 4;
   localparam int unsigned MaxDelay = 15;

@@ -1,0 +1,193 @@
+// Accept stage and readout window
+
+`include "vt_assert.svh"
+
+module vt_ro
+  import vt_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  cfg_bus_t                       cfg_i,
+    output code_t                          cfg_rdata_o,
+    input  menu_slot_t                     slot_i,
+    input  evt_ctx_t                       ctx_i,
+    input  logic         [    NumBusy-1:0] fe_busy_i,
+    input  logic                           fifo_full_i,
+    input  logic                           strobe_i,
+    input  time_t                          strobe_time_i,
+    output logic                           trig_accept_o,
+    output accept_info_t                   accept_info_o,
+    output logic         [WindowWidth-1:0] window_len_o,
+    output logic                           pile_req_o,
+    output logic                           window_o,
+    output snapshot_t                      snap_last_o,
+    output snapshot_t                      snap_prev_o
+);
+
+  localparam int unsigned LostWindow = 0;
+  localparam int unsigned LostBusy = 1;
+  localparam int unsigned LostFifo = 2;
+
+  typedef logic [WindowWidth-1:0] window_t;
+
+  window_t next_window_len;
+  logic [NumBusy-1:0] next_busy_enable;
+
+  logic [NumBusy-1:0] busy_sync;
+  logic [NumBusy-1:0] busy_q;
+
+  window_t window_len;
+  window_t window_left_d, window_left_q;
+  logic window_next;
+  logic window_q;
+  logic busy_next;
+  tick_class_e class_d, class_q;
+  logic passing;
+  logic accept_d, accept_q;
+  logic [NumLostCauses-1:0] lost_d, lost_q;
+  accept_info_t info_q;
+  window_t window_len_q;
+  logic pile_req_q;
+
+  // Hold the three images
+  vt_ro_image u_image (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i(cfg_i),
+      .cfg_rdata_o(cfg_rdata_o),
+      .next_window_len_o(next_window_len),
+      .next_busy_enable_o(next_busy_enable)
+  );
+
+  // Synchronize the busy lines
+  // The extra register after the synchronizer makes a level captured on tick k the busy
+  // level of tick k+3, decided on tick k+2.
+  vt_sync #(
+      .Width(NumBusy),
+      .ResetValue('0)
+  ) u_busy_sync (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .d_i(fe_busy_i),
+      .q_o(busy_sync)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= busy_sync;
+    end
+  end
+
+  // Classify the next tick
+  // Every term is the value for the next tick: the window counter is loaded one tick early,
+  // and the busy enables come from the image that will be in use then, so a switch applies
+  // from the tick after the copy.
+  assign window_next = window_left_q != '0;
+  assign busy_next   = (busy_q & next_busy_enable) != '0;
+
+  always_comb begin
+    if (window_next) begin
+      class_d = TickWindow;
+    end else if (busy_next) begin
+      class_d = TickBusy;
+    end else if (fifo_full_i) begin
+      class_d = TickFifo;
+    end else if (slot_i.cfg_dead) begin
+      class_d = TickConfig;
+    end else begin
+      class_d = TickLive;
+    end
+  end
+
+  // Accept or lose the passing request
+  assign passing  = slot_i.req & slot_i.pass;
+  assign accept_d = passing && (class_d == TickLive);
+
+  always_comb begin
+    lost_d             = '0;
+    lost_d[LostWindow] = passing && (class_d == TickWindow);
+    lost_d[LostBusy]   = passing && (class_d == TickBusy);
+    lost_d[LostFifo]   = passing && (class_d == TickFifo);
+  end
+
+  // Count down the open window
+  // window_left_q is the number of window ticks after the current one. An accept loads L-1
+  // for the accept tick itself, so the window covers A+1 to A+L-1 behind it.
+  assign window_len = (next_window_len < window_t'(MinWindow)) ?
+      window_t'(MinWindow) : next_window_len;
+
+  always_comb begin
+    if (accept_d) begin
+      window_left_d = window_len - 1'b1;
+    end else if (window_next) begin
+      window_left_d = window_left_q - 1'b1;
+    end else begin
+      window_left_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_left_q <= '0;
+      window_q      <= 1'b0;
+      class_q       <= TickLive;
+      accept_q      <= 1'b0;
+      lost_q        <= '0;
+      pile_req_q    <= 1'b0;
+    end else begin
+      window_left_q <= window_left_d;
+      window_q      <= window_next;
+      class_q       <= class_d;
+      accept_q      <= accept_d;
+      lost_q        <= lost_d;
+      pile_req_q    <= slot_i.pile_req;
+    end
+  end
+
+  // Register the accepted event
+  always_ff @(posedge clk_i) begin
+    if (passing) begin
+      info_q.engine  <= slot_i.engine;
+      info_q.mode    <= slot_i.mode;
+      info_q.ecc_err <= slot_i.ecc_err;
+      info_q.ctx     <= ctx_i;
+      window_len_q   <= window_len;
+    end
+  end
+
+  // Count live and dead ticks
+  vt_ro_count u_count (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .class_i(class_q),
+      .lost_i(lost_q),
+      .strobe_i(strobe_i),
+      .strobe_time_i(strobe_time_i),
+      .snap_last_o(snap_last_o),
+      .snap_prev_o(snap_prev_o)
+  );
+
+  assign trig_accept_o = accept_q;
+  assign accept_info_o = info_q;
+  assign window_len_o  = window_len_q;
+  assign pile_req_o    = pile_req_q;
+  assign window_o      = window_q;
+
+  // Check the accept rules
+  `VT_ASSERT(NoAcceptInWindow, trig_accept_o |-> !window_o)
+  `VT_ASSERT(AcceptOnLiveTick, trig_accept_o |-> class_q == TickLive)
+  `VT_ASSERT(WindowIsWindowClass, window_o == (class_q == TickWindow))
+  `VT_ASSERT(AcceptOpensWindow, trig_accept_o |=> window_o)
+  `VT_ASSERT(WindowLengthLegal, trig_accept_o |-> window_len_o >= window_t'(MinWindow))
+  `VT_ASSERT(NoRequestOnConfigTick, slot_i.req |-> !slot_i.cfg_dead)
+  `VT_ASSERT(PassOnlyWithRequest, slot_i.pass |-> slot_i.req)
+  `VT_ASSERT(AcceptInfoKnown, trig_accept_o |-> !$isunknown(accept_info_o))
+  `VT_COVER(AcceptAfterFullWindow, trig_accept_o && $past(window_o))
+  `VT_COVER(LostToWindow, lost_q[LostWindow])
+  `VT_COVER(LostToBusy, lost_q[LostBusy])
+  `VT_COVER(LostToFifo, lost_q[LostFifo])
+  `VT_COVER(ConfigTick, class_q == TickConfig)
+
+endmodule

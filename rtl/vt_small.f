@@ -14,3 +14,9 @@ rtl/vt_ram_1rw.sv
 rtl/vt_fifo.sv
 rtl/vt_secded_enc.sv
 rtl/vt_secded_dec.sv
+rtl/vt_time.sv
+rtl/vt_ro_image.sv
+rtl/vt_ro_count.sv
+rtl/vt_ro.sv
+rtl/vt_evt_stream.sv
+rtl/vt_evt.sv

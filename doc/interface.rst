@@ -154,7 +154,7 @@ Live       none of the above
 
 A request that is formed, selects an engine and passes its prescaler is accepted when its accept tick is Live, and ``trig_accept_o`` is high on that tick only. A passing request on a Window, Busy or Fifo tick is lost and counted by that cause. Requests are never formed on Config ticks.
 
-A busy level captured on tick ``k`` is the busy level of tick ``k + 3``. Each of the four busy lines has an enable bit in the image.
+A busy level captured on tick ``k`` is the busy level of tick ``k + 3``. Each of the four busy lines has an enable bit in the image. The class of tick ``t`` and the window length of an accept on ``t`` are taken from the image in use on tick ``t``.
 
 A tick ``t`` is a Fifo tick when the number of accepts before ``t``, less the number of last-beat handshakes (``tvalid``, ``tready`` and ``tlast`` high) on ticks up to ``t - 2``, is at least 8 on the message stream or at least 4 on the record stream. Room is reserved at the accept, so nothing is ever dropped.
 
@@ -229,7 +229,9 @@ Time and snapshots
 
 The 64-bit tick counter reads ``t`` on tick ``t``. A PPS rising edge whose first high sample is captured on tick ``k`` issues the snapshot strobe on tick ``s = k + 3``. The strobe captures the tick count of ``s`` and the dead-time counters.
 
-If no strobe occurs for a flywheel period ``W`` (register ``FLY_PERIOD``), the flywheel issues one: when the last strobe was on ``s'``, with ``s' = 0`` after reset, and none came on ticks ``s' + 1`` to ``s' + W - 1``, a strobe is issued on ``s' + W``. The status bit ``TIME_STATUS.flywheel`` says whether the last strobe came from the flywheel. Periods below 2 act as 2.
+If no strobe occurs for a flywheel period ``W`` (register ``FLY_PERIOD``), the flywheel issues one. With the last strobe on ``s'``, and ``s' = 0`` after reset, the flywheel strobe comes on the first tick ``t`` with ``t - s' >= W``, where ``W`` is the period as it reads on tick ``t - 1``. A shorter period written late in an interval therefore strobes at once. A PPS strobe and a flywheel strobe due on the same tick make one strobe, counted as a PPS strobe. The status bit ``TIME_STATUS.flywheel`` says whether the last strobe came from the flywheel. Periods below 2 act as 2.
+
+The PPS synchronizer starts low, so a PPS line that is already high when reset is released counts as a rising edge.
 
 Configuration image
 -------------------
@@ -370,11 +372,11 @@ Offset   Name             Access  Reset         Fields
 0x044    TIME_HI          RO                    latched tick count [63:32]
 0x048    FLY_PERIOD       RW      480000480     flywheel period ``W`` in ticks
 0x04C    TIME_STATUS      RO      0             [0] the last strobe came from the flywheel
-0x050    SNAP_COUNT       RO      0             strobes since reset
+0x050    SNAP_COUNT       RO      0             strobes since reset, wrapping
 0x060    SNAP_LAST        RO      0             ten words, see below
 0x0A0    SNAP_PREV        RO      0             ten words, the interval before
 0x0E0    EVT_SEQ          RO      0             next sequence number
-0x0E4    EVT_LEVEL        RO      0             [3:0] messages held or reserved, [11:8] records held or reserved
+0x0E4    EVT_LEVEL        RO      0             [3:0] and [11:8] the message and record counts of the Fifo test
 0x0F0    IRQ_STATUS       W1C     0             one bit per source, see below
 0x0F4    IRQ_ENABLE       RW      0
 0x1000   IMG_STAGING      RW                    512 words, staging image word ``(offset - 0x1000) / 4``
@@ -425,6 +427,7 @@ APB write versus hardware update                  ``INJ_CTRL[31]`` is cleared by
 Strobe versus a snapshot read                     A strobe between two reads of a set mixes intervals. Check ``SNAP_COUNT``.
 Strobe versus a ``TIME_LO`` read                  ``TIME_HI`` returns the high half latched by the ``TIME_LO`` read, so the pair is coherent.
 Two strobes close together                        Both intervals are kept, one in SNAP_LAST and one in SNAP_PREV.
+Injection versus a switch on the same tick         The copy wins over an injection write into active or last-good.
 Double error versus a pending commit              With last-good valid, the commit is cancelled and a fallback follows.
 Rollback versus last-good turning invalid         The rollback is cancelled.
 Two switch commands                               Only one switch can be pending. The second is refused.

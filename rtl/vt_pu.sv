@@ -1,0 +1,268 @@
+// Pile-up flags
+
+`include "vt_assert.svh"
+
+module vt_pu
+  import vt_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  cfg_bus_t                     cfg_i,
+    output code_t                        cfg_rdata_o,
+    input  logic                         accept_i,
+    input  logic       [WindowWidth-1:0] window_len_i,
+    input  logic                         pile_req_i,
+    input  logic       [   NumTiles-1:0] tile_edge_i,
+    output logic                         pile_done_o,
+    output pile_info_t                   pile_info_o
+);
+
+  localparam int unsigned GapWidth = PreWindowWidth + 1;
+  localparam logic [GapWidth-1:0] GapMax = GapWidth'(1 << PreWindowWidth);
+  localparam int unsigned EdgeRingDepth = 32;
+  localparam int unsigned EdgeRegStages = EdgeToAccept - EdgeRingDepth;
+  localparam int unsigned EdgePtrWidth = $clog2(EdgeRingDepth);
+  localparam logic [EdgePtrWidth-1:0] EdgePtrPrimed = EdgePtrWidth'(EdgeRingDepth - 2);
+  localparam pu_ctrl_t ResetCtrl = pu_ctrl_t'(DefaultPuCtrl);
+
+  // Control images
+  pu_ctrl_t staging_d, staging_q;
+  pu_ctrl_t active_d, active_q;
+  pu_ctrl_t last_good_d, last_good_q;
+
+  // Bus read pipeline
+  logic [DataWidth-1:0] read_word_d, read_word_q;
+  code_t cfg_rdata_d, cfg_rdata_q;
+  logic read_own_d, read_own_q;
+
+  // Tile edges in accept time
+  logic [ EdgePtrWidth-1:0]               edge_ptr_q;
+  logic [ EdgePtrWidth-1:0]               edge_read_ptr;
+  logic                                   edge_primed_q;
+  logic                                   edge_valid_q;
+  logic [     NumTiles-1:0]               edge_rdata;
+  logic [EdgeRegStages-1:0][NumTiles-1:0] edge_delay_q;
+  logic [     NumTiles-1:0]               late_edge;
+
+  // Window state
+  logic [GapWidth-1:0] gap_d, gap_q;
+  logic open_d, open_q;
+  logic [WindowWidth-1:0] remaining_d, remaining_q;
+  logic last_tick;
+  logic done_d, done_q;
+  logic pre_flag_d, pre_flag_q;
+  logic in_flag_d, in_flag_q;
+  logic [PileCountWidth-1:0] in_count_d, in_count_q;
+  logic [NumTiles-1:0] late_tiles_d, late_tiles_q;
+
+  logic     ctrl_own;
+  logic     ctrl_write;
+  pu_ctrl_t ctrl_word;
+
+  // Decode the control word address
+  assign ctrl_own   = cfg_i.addr == ImgPuCtrl;
+  assign ctrl_write = cfg_i.wr && ctrl_own;
+
+  always_comb begin
+    ctrl_word = pu_ctrl_t'(cfg_i.wdata[DataWidth-1:0]);
+    ctrl_word.reserved = '0;
+  end
+
+  // Write, commit and restore the control word
+  always_comb begin
+    staging_d   = staging_q;
+    active_d    = active_q;
+    last_good_d = last_good_q;
+
+    if (ctrl_write && cfg_i.img == ImgStaging) begin
+      staging_d = ctrl_word;
+    end
+
+    if (cfg_i.commit) begin
+      last_good_d = active_q;
+      active_d    = staging_q;
+    end else if (cfg_i.restore) begin
+      active_d = last_good_q;
+    end else begin
+      if (ctrl_write && cfg_i.img == ImgActive) begin
+        active_d = ctrl_word;
+      end
+      if (ctrl_write && cfg_i.img == ImgLastGood) begin
+        last_good_d = ctrl_word;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staging_q   <= ResetCtrl;
+      active_q    <= ResetCtrl;
+      last_good_q <= ResetCtrl;
+    end else begin
+      staging_q   <= staging_d;
+      active_q    <= active_d;
+      last_good_q <= last_good_d;
+    end
+  end
+
+  // Read the word held on the read tick
+  always_comb begin
+    read_own_d  = cfg_i.rd && ctrl_own;
+    read_word_d = '0;
+    if (read_own_d) begin
+      unique case (cfg_i.img)
+        ImgStaging:  read_word_d = staging_q;
+        ImgActive:   read_word_d = active_q;
+        ImgLastGood: read_word_d = last_good_q;
+        default:     read_word_d = '0;
+      endcase
+    end
+  end
+
+  always_comb begin
+    cfg_rdata_d = '0;
+    if (read_own_q) begin
+      cfg_rdata_d[DataWidth-1:0] = read_word_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_own_q  <= 1'b0;
+      read_word_q <= '0;
+      cfg_rdata_q <= '0;
+    end else begin
+      read_own_q  <= read_own_d;
+      read_word_q <= read_word_d;
+      cfg_rdata_q <= cfg_rdata_d;
+    end
+  end
+
+  assign cfg_rdata_o   = cfg_rdata_q;
+
+  // Delay tile edges to accept time through a ring and a short register chain. Every tick
+  // reads the slot that the next tick overwrites, so a word leaves the ring EdgeRingDepth ticks
+  // after it went in. Reads start once the ring has been filled after reset, and the chain
+  // carries zeros until then.
+  assign edge_read_ptr = edge_ptr_q + 1'b1;
+
+  vt_ram_1r1w #(
+      .Width(NumTiles),
+      .Depth(EdgeRingDepth)
+  ) u_edge_ring (
+      .clk_i  (clk_i),
+      .we_i   (1'b1),
+      .waddr_i(edge_ptr_q),
+      .wdata_i(tile_edge_i),
+      .re_i   (edge_primed_q),
+      .raddr_i(edge_read_ptr),
+      .rdata_o(edge_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_ptr_q    <= '0;
+      edge_primed_q <= 1'b0;
+      edge_valid_q  <= 1'b0;
+      edge_delay_q  <= '0;
+    end else begin
+      edge_ptr_q      <= edge_ptr_q + 1'b1;
+      edge_primed_q   <= edge_primed_q || (edge_ptr_q == EdgePtrPrimed);
+      edge_valid_q    <= edge_primed_q;
+      edge_delay_q[0] <= edge_valid_q ? edge_rdata : '0;
+      for (int unsigned stage = 1; stage < EdgeRegStages; stage++) begin
+        edge_delay_q[stage] <= edge_delay_q[stage-1];
+      end
+    end
+  end
+
+  assign late_edge = edge_delay_q[EdgeRegStages-1];
+
+  // Count ticks since the last request
+  assign gap_d = pile_req_i ? GapWidth'(1) : ((gap_q == GapMax) ? GapMax : gap_q + 1'b1);
+
+  // Track the window and collect its flags
+  assign last_tick = open_q && (remaining_q == '0);
+
+  always_comb begin
+    open_d       = open_q;
+    remaining_d  = remaining_q;
+    pre_flag_d   = pre_flag_q;
+    in_flag_d    = in_flag_q;
+    in_count_d   = in_count_q;
+    late_tiles_d = late_tiles_q;
+    done_d       = last_tick;
+
+    if (accept_i) begin
+      open_d       = 1'b1;
+      remaining_d  = window_len_i - WindowWidth'(2);
+      pre_flag_d   = gap_q <= GapWidth'(active_q.pre_window);
+      in_flag_d    = 1'b0;
+      in_count_d   = '0;
+      late_tiles_d = '0;
+    end else if (open_q) begin
+      open_d = !last_tick;
+      if (!last_tick) begin
+        remaining_d = remaining_q - 1'b1;
+      end
+      in_flag_d    = in_flag_q || pile_req_i;
+      late_tiles_d = late_tiles_q | late_edge;
+      in_count_d   = in_count_q + PileCountWidth'(pile_req_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q        <= GapMax;
+      open_q       <= 1'b0;
+      remaining_q  <= '0;
+      done_q       <= 1'b0;
+      pre_flag_q   <= 1'b0;
+      in_flag_q    <= 1'b0;
+      in_count_q   <= '0;
+      late_tiles_q <= '0;
+    end else begin
+      gap_q        <= gap_d;
+      open_q       <= open_d;
+      remaining_q  <= remaining_d;
+      done_q       <= done_d;
+      pre_flag_q   <= pre_flag_d;
+      in_flag_q    <= in_flag_d;
+      in_count_q   <= in_count_d;
+      late_tiles_q <= late_tiles_d;
+    end
+  end
+
+  // Hold the result from the done strobe until the next accept
+  assign pile_done_o = done_q;
+  assign pile_info_o.pre_flag = pre_flag_q;
+  assign pile_info_o.in_flag = in_flag_q;
+  assign pile_info_o.in_count = in_count_q;
+  assign pile_info_o.late_tiles = late_tiles_q;
+
+  logic unused_cfg;
+  assign unused_cfg = ^cfg_i.wdata[CodeWidth-1:DataWidth];
+
+  `VT_ASSERT_INIT(EdgeRegStagesLegal, EdgeToAccept > EdgeRingDepth)
+
+  // Check bus operations
+  `VT_ASSERT(CfgImageKnown, (cfg_i.wr || cfg_i.rd) |-> cfg_i.img != 2'd3)
+  `VT_ASSERT(CfgOneSwitch, !(cfg_i.commit && cfg_i.restore))
+  `VT_ASSERT(CfgNoWriteOnSwitch, (cfg_i.commit || cfg_i.restore) |-> !ctrl_write)
+
+  // Check the accepts against the window
+  `VT_ASSERT(AcceptOutsideWindow, accept_i |-> !open_q)
+  `VT_ASSERT(AcceptCarriesRequest, accept_i |-> pile_req_i)
+  `VT_ASSERT(WindowLengthLegal, accept_i |-> window_len_i >= WindowWidth'(MinWindow))
+  `VT_ASSERT(DoneAfterWindow, pile_done_o |-> !open_q)
+  `VT_ASSERT(CountFlagAgree, pile_done_o |-> (pile_info_o.in_flag == (pile_info_o.in_count != '0)))
+  `VT_ASSERT(GapNeverZero, gap_q != '0)
+
+  // A window holds at most 65,534 request ticks, so the count cannot reach its ceiling
+  `VT_ASSERT(CountNoWrap, open_q |-> in_count_q != '1)
+
+  `VT_COVER(AcceptOnDone, accept_i && pile_done_o)
+  `VT_COVER(PreFlagSet, pile_done_o && pile_info_o.pre_flag)
+  `VT_COVER(LateTileSeen, pile_done_o && pile_info_o.late_tiles != '0)
+
+endmodule

@@ -13,6 +13,10 @@ rtl/vt_ram_1rw.sv
 rtl/vt_fifo.sv
 rtl/vt_secded_enc.sv
 rtl/vt_secded_dec.sv
+rtl/vt_trk.sv
+rtl/vt_acd_map.sv
+rtl/vt_acd.sv
+rtl/vt_pu.sv
 rtl/vt_time.sv
 rtl/vt_ro_image.sv
 rtl/vt_ro_count.sv

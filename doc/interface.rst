@@ -172,7 +172,7 @@ Field           Value for an accept on tick ``A`` with window length ``L``
 ==============  ===========================================================================
 pre flag        some pile-up request in ``A - P`` to ``A - 1`` (``P`` of 0 to 1,023, 0 means none)
 in flag         some pile-up request in ``A + 1`` to ``A + L - 1``
-in count        the number of those, saturating at 65,535
+in count        the number of those
 late tiles      tiles with a low-threshold leading edge whose accept time ``a + 40`` is in ``A + 1`` to ``A + L - 1``
 stale layers    the stale layer pairs of the request's aligned tick
 ==============  ===========================================================================

@@ -1,0 +1,422 @@
+// APB4 register block
+
+`include "vt_assert.svh"
+
+module vt_regs
+  import vt_pkg::*;
+#(
+    localparam int unsigned AddrWidth  = 16,
+    localparam int unsigned NumCfgIrq  = IrqScrubFix + 1,
+    localparam int unsigned BoundWidth = 16,
+    localparam int unsigned LevelWidth = 4
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // APB4 slave
+    input  logic        [ AddrWidth-1:0] paddr_i,
+    input  logic                         psel_i,
+    input  logic                         penable_i,
+    input  logic                         pwrite_i,
+    input  logic        [ DataWidth-1:0] pwdata_i,
+    input  logic        [           3:0] pstrb_i,
+    input  logic        [           2:0] pprot_i,
+    output logic                         pready_o,
+    output logic        [ DataWidth-1:0] prdata_o,
+    output logic                         pslverr_o,
+    output logic                         irq_o,
+    // Time and snapshots
+    input  time_t                        time_i,
+    input  logic                         flywheel_i,
+    input  logic        [ DataWidth-1:0] snap_count_i,
+    input  logic                         strobe_i,
+    input  logic                         flywheel_strobe_i,
+    output logic        [ DataWidth-1:0] fly_period_o,
+    input  snapshot_t                    snap_last_i,
+    input  snapshot_t                    snap_prev_i,
+    // Events
+    input  seq_t                         seq_i,
+    input  logic        [LevelWidth-1:0] msg_level_i,
+    input  logic        [LevelWidth-1:0] rec_level_i,
+    // Configuration
+    output img_access_t                  img_req_o,
+    input  logic                         img_ack_i,
+    input  logic                         img_err_i,
+    input  logic        [ DataWidth-1:0] img_rdata_i,
+    output logic                         cmd_valid_o,
+    output logic        [ DataWidth-1:0] cmd_o,
+    output logic                         key_valid_o,
+    output logic        [ DataWidth-1:0] key_o,
+    output logic        [ DataWidth-1:0] crc_expected_o,
+    output logic        [BoundWidth-1:0] bound_o,
+    output logic                         scrub_enable_o,
+    output logic                         inj_start_o,
+    output logic        [ DataWidth-1:0] inj_data_o,
+    output logic        [CheckWidth-1:0] inj_check_o,
+    output img_addr_t                    inj_addr_o,
+    output img_sel_e                     inj_img_o,
+    input  logic                         inj_busy_i,
+    input  logic        [ DataWidth-1:0] cfg_status_i,
+    input  logic        [ DataWidth-1:0] cfg_last_crc_i,
+    input  logic        [ DataWidth-1:0] scrub_status_i,
+    input  logic        [ NumCfgIrq-1:0] cfg_irq_i
+);
+
+  localparam logic [DataWidth-1:0] IdValue = 32'h5654_4731;
+  localparam logic [DataWidth-1:0] BuildValue = {
+    8'(NumExt), 8'(NumTiles), 8'(NumPairs), 8'(NumTowers)
+  };
+  localparam logic [BoundWidth-1:0] BoundReset = 16'h0400;
+  localparam logic [DataWidth-1:0] FlyPeriodReset = 32'd480_000_480;
+  localparam int unsigned InjGoBit = 31;
+  localparam int unsigned StatusLockedBit = 7;
+
+  // Word offsets of the local registers
+  typedef enum logic [5:0] {
+    RegId          = 6'h00,
+    RegBuild       = 6'h01,
+    RegCfgCmd      = 6'h04,
+    RegCfgKey      = 6'h05,
+    RegCfgCrc      = 6'h06,
+    RegCfgBound    = 6'h07,
+    RegCfgStatus   = 6'h08,
+    RegCfgLastCrc  = 6'h09,
+    RegScrubCtrl   = 6'h0A,
+    RegScrubStatus = 6'h0B,
+    RegInjData     = 6'h0C,
+    RegInjCheck    = 6'h0D,
+    RegInjCtrl     = 6'h0E,
+    RegTimeLo      = 6'h10,
+    RegTimeHi      = 6'h11,
+    RegFlyPeriod   = 6'h12,
+    RegTimeStatus  = 6'h13,
+    RegSnapCount   = 6'h14,
+    RegEvtSeq      = 6'h38,
+    RegEvtLevel    = 6'h39,
+    RegIrqStatus   = 6'h3C,
+    RegIrqEnable   = 6'h3D
+  } reg_e;
+
+  localparam logic [5:0] SnapLastBase = 6'h18;
+  localparam logic [5:0] SnapPrevBase = 6'h28;
+  localparam logic [5:0] SnapWords = 6'd10;
+
+  // Image windows sit at 0x1000, 0x1800 and 0x2000, 2 KiB each
+  localparam int unsigned WindowShift = 11;
+  localparam logic [AddrWidth-WindowShift-1:0] WindowStaging = 5'd2;
+  localparam logic [AddrWidth-WindowShift-1:0] WindowLastGood = 5'd4;
+
+  // Read the snapshot sets as words
+  function automatic logic [DataWidth-1:0] snap_word(snapshot_t snap, logic [5:0] index);
+    logic [DataWidth-1:0] word;
+    unique case (index)
+      6'd0: word = snap.strobe_time[31:0];
+      6'd1: word = snap.strobe_time[63:32];
+      6'd2: word = snap.live;
+      6'd3: word = snap.dead_window;
+      6'd4: word = snap.dead_busy;
+      6'd5: word = snap.dead_fifo;
+      6'd6: word = snap.dead_config;
+      6'd7: word = snap.lost_window;
+      6'd8: word = snap.lost_busy;
+      6'd9: word = snap.lost_fifo;
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  // Local registers
+  logic [DataWidth-1:0] crc_expected_q;
+  logic [BoundWidth-1:0] bound_q;
+  logic scrub_enable_q;
+  logic [DataWidth-1:0] inj_data_q;
+  logic [CheckWidth-1:0] inj_check_q;
+  img_addr_t inj_addr_q;
+  img_sel_e inj_img_q;
+  logic inj_start_q;
+  logic [DataWidth-1:0] time_hi_q;
+  logic [DataWidth-1:0] fly_period_q;
+  logic [NumIrq-1:0] irq_status_q, irq_status_d;
+  logic [NumIrq-1:0] irq_enable_q;
+  logic irq_q;
+  logic cmd_valid_q, key_valid_q;
+  logic [DataWidth-1:0] cmd_q, key_q;
+
+  // Decode the address in the setup phase
+  logic setup, access;
+  logic [5:0] word;
+  logic [AddrWidth-WindowShift-1:0] window;
+  logic is_local, is_window, window_write_ok;
+  logic known, read_only, write_only;
+  logic full_strobe;
+  img_addr_t img_addr;
+  img_sel_e img_sel;
+  logic inj_start_ok;
+  logic [DataWidth-1:0] read_value;
+
+  assign setup = psel_i && !penable_i;
+  assign access = psel_i && penable_i;
+  assign word = paddr_i[7:2];
+  assign window = paddr_i[AddrWidth-1:WindowShift];
+  assign is_local = paddr_i[AddrWidth-1:8] == '0;
+  assign is_window = window >= WindowStaging && window <= WindowLastGood;
+  assign img_sel = img_sel_e'(window - WindowStaging);
+  assign img_addr = paddr_i[WindowShift-1:2];
+  assign window_write_ok = img_sel == ImgStaging && img_is_defined(img_addr);
+  assign full_strobe = pstrb_i == 4'hF;
+
+  // Refuse an injection into an image that does not exist, into locked staging or while one runs
+  assign inj_start_ok = !(inj_start_q || inj_busy_i) &&
+                        pwdata_i[13:12] inside {ImgStaging, ImgActive, ImgLastGood} &&
+                        !(img_sel_e'(pwdata_i[13:12]) == ImgStaging && cfg_status_i[StatusLockedBit]);
+
+  always_comb begin
+    known = 1'b1;
+    read_only = 1'b0;
+    write_only = 1'b0;
+    read_value = '0;
+    if (word >= SnapLastBase && word < SnapLastBase + SnapWords) begin
+      read_only  = 1'b1;
+      read_value = snap_word(snap_last_i, word - SnapLastBase);
+    end else if (word >= SnapPrevBase && word < SnapPrevBase + SnapWords) begin
+      read_only  = 1'b1;
+      read_value = snap_word(snap_prev_i, word - SnapPrevBase);
+    end else begin
+      unique case (word)
+        RegId: begin
+          read_only  = 1'b1;
+          read_value = IdValue;
+        end
+        RegBuild: begin
+          read_only  = 1'b1;
+          read_value = BuildValue;
+        end
+        RegCfgCmd, RegCfgKey: begin
+          write_only = 1'b1;
+        end
+        RegCfgCrc: read_value = crc_expected_q;
+        RegCfgBound: read_value = DataWidth'(bound_q);
+        RegCfgStatus: begin
+          read_only  = 1'b1;
+          read_value = cfg_status_i;
+        end
+        RegCfgLastCrc: begin
+          read_only  = 1'b1;
+          read_value = cfg_last_crc_i;
+        end
+        RegScrubCtrl: read_value = DataWidth'(scrub_enable_q);
+        RegScrubStatus: begin
+          read_only  = 1'b1;
+          read_value = scrub_status_i;
+        end
+        RegInjData: read_value = inj_data_q;
+        RegInjCheck: read_value = DataWidth'(inj_check_q);
+        RegInjCtrl: begin
+          read_value[8:0] = inj_addr_q;
+          read_value[13:12] = inj_img_q;
+          read_value[InjGoBit] = inj_start_q || inj_busy_i;
+        end
+        RegTimeLo: begin
+          read_only  = 1'b1;
+          read_value = time_i[31:0];
+        end
+        RegTimeHi: begin
+          read_only  = 1'b1;
+          read_value = time_hi_q;
+        end
+        RegFlyPeriod: read_value = fly_period_q;
+        RegTimeStatus: begin
+          read_only  = 1'b1;
+          read_value = DataWidth'(flywheel_i);
+        end
+        RegSnapCount: begin
+          read_only  = 1'b1;
+          read_value = snap_count_i;
+        end
+        RegEvtSeq: begin
+          read_only  = 1'b1;
+          read_value = seq_i;
+        end
+        RegEvtLevel: begin
+          read_only  = 1'b1;
+          read_value = {20'd0, rec_level_i, 4'd0, msg_level_i};
+        end
+        RegIrqStatus: read_value = DataWidth'(irq_status_q);
+        RegIrqEnable: read_value = DataWidth'(irq_enable_q);
+        default: known = 1'b0;
+      endcase
+    end
+  end
+
+  // Judge the transfer
+  logic local_error, window_error, inj_refused;
+
+  assign inj_refused  = word == RegInjCtrl && pwdata_i[InjGoBit] && !inj_start_ok;
+  assign local_error  = !known || (pwrite_i && (!full_strobe || read_only || inj_refused));
+  assign window_error = pwrite_i && (!full_strobe || !window_write_ok);
+
+  // Transfer state
+  // Local transfers complete in their first access cycle, so the response is registered in the
+  // setup phase.
+  logic ready_q, slverr_q;
+  logic [DataWidth-1:0] rdata_q;
+  logic local_write_q;
+  logic [5:0] local_word_q;
+  img_access_t img_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      slverr_q <= 1'b0;
+      rdata_q <= '0;
+      local_write_q <= 1'b0;
+      local_word_q <= '0;
+      img_req_q <= '0;
+    end else begin
+      ready_q <= 1'b0;
+      local_write_q <= 1'b0;
+      if (setup) begin
+        if (is_local || !is_window || window_error) begin
+          ready_q <= 1'b1;
+          slverr_q <= !is_local || local_error;
+          rdata_q <= (is_local && !pwrite_i && known && !write_only) ? read_value : '0;
+          local_write_q <= is_local && pwrite_i && !local_error;
+          local_word_q <= word;
+        end else begin
+          img_req_q.req   <= 1'b1;
+          img_req_q.write <= pwrite_i;
+          img_req_q.img   <= img_sel;
+          img_req_q.addr  <= img_addr;
+          img_req_q.wdata <= pwdata_i;
+        end
+      end
+      if (img_req_q.req && img_ack_i) begin
+        img_req_q.req <= 1'b0;
+      end
+    end
+  end
+
+  assign pready_o  = ready_q || (img_req_q.req && img_ack_i);
+  assign prdata_o  = img_req_q.req ? img_rdata_i : rdata_q;
+  assign pslverr_o = img_req_q.req ? img_err_i : slverr_q;
+  assign img_req_o = img_req_q;
+
+  // Apply local writes in the access cycle
+  logic write_now;
+
+  assign write_now = access && ready_q && local_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_expected_q <= '0;
+      bound_q <= BoundReset;
+      scrub_enable_q <= 1'b1;
+      inj_data_q <= '0;
+      inj_check_q <= '0;
+      inj_addr_q <= '0;
+      inj_img_q <= ImgStaging;
+      inj_start_q <= 1'b0;
+      fly_period_q <= FlyPeriodReset;
+      irq_enable_q <= '0;
+      cmd_valid_q <= 1'b0;
+      key_valid_q <= 1'b0;
+      cmd_q <= '0;
+      key_q <= '0;
+    end else begin
+      cmd_valid_q <= 1'b0;
+      key_valid_q <= 1'b0;
+      inj_start_q <= 1'b0;
+      if (write_now) begin
+        unique case (local_word_q)
+          RegCfgCmd: begin
+            cmd_valid_q <= 1'b1;
+            cmd_q <= pwdata_i;
+          end
+          RegCfgKey: begin
+            key_valid_q <= 1'b1;
+            key_q <= pwdata_i;
+          end
+          RegCfgCrc: crc_expected_q <= pwdata_i;
+          RegCfgBound: bound_q <= pwdata_i[BoundWidth-1:0];
+          RegScrubCtrl: scrub_enable_q <= pwdata_i[0];
+          RegInjData: inj_data_q <= pwdata_i;
+          RegInjCheck: inj_check_q <= pwdata_i[CheckWidth-1:0];
+          RegInjCtrl: begin
+            inj_addr_q  <= pwdata_i[8:0];
+            inj_img_q   <= img_sel_e'(pwdata_i[13:12]);
+            inj_start_q <= pwdata_i[InjGoBit];
+          end
+          RegFlyPeriod: fly_period_q <= pwdata_i;
+          RegIrqEnable: irq_enable_q <= pwdata_i[NumIrq-1:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Latch the high half of the tick count when the low half is read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_hi_q <= '0;
+    end else if (setup && is_local && !pwrite_i && word == RegTimeLo) begin
+      time_hi_q <= time_i[63:32];
+    end
+  end
+
+  // Interrupt status
+  // A new event wins over a clear on the same tick.
+  logic [NumIrq-1:0] irq_set, irq_clear;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[NumCfgIrq-1:0] = cfg_irq_i;
+    irq_set[IrqStrobe] = strobe_i;
+    irq_set[IrqFlywheel] = flywheel_strobe_i;
+    irq_clear = (write_now && local_word_q == RegIrqStatus) ? pwdata_i[NumIrq-1:0] : '0;
+    irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // Outputs
+  assign irq_o = irq_q;
+  assign fly_period_o = fly_period_q;
+  assign cmd_valid_o = cmd_valid_q;
+  assign cmd_o = cmd_q;
+  assign key_valid_o = key_valid_q;
+  assign key_o = key_q;
+  assign crc_expected_o = crc_expected_q;
+  assign bound_o = bound_q;
+  assign scrub_enable_o = scrub_enable_q;
+  assign inj_start_o = inj_start_q;
+  assign inj_data_o = inj_data_q;
+  assign inj_check_o = inj_check_q;
+  assign inj_addr_o = inj_addr_q;
+  assign inj_img_o = inj_img_q;
+
+  // APB protection bits carry no meaning here
+  logic unused_pprot;
+
+  assign unused_pprot = ^pprot_i;
+
+  // APB and handshake invariants
+  `VT_ASSUME(PenableAfterSetup, setup |=> (psel_i && penable_i))
+  `VT_ASSUME(StableDuringWait, (access && !pready_o) |=> ($stable(paddr_i) && $stable(pwrite_i)
+                               && $stable(pwdata_i)))
+  `VT_ASSERT(ReadyOnlyInAccess, pready_o |-> access)
+  `VT_ASSERT(LocalWithoutWait, (setup && (is_local || !is_window)) |=> pready_o)
+  `VT_ASSERT(OneRequestAtATime, (img_req_q.req && !img_ack_i) |=> img_req_q.req)
+  `VT_ASSERT(AckOnlyWithRequest, img_ack_i |-> img_req_q.req)
+  `VT_ASSERT(WindowWriteIsStaging,
+             (img_req_q.req && img_req_q.write) |-> img_req_q.img == ImgStaging)
+  `VT_ASSERT(OneCommandPerTick, !(cmd_valid_q && key_valid_q))
+  `VT_ASSERT(KnownResponse, !$isunknown({pready_o, irq_o}))
+
+endmodule

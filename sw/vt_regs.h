@@ -1,0 +1,267 @@
+/* Vulpecula-TRG register map */
+
+#ifndef VT_REGS_H
+#define VT_REGS_H
+
+/* Build size, VT_BUILD_SMALL selects the small build */
+#ifdef VT_BUILD_SMALL
+#define VT_NUM_TOWERS 4u
+#define VT_NUM_PAIRS 8u
+#define VT_NUM_TILES 32u
+#else
+#define VT_NUM_TOWERS 16u
+#define VT_NUM_PAIRS 12u
+#define VT_NUM_TILES 96u
+#endif
+#define VT_NUM_EXT 8u
+#define VT_NUM_BUSY 4u
+#define VT_NUM_ENGINES 16u
+
+/* Channel numbering */
+#define VT_NUM_TRK_LINES (VT_NUM_TOWERS * VT_NUM_PAIRS * 2u)
+#define VT_NUM_LINES (VT_NUM_TRK_LINES + 2u * VT_NUM_TILES + VT_NUM_EXT)
+#define VT_TRK_BASE 0u
+#define VT_ACD_LO_BASE VT_NUM_TRK_LINES
+#define VT_ACD_HI_BASE (VT_ACD_LO_BASE + VT_NUM_TILES)
+#define VT_EXT_BASE (VT_ACD_HI_BASE + VT_NUM_TILES)
+#define VT_TRK_CHANNEL(tower, pair, plane) (((tower) * VT_NUM_PAIRS + (pair)) * 2u + (plane))
+
+/* Local registers, byte offsets */
+#define VT_REG_ID 0x000u
+#define VT_REG_BUILD 0x004u
+#define VT_REG_CFG_CMD 0x010u
+#define VT_REG_CFG_KEY 0x014u
+#define VT_REG_CFG_CRC 0x018u
+#define VT_REG_CFG_BOUND 0x01Cu
+#define VT_REG_CFG_STATUS 0x020u
+#define VT_REG_CFG_LAST_CRC 0x024u
+#define VT_REG_SCRUB_CTRL 0x028u
+#define VT_REG_SCRUB_STATUS 0x02Cu
+#define VT_REG_INJ_DATA 0x030u
+#define VT_REG_INJ_CHECK 0x034u
+#define VT_REG_INJ_CTRL 0x038u
+#define VT_REG_TIME_LO 0x040u
+#define VT_REG_TIME_HI 0x044u
+#define VT_REG_FLY_PERIOD 0x048u
+#define VT_REG_TIME_STATUS 0x04Cu
+#define VT_REG_SNAP_COUNT 0x050u
+#define VT_REG_SNAP_LAST 0x060u
+#define VT_REG_SNAP_PREV 0x0A0u
+#define VT_REG_EVT_SEQ 0x0E0u
+#define VT_REG_EVT_LEVEL 0x0E4u
+#define VT_REG_IRQ_STATUS 0x0F0u
+#define VT_REG_IRQ_ENABLE 0x0F4u
+
+/* Image windows, one 32-bit word per image word */
+#define VT_IMG_STAGING 0x1000u
+#define VT_IMG_ACTIVE 0x1800u
+#define VT_IMG_LASTGOOD 0x2000u
+#define VT_IMG_WORD(window, addr) ((window) + 4u * (addr))
+
+/* Reset values */
+#define VT_ID_VALUE 0x56544731u
+#define VT_CFG_BOUND_RESET 0x400u
+#define VT_CFG_STATUS_RESET 0x10u
+#define VT_SCRUB_CTRL_RESET 0x1u
+#define VT_FLY_PERIOD_RESET 480000480u
+
+/* BUILD */
+#define VT_BUILD_TOWERS_SHIFT 0u
+#define VT_BUILD_PAIRS_SHIFT 8u
+#define VT_BUILD_TILES_SHIFT 16u
+#define VT_BUILD_EXT_SHIFT 24u
+#define VT_BUILD_FIELD_MASK 0xFFu
+#define VT_BUILD_VALUE                                                                    \
+  ((VT_NUM_EXT << VT_BUILD_EXT_SHIFT) | (VT_NUM_TILES << VT_BUILD_TILES_SHIFT) |          \
+   (VT_NUM_PAIRS << VT_BUILD_PAIRS_SHIFT) | (VT_NUM_TOWERS << VT_BUILD_TOWERS_SHIFT))
+
+/* CFG_CMD and CFG_KEY */
+#define VT_CMD_ARM 1u
+#define VT_CMD_DISARM 2u
+#define VT_CMD_ROLLBACK 3u
+#define VT_COMMIT_KEY 0x5654434Bu
+
+/* CFG_BOUND */
+#define VT_CFG_BOUND_MASK 0xFFFFu
+
+/* CFG_STATUS */
+#define VT_STATUS_ARMED (1u << 0)
+#define VT_STATUS_ARMING (1u << 1)
+#define VT_STATUS_PENDING (1u << 2)
+#define VT_STATUS_HOLD (1u << 3)
+#define VT_STATUS_LASTGOOD_VALID (1u << 4)
+#define VT_STATUS_ACTIVE_DERR (1u << 5)
+#define VT_STATUS_VERIFYING (1u << 6)
+#define VT_STATUS_LOCKED (1u << 7)
+#define VT_STATUS_ERROR_SHIFT 8u
+#define VT_STATUS_ERROR_MASK (0xFu << VT_STATUS_ERROR_SHIFT)
+#define VT_STATUS_EPOCH_SHIFT 16u
+#define VT_STATUS_EPOCH_MASK (0xFFFFu << VT_STATUS_EPOCH_SHIFT)
+
+/* Last-error codes */
+#define VT_ERR_NONE 0u
+#define VT_ERR_CRC_MISMATCH 1u
+#define VT_ERR_STAGING_ECC 2u
+#define VT_ERR_BAD_COMMAND 3u
+#define VT_ERR_BAD_KEY 4u
+#define VT_ERR_NOT_ARMED 5u
+#define VT_ERR_BUSY 6u
+#define VT_ERR_NO_LASTGOOD 7u
+#define VT_ERR_LASTGOOD_ECC 8u
+
+/* SCRUB_CTRL and SCRUB_STATUS */
+#define VT_SCRUB_ENABLE (1u << 0)
+#define VT_SCRUB_FIXED_SHIFT 0u
+#define VT_SCRUB_FIXED_MASK 0xFFFFu
+#define VT_SCRUB_FAILED_SHIFT 16u
+#define VT_SCRUB_FAILED_MASK (0xFFFFu << VT_SCRUB_FAILED_SHIFT)
+
+/* INJ_CHECK and INJ_CTRL */
+#define VT_INJ_CHECK_MASK 0x7Fu
+#define VT_INJ_ADDR_SHIFT 0u
+#define VT_INJ_ADDR_MASK 0x1FFu
+#define VT_INJ_IMAGE_SHIFT 12u
+#define VT_INJ_IMAGE_MASK (0x3u << VT_INJ_IMAGE_SHIFT)
+#define VT_INJ_START (1u << 31)
+
+/* Image selectors */
+#define VT_IMAGE_STAGING 0u
+#define VT_IMAGE_ACTIVE 1u
+#define VT_IMAGE_LASTGOOD 2u
+
+/* TIME_STATUS */
+#define VT_TIME_STATUS_FLYWHEEL (1u << 0)
+
+/* Snapshot set, word offsets from SNAP_LAST or SNAP_PREV */
+#define VT_SNAP_TIME_LO 0x00u
+#define VT_SNAP_TIME_HI 0x04u
+#define VT_SNAP_LIVE 0x08u
+#define VT_SNAP_DEAD_WINDOW 0x0Cu
+#define VT_SNAP_DEAD_BUSY 0x10u
+#define VT_SNAP_DEAD_FIFO 0x14u
+#define VT_SNAP_DEAD_CONFIG 0x18u
+#define VT_SNAP_LOST_WINDOW 0x1Cu
+#define VT_SNAP_LOST_BUSY 0x20u
+#define VT_SNAP_LOST_FIFO 0x24u
+
+/* EVT_LEVEL */
+#define VT_EVT_MSG_LEVEL_SHIFT 0u
+#define VT_EVT_MSG_LEVEL_MASK 0xFu
+#define VT_EVT_REC_LEVEL_SHIFT 8u
+#define VT_EVT_REC_LEVEL_MASK (0xFu << VT_EVT_REC_LEVEL_SHIFT)
+
+/* Interrupt bits */
+#define VT_IRQ_ARM_DONE (1u << 0)
+#define VT_IRQ_ARM_FAIL (1u << 1)
+#define VT_IRQ_SWITCH (1u << 2)
+#define VT_IRQ_CMD_ERR (1u << 3)
+#define VT_IRQ_ACTIVE_ECC (1u << 4)
+#define VT_IRQ_LASTGOOD_ECC (1u << 5)
+#define VT_IRQ_FALLBACK (1u << 6)
+#define VT_IRQ_SCRUB_FIX (1u << 7)
+#define VT_IRQ_STROBE (1u << 8)
+#define VT_IRQ_FLYWHEEL (1u << 9)
+#define VT_IRQ_ALL 0x3FFu
+
+/* Image word addresses */
+#define VT_IMG_WORDS 512u
+#define VT_IMG_RO_CTRL 0x000u
+#define VT_IMG_PU_CTRL 0x001u
+#define VT_IMG_ACD_CTRL 0x002u
+#define VT_IMG_MENU_CTRL 0x003u
+#define VT_IMG_IN_CLASS_BASE 0x010u
+#define VT_IMG_TRK_BASE 0x020u
+#define VT_IMG_ENGINE_BASE 0x030u
+#define VT_IMG_MASK_BASE 0x040u
+#define VT_IMG_DELAY_BASE 0x080u
+#define VT_IMG_TABLE_BASE 0x100u
+#define VT_IMG_MAP_BASE 0x180u
+
+#define VT_NUM_IN_CLASSES 4u
+#define VT_NUM_MASK_WORDS ((VT_NUM_LINES + 31u) / 32u)
+#define VT_NUM_DELAY_WORDS ((VT_NUM_LINES + 7u) / 8u)
+#define VT_MAP_WORDS_PER_TOWER ((VT_NUM_TILES + 31u) / 32u)
+#define VT_NUM_MAP_WORDS (VT_NUM_TOWERS * VT_MAP_WORDS_PER_TOWER)
+#define VT_NUM_TABLE_WORDS 128u
+#define VT_NUM_ECC_WORDS (VT_NUM_TABLE_WORDS + VT_NUM_MAP_WORDS)
+#define VT_NUM_DEFINED_WORDS                                                               \
+  (8u + VT_NUM_TOWERS + VT_NUM_ENGINES + VT_NUM_MASK_WORDS + VT_NUM_DELAY_WORDS +           \
+   VT_NUM_ECC_WORDS)
+
+/* Channel settings words */
+#define VT_MASK_WORD(channel) (VT_IMG_MASK_BASE + (channel) / 32u)
+#define VT_MASK_BIT(channel) ((channel) % 32u)
+#define VT_DELAY_WORD(channel) (VT_IMG_DELAY_BASE + (channel) / 8u)
+#define VT_DELAY_SHIFT(channel) (4u * ((channel) % 8u))
+#define VT_DELAY_MASK 0xFu
+#define VT_MAP_WORD(tower, tile) (VT_IMG_MAP_BASE + (tower) * VT_MAP_WORDS_PER_TOWER + (tile) / 32u)
+#define VT_MAP_BIT(tile) ((tile) % 32u)
+#define VT_TABLE_WORD(cond) (VT_IMG_TABLE_BASE + (cond) / 2u)
+#define VT_TABLE_SHIFT(cond) (16u * ((cond) % 2u))
+
+/* RO_CTRL */
+#define VT_RO_WINDOW_LEN_SHIFT 0u
+#define VT_RO_WINDOW_LEN_MASK 0xFFFFu
+#define VT_RO_BUSY_ENABLE_SHIFT 16u
+#define VT_RO_BUSY_ENABLE_MASK (0xFu << VT_RO_BUSY_ENABLE_SHIFT)
+
+/* PU_CTRL */
+#define VT_PU_PRE_WINDOW_MASK 0x3FFu
+
+/* ACD_CTRL */
+#define VT_ACD_CNO_MIN_MASK 0x7Fu
+
+/* MENU_CTRL */
+#define VT_MENU_REQUEST_MASK_SHIFT 0u
+#define VT_MENU_REQUEST_MASK_MASK 0xFFu
+#define VT_MENU_SPARE_ENABLE_SHIFT 8u
+#define VT_MENU_SPARE_ENABLE_MASK (0xFu << VT_MENU_SPARE_ENABLE_SHIFT)
+
+/* IN_CLASS, classes 0 tracker, 1 shield low, 2 shield high, 3 external */
+#define VT_CLASS_TRK 0u
+#define VT_CLASS_ACD_LO 1u
+#define VT_CLASS_ACD_HI 2u
+#define VT_CLASS_EXT 3u
+#define VT_IN_STRETCH_SHIFT 0u
+#define VT_IN_STRETCH_MASK 0x1FFu
+#define VT_IN_FILTER_SHIFT 9u
+#define VT_IN_FILTER_MASK (0x3u << VT_IN_FILTER_SHIFT)
+#define VT_IN_STALE_SHIFT 12u
+#define VT_IN_STALE_MASK (0x1FFu << VT_IN_STALE_SHIFT)
+
+/* TRK_CTRL */
+#define VT_TRK_LAYER_MASK_SHIFT 0u
+#define VT_TRK_LAYER_MASK_MASK 0xFFFFu
+#define VT_TRK_OR_MODE (1u << 16)
+#define VT_TRK_RUN_LEN_SHIFT 17u
+#define VT_TRK_RUN_LEN_MASK (0x7u << VT_TRK_RUN_LEN_SHIFT)
+
+/* ENGINE_CTRL */
+#define VT_ENGINE_PRESCALE_SHIFT 0u
+#define VT_ENGINE_PRESCALE_MASK 0xFFFFu
+#define VT_ENGINE_MODE_SHIFT 16u
+#define VT_ENGINE_MODE_MASK (0xFu << VT_ENGINE_MODE_SHIFT)
+#define VT_ENGINE_INHIBIT (1u << 20)
+
+/* Default image */
+#define VT_DEFAULT_RO_CTRL 0x000F03C0u
+#define VT_DEFAULT_PU_CTRL 0x00000000u
+#define VT_DEFAULT_ACD_CTRL 0x00000001u
+#define VT_DEFAULT_MENU_CTRL 0x00000F01u
+#define VT_DEFAULT_IN_CLASS 0x001FF210u
+#define VT_DEFAULT_TRK_CTRL 0x00060000u
+#define VT_DEFAULT_ENGINE_CTRL 0x00000000u
+#define VT_DEFAULT_TABLE_WORD 0x00010001u
+#define VT_DEFAULT_MAP_WORD 0x00000000u
+
+/* Condition word bits */
+#define VT_COND_TKR (1u << 0)
+#define VT_COND_ROI (1u << 1)
+#define VT_COND_CAL_LO (1u << 2)
+#define VT_COND_CAL_HI (1u << 3)
+#define VT_COND_CNO (1u << 4)
+#define VT_COND_PERIODIC (1u << 5)
+#define VT_COND_SOLICITED (1u << 6)
+#define VT_COND_EXTERNAL (1u << 7)
+
+#endif

@@ -1,0 +1,744 @@
+// Directed cases of the configuration testbench
+
+// Documented timing: result of an arm on w + N + 7, restore pending on w + E + 6
+localparam int unsigned ArmResultTicks = 7;
+localparam int unsigned RestorePendingTicks = 6;
+
+int unsigned read_waits, write_waits;
+
+task automatic sync_tick(output longint now);
+  @(posedge clk);
+  #1;
+  now = tick;
+endtask
+
+task automatic inject(img_sel_e img, img_addr_t addr, logic [31:0] data_mask,
+                      logic [6:0] check_mask);
+  wr(16'(hdr("VT_REG_INJ_DATA")), data_mask);
+  wr(16'(hdr("VT_REG_INJ_CHECK")), 32'(check_mask));
+  wr(16'(hdr("VT_REG_INJ_CTRL")), hdr("VT_INJ_START") | (32'(img) << hdr("VT_INJ_IMAGE_SHIFT"
+     )) | 32'(addr));
+  idle(8);
+endtask
+
+// Reset values and read-only registers
+task automatic case_reset_values();
+  logic [31:0] data;
+  longint read_tick;
+  $display("[%0d] reset values", tick);
+  expect_reg("VT_REG_ID", '1, hdr("VT_ID_VALUE"));
+  expect_reg("VT_REG_BUILD", '1, hdr("VT_BUILD_VALUE"));
+  expect_reg("VT_REG_CFG_STATUS", '1, hdr("VT_CFG_STATUS_RESET"));
+  expect_reg("VT_REG_CFG_BOUND", '1, hdr("VT_CFG_BOUND_RESET"));
+  expect_reg("VT_REG_SCRUB_CTRL", '1, hdr("VT_SCRUB_CTRL_RESET"));
+  expect_reg("VT_REG_FLY_PERIOD", '1, hdr("VT_FLY_PERIOD_RESET"));
+  check(fly_period == hdr("VT_FLY_PERIOD_RESET"), "flywheel period output");
+  expect_reg("VT_REG_CFG_CRC", '1, 0);
+  expect_reg("VT_REG_CFG_LAST_CRC", '1, 0);
+  expect_reg("VT_REG_SCRUB_STATUS", '1, 0);
+  expect_reg("VT_REG_IRQ_STATUS", '1, 0);
+  expect_reg("VT_REG_IRQ_ENABLE", '1, 0);
+  expect_reg("VT_REG_INJ_CTRL", '1, 0);
+  expect_reg("VT_REG_TIME_STATUS", '1, 1);
+  expect_reg("VT_REG_SNAP_COUNT", '1, 7);
+  expect_reg("VT_REG_EVT_SEQ", '1, 42);
+  expect_reg("VT_REG_EVT_LEVEL", '1, 32'h0000_0203);
+  rd(16'(hdr("VT_REG_SNAP_LAST")), data);
+  check(data == 32'h3333_4444, "SNAP_LAST time low");
+  rd(16'(hdr("VT_REG_SNAP_LAST") + 4), data);
+  check(data == 32'h1111_2222, "SNAP_LAST time high");
+  rd(16'(hdr("VT_REG_SNAP_LAST") + 36), data);
+  check(data == 32'hA5A5_0001, "SNAP_LAST lost fifo");
+  rd(16'(hdr("VT_REG_SNAP_PREV") + 8), data);
+  check(data == 32'h0BAD_F00D, "SNAP_PREV live");
+  rd(16'(hdr("VT_REG_TIME_LO")), data);
+  read_tick = setup_tick;
+  check(data == 32'(read_tick), "TIME_LO holds the tick of the setup phase");
+  idle(5);
+  rd(16'(hdr("VT_REG_TIME_HI")), data);
+  check(data == 32'hCAFE_0000 + 32'(read_tick), "TIME_HI latched by the TIME_LO read");
+  rd(16'(hdr("VT_REG_CFG_CMD")), data);
+  check(data == 0, "CFG_CMD reads as zero");
+endtask
+
+// Strobes, unmapped addresses and read-only targets
+task automatic case_apb_errors();
+  logic [31:0] data;
+  bit err;
+  $display("[%0d] APB error responses", tick);
+  apb(1, 16'(hdr("VT_REG_CFG_CRC")), 32'h1234_5678, data, err, 4'h7);
+  check(err, "partial strobe accepted");
+  expect_reg("VT_REG_CFG_CRC", '1, 0);
+  rd(16'h0008, data, 1);
+  rd(16'h00FC, data, 1);
+  rd(16'h0088, data, 1);
+  rd(16'h0100, data, 1);
+  rd(16'h0FFC, data, 1);
+  rd(16'h2800, data, 1);
+  rd(16'hF000, data, 1);
+  wr(16'h0100, 32'h1, 1);
+  wr(16'(hdr("VT_REG_ID")), 32'h1, 1);
+  wr(16'(hdr("VT_REG_CFG_STATUS")), 32'h1, 1);
+  wr(16'(hdr("VT_IMG_ACTIVE") + 4 * ImgRoCtrl), 32'h1, 1);
+  wr(16'(hdr("VT_IMG_LASTGOOD") + 4 * ImgTableBase), 32'h1, 1);
+  check(image[ImgActive][ImgRoCtrl] == code_t'(DefaultRoCtrl), "active written through the window");
+  check(image[ImgLastGood][ImgTableBase] == tb_encode(DefaultTableWord), "last-good written");
+  wr(staging_addr(9'h004), 32'h1, 1);
+  wr(staging_addr(9'h1FF), 32'h1, 1);
+  rd(staging_addr(9'h004), data);
+  check(data == 0, "hole reads as zero");
+  apb(1, staging_addr(ImgPuCtrl), 32'h155, data, err, 4'h3);
+  check(err, "partial strobe on staging accepted");
+  check(image[ImgStaging][ImgPuCtrl] == code_t'(DefaultPuCtrl), "partial strobe wrote staging");
+  wr(16'(hdr("VT_REG_INJ_CTRL")), hdr("VT_INJ_START") | (32'd3 << hdr("VT_INJ_IMAGE_SHIFT")), 1);
+endtask
+
+// Image reads and writes through the windows
+task automatic case_image_access();
+  logic [31:0] data;
+  img_addr_t table_word = ImgTableBase + 9'd5;
+  $display("[%0d] image window accesses", tick);
+  wr(staging_addr(ImgRoCtrl), 32'hFFFF_FFFF);
+  write_waits = waits;
+  check(image[ImgStaging][ImgRoCtrl] == code_t'(32'h000F_FFFF), "plain word stored fields");
+  rd(staging_addr(ImgRoCtrl), data);
+  read_waits = waits;
+  check(data == 32'h000F_FFFF, "plain word read back");
+  wr(staging_addr(table_word), 32'h1234_5678);
+  check(image[ImgStaging][table_word] == tb_encode(32'h1234_5678), "ECC word encoded on write");
+  rd(staging_addr(table_word), data);
+  check(data == 32'h1234_5678, "ECC word read back");
+  rd(16'(hdr("VT_IMG_ACTIVE") + 4 * ImgMenuCtrl), data);
+  check(data == DefaultMenuCtrl, "active read");
+  rd(16'(hdr("VT_IMG_LASTGOOD") + 4 * int'(ImgInClassBase)), data);
+  check(data == DefaultInClass, "last-good read");
+  $display("  image read: %0d wait states, staging write: %0d wait states", read_waits,
+           write_waits);
+  check(read_waits == 4 && write_waits == 1, "image access wait states");
+endtask
+
+// Arm, disarm and commit on a quiet command tick
+task automatic case_arm_commit();
+  logic [31:0] data;
+  longint arm_tick;
+  code_t expected_active[ImgWords];
+  code_t expected_lastgood[ImgWords];
+  epoch_t epoch_before;
+  $display("[%0d] arm, disarm, commit", tick);
+  write_staging(12);
+  wr(16'(hdr("VT_REG_CFG_CRC")), staging_crc());
+  command(hdr("VT_CMD_ARM"));
+  arm_tick = done_tick;
+  wait (tick == arm_tick + 2);
+  @(negedge clk);
+  check(cfg_status[7], "staging locked from the command tick");
+  wait_status(32'h3, 32'h1, 2000, "arm");
+  $display("  arm walk result on w + %0d (N = %0d)", status_change_tick - arm_tick, num_defined);
+  check(status_change_tick - arm_tick == num_defined + ArmResultTicks, "arm walk length");
+  idle(2);
+  check(irq_status() [IrqArmDone], "arm-done interrupt");
+  expect_reg("VT_REG_CFG_LAST_CRC", '1, staging_crc());
+  command(hdr("VT_CMD_DISARM"));
+  idle(2);
+  check(cfg_status[7:0] == 8'h10, "disarm leaves idle and unlocked");
+  clear_irq();
+  arm_and_wait();
+  for (int a = 0; a < ImgWords; a++) begin
+    expected_active[a]   = image[ImgStaging][a];
+    expected_lastgood[a] = image[ImgActive][a];
+  end
+  epoch_before = epoch;
+  commit_key();
+  idle(2);
+  check(last_switch == done_tick + 1, "commit on a quiet command tick switches at once");
+  check(epoch == epoch_before + 1, "epoch adds one");
+  check(cfg_status[31:16] == 16'(epoch_before + 1), "status epoch");
+  check(cfg_status[7:0] == 8'h10, "idle after the commit");
+  check(irq_status() [IrqSwitch], "switch interrupt");
+  for (int a = 0; a < ImgWords; a++) begin
+    check(image[ImgActive][a] == expected_active[a], $sformatf("active word 0x%03h", a));
+    check(image[ImgLastGood][a] == expected_lastgood[a], $sformatf("last-good word 0x%03h", a));
+  end
+endtask
+
+// Failed arms
+task automatic case_arm_failures();
+  img_addr_t word = ImgTableBase + 9'd9;
+  $display("[%0d] arm failures", tick);
+  clear_irq();
+  write_staging(3);
+  wr(16'(hdr("VT_REG_CFG_CRC")), ~staging_crc());
+  command(hdr("VT_CMD_ARM"));
+  settle();
+  wait_status(32'h3, 32'h0, 2000, "failed arm");
+  idle(2);
+  check(error_code() == hdr("VT_ERR_CRC_MISMATCH"), "CRC mismatch error");
+  check(irq_status() [IrqArmFail], "arm-fail interrupt");
+  check(!cfg_status[7], "unlocked after a failed arm");
+  expect_reg("VT_REG_CFG_LAST_CRC", '1, staging_crc());
+  wr(staging_addr(word), 32'h0F0F_0F0F);
+  inject(ImgStaging, word, 32'h0000_0011, 7'h0);
+  check(tb_decode(image[ImgStaging][word], read_waits) == 2, "double error injected into staging");
+  clear_irq();
+  wr(16'(hdr("VT_REG_CFG_CRC")), staging_crc());
+  command(hdr("VT_CMD_ARM"));
+  settle();
+  wait_status(32'h3, 32'h0, 2000, "arm over an uncorrectable word");
+  idle(2);
+  check(error_code() == hdr("VT_ERR_STAGING_ECC"), "staging ECC error");
+  check(irq_status() [IrqArmFail], "arm-fail interrupt on ECC");
+  wr(staging_addr(word), 32'h0F0F_0F0F);
+endtask
+
+// Every command in every state
+typedef enum int {
+  SIdle,
+  SArming,
+  SArmed,
+  SPending,
+  SHold,
+  SVerifying,
+  SPendRestore
+} tb_state_e;
+
+typedef enum int {
+  CArm,
+  CDisarm,
+  CRollback,
+  CKeyGood,
+  CKeyBad,
+  CUnknown
+} tb_cmd_e;
+
+task automatic enter_state(tb_state_e state);
+  longint now;
+  do_reset();
+  idle(2);
+  unique case (state)
+    SIdle: ;
+    SArming: begin
+      wr(16'(hdr("VT_REG_CFG_CRC")), staging_crc());
+      command(hdr("VT_CMD_ARM"));
+    end
+    SArmed: arm_and_wait();
+    SPending, SHold: begin
+      if (state == SHold) wr(16'(hdr("VT_REG_CFG_BOUND")), 0);
+      arm_and_wait();
+      sync_tick(now);
+      set_window(now, now + 100_000);
+      commit_key();
+      idle(3);
+    end
+    SVerifying: command(hdr("VT_CMD_ROLLBACK"));
+    SPendRestore: begin
+      sync_tick(now);
+      set_window(now, now + 100_000);
+      command(hdr("VT_CMD_ROLLBACK"));
+      wait_status(32'h44, 32'h04, 1000, "pending restore");
+    end
+    default: ;
+  endcase
+  settle();
+endtask
+
+function automatic logic [6:0] state_bits(tb_state_e state);
+  unique case (state)
+    SIdle: return 7'h00;
+    SArming: return 7'h02;
+    SArmed: return 7'h01;
+    SPending: return 7'h04;
+    SHold: return 7'h0C;
+    SVerifying: return 7'h40;
+    SPendRestore: return 7'h04;
+    default: return 7'h7F;
+  endcase
+endfunction
+
+task automatic case_command_matrix();
+  tb_state_e after;
+  string expect_error;
+  $display("[%0d] command matrix", tick);
+  for (int s = SIdle; s <= SPendRestore; s++) begin
+    for (int c = CArm; c <= CUnknown; c++) begin
+      tb_state_e state = tb_state_e'(s);
+      tb_cmd_e   cmd_kind = tb_cmd_e'(c);
+      enter_state(state);
+      check((cfg_status[6:0] & 7'h4F) == state_bits(state), $sformatf(
+            "state %s reached", state.name()));
+      clear_irq();
+      after = state;
+      expect_error = "";
+      unique case (cmd_kind)
+        CArm: begin
+          command(hdr("VT_CMD_ARM"));
+          if (state == SIdle) after = SArming;
+          else expect_error = "VT_ERR_BUSY";
+        end
+        CDisarm: begin
+          command(hdr("VT_CMD_DISARM"));
+          if (state inside {SArming, SArmed, SPending, SHold}) after = SIdle;
+          else expect_error = "VT_ERR_BAD_COMMAND";
+        end
+        CRollback: begin
+          command(hdr("VT_CMD_ROLLBACK"));
+          if (state == SIdle) after = SVerifying;
+          else expect_error = "VT_ERR_BUSY";
+        end
+        CKeyGood: begin
+          if (state == SArmed) set_window(0, tick + 100_000);
+          commit_key();
+          if (state == SArmed) after = SPending;
+          else if (state inside {SIdle, SArming}) expect_error = "VT_ERR_NOT_ARMED";
+          else expect_error = "VT_ERR_BUSY";
+        end
+        CKeyBad: begin
+          commit_key(32'h5654_434A);
+          expect_error = "VT_ERR_BAD_KEY";
+        end
+        default: begin
+          command(32'd7);
+          expect_error = "VT_ERR_BAD_COMMAND";
+        end
+      endcase
+      idle(2);
+      if (expect_error != "") begin
+        check(error_code() == hdr(expect_error), $sformatf(
+              "%s in %s: error %0d, expected %s",
+              cmd_kind.name(),
+              state.name(),
+              error_code(),
+              expect_error
+              ));
+        check(irq_status() [IrqCmdErr], $sformatf(
+              "%s in %s: command-error interrupt", cmd_kind.name(), state.name()));
+      end else begin
+        check(error_code() == 0 && !irq_status() [IrqCmdErr], $sformatf(
+              "%s in %s refused", cmd_kind.name(), state.name()));
+      end
+      check((cfg_status[6:0] & 7'h4F) == state_bits(after) || (after == SPending && cfg_status[2]),
+            $sformatf("%s in %s: status 0x%02h", cmd_kind.name(), state.name(), cfg_status[7:0]));
+      check(cfg_status[7] == (after inside {SArming, SArmed, SPending, SHold}),
+            "lock follows the state");
+      check(switches == 0, "no switch in the command matrix");
+    end
+  end
+endtask
+
+// Commit against a window edge on its command tick
+task automatic case_commit_window_edge();
+  longint now;
+  $display("[%0d] commit against a window edge", tick);
+  do_reset();
+  arm_and_wait();
+  sync_tick(now);
+  set_window(now + 3, now + 23);
+  commit_key();
+  check(done_tick + 1 == now + 3, "command tick placed on the window opening");
+  idle(30);
+  check(switches == 1 && last_switch == now + 23, $sformatf(
+        "commit as a window opens switched on tick %0d, expected %0d", last_switch, now + 23));
+  arm_and_wait();
+  sync_tick(now);
+  set_window(now - 10, now + 3);
+  commit_key();
+  idle(3);
+  check(switches == 2 && last_switch == now + 3,
+        "commit as a window closes switches on its command tick");
+endtask
+
+// Disarm on the decision tick and one tick before it
+task automatic case_disarm_race();
+  longint now;
+  $display("[%0d] disarm against the switch", tick);
+  for (int late = 0; late < 2; late++) begin
+    do_reset();
+    arm_and_wait();
+    sync_tick(now);
+    set_window(now, now + 100_000);
+    commit_key();
+    clear_irq();
+    sync_tick(now);
+    set_window(0, now + 3 + late);
+    command(hdr("VT_CMD_DISARM"));
+    idle(12);
+    if (late == 0) begin
+      check(switches == 1 && last_switch == now + 3,
+            "switch wins over a disarm on the decision tick");
+      check(error_code() == hdr("VT_ERR_BAD_COMMAND") && irq_status() [IrqCmdErr],
+            "late disarm refused");
+      check(irq_status() [IrqSwitch], "switch interrupt");
+    end else begin
+      check(switches == 0, "disarm before the decision tick cancels");
+      check(error_code() == 0 && !irq_status() [IrqCmdErr], "early disarm accepted");
+    end
+    check(cfg_status[7:0] == 8'h10, "idle and unlocked after the race");
+  end
+endtask
+
+// Hold with the smallest and the largest bound
+task automatic case_bound();
+  longint now, pending_tick;
+  int unsigned bounds[2] = '{0, 32'hFFFF};
+  $display("[%0d] commit bound", tick);
+  foreach (bounds[i]) begin
+    do_reset();
+    wr(16'(hdr("VT_REG_CFG_BOUND")), bounds[i]);
+    arm_and_wait();
+    sync_tick(now);
+    set_window(now, now + 3 + bounds[i] + 40);
+    commit_key();
+    pending_tick = done_tick + 1;
+    settle();
+    wait_status(32'h4, 32'h0, bounds[i] + 100, "held switch");
+    idle(2);
+    check(hold_first == pending_tick + bounds[i] + 1, $sformatf(
+          "bound %0d: hold from tick %0d, expected %0d",
+          bounds[i],
+          hold_first,
+          pending_tick + bounds[i] + 1
+          ));
+    check(last_switch == now + 3 + bounds[i] + 40, "held switch on the first quiet tick");
+    check(hold_ticks == last_switch - hold_first, "hold lasts until the tick before the switch");
+  end
+endtask
+
+// Busy raised every other tick behind a short bound
+task automatic case_busy_toggle();
+  longint now, pending_tick, expected_switch;
+  $display("[%0d] held commit with toggling busy", tick);
+  do_reset();
+  wr(16'(hdr("VT_REG_CFG_BOUND")), 5);
+  arm_and_wait();
+  sync_tick(now);
+  busy_toggle = 1;
+  busy_from   = now;
+  busy_until  = now + 23;
+  commit_key();
+  pending_tick = done_tick + 1;
+  expected_switch = (now + 23) % 2 == 1 ? now + 23 : now + 24;
+  idle(40);
+  busy_toggle = 0;
+  check(hold_first == pending_tick + 6, "hold from p + B + 1");
+  check(last_switch == expected_switch, $sformatf(
+        "switch on tick %0d, expected %0d", last_switch, expected_switch));
+  check(hold_ticks == expected_switch - hold_first, "hold until the tick before the switch");
+  check(block_ticks == SwitchBlockTicks, "post-switch block of nine ticks");
+endtask
+
+// Reset in every state, then an access on the first tick out of reset
+task automatic case_reset_in_state();
+  logic [31:0] data;
+  $display("[%0d] reset in every state", tick);
+  for (int s = SIdle; s <= SPendRestore; s++) begin
+    enter_state(tb_state_e'(s));
+    idle(s * 7);
+    #2;
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    window_until = 0;
+    busy_until = 0;
+    rst_n = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 16'(hdr("VT_REG_CFG_STATUS"));
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready && !pslverr && prdata == hdr("VT_CFG_STATUS_RESET"), $sformatf(
+          "first access after a reset in state %0d", s));
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    rd(staging_addr(ImgRoCtrl), data);
+    check(data == DefaultRoCtrl, "staging back to the default image");
+    arm_and_wait();
+    check(cfg_status[0], "arm after the reset");
+  end
+endtask
+
+// Staging lock behind a long window
+task automatic case_staging_lock();
+  longint now;
+  code_t checked[ImgWords];
+  img_addr_t word = ImgTableBase + 9'd3;
+  $display("[%0d] staging lock", tick);
+  do_reset();
+  wr(16'(hdr("VT_REG_CFG_BOUND")), 32'hFFFF);
+  write_staging(8);
+  for (int a = 0; a < ImgWords; a++) checked[a] = image[ImgStaging][a];
+  arm_and_wait();
+  sync_tick(now);
+  set_window(now, now + 3000);
+  commit_key();
+  idle(20);
+  wr(staging_addr(word), 32'hDEAD_BEEF, 1);
+  wr(staging_addr(ImgMenuCtrl), 32'h0000_00FF, 1);
+  wr(16'(hdr("VT_REG_INJ_CTRL")), hdr("VT_INJ_START") | 32'(word), 1);
+  check(image[ImgStaging][word] == checked[word], "locked staging written");
+  check(cfg_status[2] && cfg_status[7], "pending and locked");
+  wait_status(32'h4, 32'h0, 4000, "switch after the window");
+  for (int a = 0; a < ImgWords; a++) begin
+    check(image[ImgActive][a] == checked[a], $sformatf("applied word 0x%03h differs", a));
+  end
+  wr(staging_addr(word), 32'hDEAD_BEEF);
+endtask
+
+// Rollback timing and a rollback over an uncorrectable last-good word
+task automatic case_rollback();
+  longint now;
+  img_addr_t word = ImgTableBase + 9'd5;
+  $display("[%0d] rollback", tick);
+  do_reset();
+  wr(16'(hdr("VT_REG_SCRUB_CTRL")), 0);
+  sync_tick(now);
+  set_window(now, now + 400);
+  command(hdr("VT_CMD_ROLLBACK"));
+  now = done_tick;
+  settle();
+  wait_status(32'h44, 32'h04, 400, "restore pending");
+  $display("  restore pending on w + %0d (E = %0d)", status_change_tick - now, NumEccWords);
+  check(status_change_tick - now == NumEccWords + RestorePendingTicks, "last-good walk length");
+  wait_status(32'h4, 32'h0, 400, "restore applied");
+  check(switches == 1 && epoch == 1, "rollback applied");
+  inject(ImgLastGood, word, 32'h0000_0300, 7'h0);
+  clear_irq();
+  command(hdr("VT_CMD_ROLLBACK"));
+  settle();
+  wait_status(32'h44, 32'h00, 400, "rollback refused");
+  idle(2);
+  check(!cfg_status[4], "last-good invalid");
+  check(error_code() == hdr("VT_ERR_LASTGOOD_ECC"), "last-good ECC error");
+  check(irq_status() [IrqLastGoodEcc] && irq_status() [IrqCmdErr], "last-good interrupts");
+  check(switches == 1, "no switch after a failed check");
+  command(hdr("VT_CMD_ROLLBACK"));
+  idle(2);
+  check(error_code() == hdr("VT_ERR_NO_LASTGOOD"), "rollback without last-good");
+endtask
+
+// Double errors in active
+task automatic case_fallback();
+  longint now;
+  code_t lastgood[ImgWords];
+  img_addr_t map_word = ImgMapBase;
+  $display("[%0d] fallback from a double error in active", tick);
+  do_reset();
+  wr(16'(hdr("VT_REG_SCRUB_CTRL")), 0);
+  arm_and_wait();
+  sync_tick(now);
+  set_window(now, now + 600);
+  commit_key();
+  for (int a = 0; a < ImgWords; a++) lastgood[a] = image[ImgLastGood][a];
+  clear_irq();
+  inject(ImgActive, map_word, 32'h0000_0005, 7'h0);
+  idle(2);
+  check(cfg_status[5] && cfg_status[6] && !cfg_status[7],
+        "fallback check under way, commit cancelled");
+  check(irq_status() [IrqActiveEcc], "active ECC interrupt");
+  wait_status(32'h44, 32'h00, 2000, "fallback applied");
+  idle(2);
+  check(irq_status() [IrqFallback] && irq_status() [IrqSwitch], "fallback interrupts");
+  check(!cfg_status[5] && cfg_status[4], "flag cleared, last-good valid");
+  for (int a = 0; a < ImgWords; a++) begin
+    check(image[ImgActive][a] == lastgood[a], $sformatf("restored word 0x%03h", a));
+  end
+
+  $display("[%0d] fallback from a table error pulse", tick);
+  do_reset();
+  wr(16'(hdr("VT_REG_SCRUB_CTRL")), 0);
+  idle(12);
+  @(posedge clk);
+  #1;
+  table_derr = 1'b1;
+  @(posedge clk);
+  #1;
+  table_derr = 1'b0;
+  wait_status(32'h44, 32'h00, 2000, "fallback applied");
+  check(switches == 1 && !cfg_status[5], "table error fell back");
+
+  $display("[%0d] double error in active without last-good", tick);
+  do_reset();
+  wr(16'(hdr("VT_REG_SCRUB_CTRL")), 0);
+  inject(ImgLastGood, ImgTableBase, 32'h0000_0003, 7'h0);
+  command(hdr("VT_CMD_ROLLBACK"));
+  settle();
+  wait_status(32'h50, 32'h00, 400, "last-good invalid");
+  clear_irq();
+  inject(ImgActive, map_word, 32'h0000_0005, 7'h0);
+  idle(20);
+  check(cfg_status[5] && !cfg_status[6] && !cfg_status[2], "flag set without a fallback");
+  check(irq_status() [IrqActiveEcc] && !irq_status() [IrqFallback], "active ECC interrupt only");
+  check(switches == 0, "no switch without last-good");
+
+  $display("[%0d] commit from a flagged active", tick);
+  arm_and_wait();
+  commit_key();
+  idle(20);
+  check(switches == 1, "commit applied");
+  check(!cfg_status[4] && !cfg_status[5],
+        "last-good invalid and the flag cleared after the commit");
+  check(tb_decode(image[ImgLastGood][map_word], read_waits) == 2,
+        "corrupt image kept as last-good");
+endtask
+
+// Scrubber corrections
+task automatic case_scrub_fix();
+  img_addr_t active_word = ImgMapBase + 9'(NumMapWords - 1);
+  img_addr_t lastgood_word = ImgTableBase + 9'd7;
+  code_t active_good, lastgood_good;
+  $display("[%0d] scrubber corrections", tick);
+  do_reset();
+  active_good   = image[ImgActive][active_word];
+  lastgood_good = image[ImgLastGood][lastgood_word];
+  clear_irq();
+  inject(ImgActive, active_word, 32'h0000_0010, 7'h0);
+  inject(ImgLastGood, lastgood_word, 32'h0, 7'h04);
+  check(image[ImgActive][active_word] != active_good, "single error injected");
+  wait_status(32'h0, 32'h0, 1, "");
+  for (int n = 0; n < 2000 && scrub_status[15:0] < 2; n++) @(negedge clk);
+  check(scrub_status == 32'h0000_0002, $sformatf("scrub status 0x%08h", scrub_status));
+  check(image[ImgActive][active_word] == active_good, "active word corrected");
+  check(image[ImgLastGood][lastgood_word] == lastgood_good, "last-good check bits corrected");
+  idle(2);
+  check(irq_status() [IrqScrubFix], "scrub-fix interrupt");
+  check(cfg_status[4] && !cfg_status[5], "single errors leave the flags alone");
+endtask
+
+// A switch in the middle of a scrubber read-modify-write
+longint scrub_read_tick;
+img_addr_t scrub_watch;
+img_sel_e scrub_watch_img = ImgActive;
+bit scrub_armed_watch;
+int scrub_switch_offset;
+
+always @(negedge clk) begin
+  if (scrub_armed_watch && cfg.rd && cfg.img == scrub_watch_img && cfg.addr == scrub_watch) begin
+    scrub_read_tick = tick;
+    window_until = tick + scrub_switch_offset;
+    scrub_armed_watch = 0;
+  end
+end
+
+task automatic case_scrub_switch();
+  longint now;
+  img_addr_t word = ImgTableBase + 9'd20;
+  $display("[%0d] switch against a scrubber read-modify-write", tick);
+  for (int offset = 1; offset <= 5; offset++) begin
+    do_reset();
+    wr(staging_addr(word), 32'h7777_0000 + 32'(offset));
+    arm_and_wait();
+    sync_tick(now);
+    set_window(now, now + 1_000_000);
+    commit_key();
+    inject(ImgActive, word, 32'h0000_0008, 7'h0);
+    scrub_watch = word;
+    scrub_switch_offset = offset;
+    scrub_armed_watch = 1;
+    wait_status(32'h4, 32'h0, 2000, "switch");
+    idle(8);
+    check(last_switch == scrub_read_tick + offset, $sformatf(
+          "switch %0d ticks after the scrub read", offset));
+    check(image[ImgActive][word] == tb_encode(32'h7777_0000 + 32'(offset)), $sformatf(
+          "offset %0d: old word landed in the new image", offset));
+    idle(400);
+    check(scrub_status[15:0] == 1, "only the last-good copy of the old word is corrected");
+    check(image[ImgLastGood][word] == tb_encode(DefaultTableWord), "last-good copy corrected");
+    check(image[ImgActive][word] == tb_encode(32'h7777_0000 + 32'(offset)), "active word kept");
+  end
+
+  // A last-good double error read before a commit says nothing about the new last-good
+  $display("[%0d] switch against a last-good scrub result", tick);
+  for (int offset = 1; offset <= 3; offset++) begin
+    do_reset();
+    arm_and_wait();
+    sync_tick(now);
+    set_window(now, now + 1_000_000);
+    commit_key();
+    inject(ImgLastGood, word, 32'h0000_0018, 7'h0);
+    scrub_watch = word;
+    scrub_watch_img = ImgLastGood;
+    scrub_switch_offset = offset;
+    scrub_armed_watch = 1;
+    wait_status(32'h4, 32'h0, 2000, "switch");
+    scrub_watch_img = ImgActive;
+    idle(400);
+    check(last_switch == scrub_read_tick + offset, "switch placed after the last-good read");
+    check(cfg_status[4] && !irq_status() [IrqLastGoodEcc], $sformatf(
+          "offset %0d: stale last-good error invalidated the new last-good", offset));
+    check(scrub_status[31:16] == 0, "stale uncorrectable word counted");
+  end
+endtask
+
+// Interrupt status against a clear on the same tick
+task automatic case_irq();
+  longint now;
+  $display("[%0d] interrupt status", tick);
+  do_reset();
+  wr(16'(hdr("VT_REG_IRQ_ENABLE")), hdr("VT_IRQ_STROBE"));
+  sync_tick(now);
+  strobe_at = now + 1;
+  idle(4);
+  check(irq_status() == hdr("VT_IRQ_STROBE"), "strobe interrupt");
+  check(irq, "irq_o follows status and enable");
+  sync_tick(now);
+  strobe_at = now + 2;
+  wr(16'(hdr("VT_REG_IRQ_STATUS")), hdr("VT_IRQ_STROBE"));
+  check(done_tick == now + 2, "clear placed on the strobe tick");
+  idle(2);
+  check(irq_status() == hdr("VT_IRQ_STROBE"), "set wins over a clear on the same tick");
+  wr(16'(hdr("VT_REG_IRQ_STATUS")), hdr("VT_IRQ_STROBE"));
+  idle(2);
+  check(irq_status() == 0 && !irq, "clear");
+endtask
+
+// Injection handshake and the longest image access
+task automatic case_injection();
+  logic [31:0] data;
+  img_addr_t word = ImgTableBase + 9'd40;
+  code_t original;
+  $display("[%0d] injection", tick);
+  do_reset();
+  wr(16'(hdr("VT_REG_SCRUB_CTRL")), 0);
+  wr(16'(hdr("VT_REG_INJ_DATA")), 32'h8000_0001);
+  wr(16'(hdr("VT_REG_INJ_CHECK")), 32'h41);
+  original = image[ImgActive][word];
+  wr(16'(hdr("VT_REG_INJ_CTRL")), hdr("VT_INJ_START") | (32'(ImgActive) << 12) | 32'(word));
+  rd(16'(hdr("VT_REG_INJ_CTRL")), data);
+  check(data[31] && data[8:0] == word && data[13:12] == ImgActive, "injection running");
+  idle(8);
+  rd(16'(hdr("VT_REG_INJ_CTRL")), data);
+  check(!data[31], "injection done");
+  check(image[ImgActive][word] == (original ^ {7'h41, 32'h8000_0001}), "raw word flipped");
+  wr(16'(hdr("VT_REG_INJ_CTRL")), hdr("VT_INJ_START") | (32'(ImgLastGood) << 12) | 32'(word));
+  wr(16'(hdr("VT_REG_INJ_CTRL")), hdr("VT_INJ_START") | 32'(word), 1);
+  rd(staging_addr(ImgRoCtrl), data);
+  $display("  image read behind an injection: %0d wait states", waits);
+  check(waits <= 8, "wait states after an injection");
+  wr(16'(hdr("VT_REG_INJ_CTRL")), hdr("VT_INJ_START") | 32'(ImgRoCtrl));
+  rd(staging_addr(ImgRoCtrl), data);
+  $display("  image read right behind an injection start: %0d wait states", waits);
+  check(data == (DefaultRoCtrl ^ 32'h8000_0001 & 32'h000F_FFFF), "plain word injection");
+endtask
+
+task automatic run_cases();
+  case_reset_values();
+  case_apb_errors();
+  case_image_access();
+  case_arm_commit();
+  case_arm_failures();
+  case_command_matrix();
+  case_commit_window_edge();
+  case_disarm_race();
+  case_bound();
+  case_busy_toggle();
+  case_reset_in_state();
+  case_staging_lock();
+  case_rollback();
+  case_fallback();
+  case_scrub_fix();
+  case_scrub_switch();
+  case_irq();
+  case_injection();
+endtask

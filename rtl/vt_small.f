@@ -24,3 +24,8 @@ rtl/vt_ro_count.sv
 rtl/vt_ro.sv
 rtl/vt_evt_stream.sv
 rtl/vt_evt.sv
+rtl/vt_cfg_crc.sv
+rtl/vt_cfg_scrub.sv
+rtl/vt_cfg_ctrl.sv
+rtl/vt_cfg.sv
+rtl/vt_regs.sv

@@ -13,6 +13,9 @@ rtl/vt_ram_1rw.sv
 rtl/vt_fifo.sv
 rtl/vt_secded_enc.sv
 rtl/vt_secded_dec.sv
+rtl/vt_in_cfg.sv
+rtl/vt_in_chan.sv
+rtl/vt_in.sv
 rtl/vt_trk.sv
 rtl/vt_acd_map.sv
 rtl/vt_acd.sv

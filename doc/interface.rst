@@ -247,7 +247,7 @@ Word address   Count                 Fields
 0x001          1                     pile-up: [9:0] pre-window ``P``
 0x002          1                     shield: [6:0] CNO threshold
 0x003          1                     menu: [7:0] request mask, [11:8] spare enables of lines 4 to 7
-0x010          4                     class 0 tracker, 1 shield low, 2 shield high, 3 external: [8:0] stretch ``S`` (only [6:0] for classes 1 to 3), [10:9] filter length ``F``, [20:12] stale threshold ``H``
+0x010          4                     class 0 tracker, 1 shield low, 2 shield high, 3 external: [8:0] stretch ``S`` (bits [8:7] are stored but ignored for classes 1 to 3), [10:9] filter length ``F``, [20:12] stale threshold ``H``
 0x020          towers                tower ``t``: [15:0] layer mask (1 masks the pair), [16] OR mode, [19:17] run length ``n``
 0x030          16                    engine ``e``: [15:0] prescale ``N``, [19:16] readout mode, [20] inhibit
 0x040          ceil(lines / 32)      channel ``c`` masked when bit ``c % 32`` of word ``0x040 + c / 32`` is set
@@ -317,7 +317,7 @@ Rollback     Refused when last-good is invalid, or while anything is arming, arm
 
 Staging is locked from the arm's command tick until the arm fails, a disarm cancels it or the switch is applied. While it is locked, APB writes to staging complete with ``pslverr`` and no effect.
 
-The arm walk reads one image word per tick in ascending address order, holes skipped. With no APB image access during it, ``CFG_STATUS`` shows its result (armed, or the error) from tick ``w + N + 3``, where ``w`` is the arm's access tick and ``N`` is the number of image words (308 large, 182 small). The last-good walk of a rollback reads the ECC words the same way, so the restore is pending from tick ``w + E + 3``, where ``E`` is the number of ECC words (176 large, 132 small). Every APB image access made during a walk delays it by one tick.
+The arm walk reads one image word per tick in ascending address order, holes skipped. With no APB image access during it, ``CFG_STATUS`` and ``CFG_LAST_CRC`` show its result (armed, or the error) from tick ``w + N + 7``, where ``w`` is the arm's access tick and ``N`` is the number of image words (308 large, 182 small). The last-good walk of a rollback reads the ECC words the same way, and the restore is pending from tick ``w + E + 6``, where ``E`` is the number of ECC words (176 large, 132 small), so the switch can come on that tick. Every APB image access made during a walk delays it by one tick, and an injection by two. The bound of a switch is sampled when it becomes pending.
 
 Quiet tick and switch
 ~~~~~~~~~~~~~~~~~~~~~
@@ -350,7 +350,7 @@ For tests you can inject errors. Writing ``INJ_CTRL`` with bit 31 set reads one 
 Registers
 ---------
 
-The APB4 slave decodes ``paddr_i[15:0]``. Local registers answer without a wait state. Accesses to the image windows insert wait states until the configuration bus answers, at most 8. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored.
+The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. An image window read takes 4 wait states and a staging write 1, or up to 8 when an injection is under way. Window accesses that are refused answer without a wait state. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored.
 
 =======  ===============  ======  ============  =========================================================================
 Offset   Name             Access  Reset         Fields
@@ -367,7 +367,7 @@ Offset   Name             Access  Reset         Fields
 0x02C    SCRUB_STATUS     RO      0             [15:0] corrected words, [31:16] uncorrectable words, both saturating
 0x030    INJ_DATA         RW      0             data bits to flip
 0x034    INJ_CHECK        RW      0             [6:0] check bits to flip
-0x038    INJ_CTRL         RW      0             [8:0] word address, [13:12] image (0 staging, 1 active, 2 last-good), [31] start, reads 1 until done
+0x038    INJ_CTRL         RW      0             [8:0] word address, [13:12] image (0 staging, 1 active, 2 last-good), [31] start, reads 1 until done. A start gets ``pslverr`` while an injection runs, for image 3, or into locked staging
 0x040    TIME_LO          RO                    tick count [31:0]; the read latches [63:32] into TIME_HI
 0x044    TIME_HI          RO                    latched tick count [63:32]
 0x048    FLY_PERIOD       RW      480000480     flywheel period ``W`` in ticks
@@ -393,7 +393,7 @@ Image window reads return the stored 32 data bits without correction, and holes 
 Interrupts
 ~~~~~~~~~~
 
-Each source sets its ``IRQ_STATUS`` bit for one event. Writing 1 clears a bit, and a set on the same tick as the clear wins. ``irq_o`` is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered.
+Each source sets its ``IRQ_STATUS`` bit for one event. Writing 1 clears a bit, and a set on the same tick as the clear wins. ``irq_o`` is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered. A status bit is set two ticks after its event, and ``irq_o`` follows one tick later. The event of a command error is its command tick, of a switch or fallback its decision tick ``D``, of an arm result the tick before ``CFG_STATUS`` shows it, and of a strobe the strobe tick.
 
 ===  ==============  ======================================================
 Bit  Source          Set when

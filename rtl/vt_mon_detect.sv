@@ -68,6 +68,7 @@ module vt_mon_detect
   logic [LaneWidth-1:0] head_lane;
   logic [WordWidth+LaneWidth-1:0] head_channel;
   logic [CounterWidth-1:0] prop_count_q;
+  logic [NumInClasses-1:0][CounterWidth-1:0] threshold_q;
 
   // Restart on a strobe and when switched on, stop when switched off
   assign restart = enable_i && (strobe_i || !enable_q);
@@ -118,13 +119,23 @@ module vt_mon_detect
   end
 
   // Compare each channel with its class threshold
+  // The thresholds are registered first to keep the register block's wires out of the
+  // comparators. An answer arrives six ticks after its strobe, later than the copy.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      threshold_q <= '0;
+    end else begin
+      threshold_q <= threshold_i;
+    end
+  end
+
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       int unsigned channel;
       logic [CounterWidth-1:0] threshold;
       logic [CounterWidth-1:0] count;
       channel = 32'({result_word_i, LaneWidth'(l)});
-      threshold = threshold_i[chan_class(channel)];
+      threshold = threshold_q[chan_class(channel)];
       count = '0;
       count[CountWidth-1:0] = result_count_i[l];
       result_hits[l] = channel < NumLines && threshold != '0 && count > threshold;

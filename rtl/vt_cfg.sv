@@ -84,6 +84,8 @@ module vt_cfg
   logic rsp_single, rsp_double;
   tag_t rtag_q;
 
+  logic [NumCfgIrq-1:0] ctrl_irq;
+
   vt_cfg_ctrl u_ctrl (
       .clk_i,
       .rst_ni,
@@ -121,7 +123,6 @@ module vt_cfg
       .irq_o(ctrl_irq)
   );
 
-  logic [NumCfgIrq-1:0] ctrl_irq;
 
   assign switch_now = commit || restore;
 

@@ -107,21 +107,21 @@ module vt_regs
 
   // Read the snapshot sets as words
   function automatic logic [DataWidth-1:0] snap_word(snapshot_t snap, logic [5:0] index);
-    logic [DataWidth-1:0] word;
+    logic [DataWidth-1:0] value;
     unique case (index)
-      6'd0: word = snap.strobe_time[31:0];
-      6'd1: word = snap.strobe_time[63:32];
-      6'd2: word = snap.live;
-      6'd3: word = snap.dead_window;
-      6'd4: word = snap.dead_busy;
-      6'd5: word = snap.dead_fifo;
-      6'd6: word = snap.dead_config;
-      6'd7: word = snap.lost_window;
-      6'd8: word = snap.lost_busy;
-      6'd9: word = snap.lost_fifo;
-      default: word = '0;
+      6'd0: value = snap.strobe_time[31:0];
+      6'd1: value = snap.strobe_time[63:32];
+      6'd2: value = snap.live;
+      6'd3: value = snap.dead_window;
+      6'd4: value = snap.dead_busy;
+      6'd5: value = snap.dead_fifo;
+      6'd6: value = snap.dead_config;
+      6'd7: value = snap.lost_window;
+      6'd8: value = snap.lost_busy;
+      6'd9: value = snap.lost_fifo;
+      default: value = '0;
     endcase
-    return word;
+    return value;
   endfunction
 
   // Local registers

@@ -7,6 +7,7 @@ SHELL := bash
 BUILD_DIR ?= build
 BUILDS := large small
 SIM ?= verilator
+TEST_OPT ?= -O2
 SYNTH_TOP ?= vt_top
 MACRO_MODELS := $(sort $(wildcard rtl/asap7/*.sv))
 
@@ -50,7 +51,7 @@ lint:
 
 test:
 	@$(if $(filter verilator,$(SIM)),,$(if $(SIM_CMD_$(SIM)),,echo "unknown simulator $(SIM)"; exit 1;)) \
-	dv/run_tests --work $(BUILD_DIR)/test$(if $(filter verilator,$(SIM)),,-$(SIM) \
+	dv/run_tests --opt=$(TEST_OPT) --work $(BUILD_DIR)/test$(if $(filter verilator,$(SIM)),,-$(SIM) \
 	  --jobs $(SIM_JOBS_$(SIM)) --sim-cmd '$(SIM_CMD_$(SIM))')
 
 elab:

@@ -1,0 +1,282 @@
+// Menu decision pipeline
+
+`include "vt_assert.svh"
+
+module vt_menu_engine
+  import vt_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  cond_t                            cond_i,
+    input  logic                             form_i,
+    input  logic                             pile_req_i,
+    input  logic                             cfg_dead_i,
+    input  logic                             map_err_i,
+    input  code_t        [NumTableWords-1:0] table_i,
+    input  engine_ctrl_t [   NumEngines-1:0] engine_i,
+    input  logic                             restart_i,
+    output menu_slot_t                       slot_o,
+    output logic                             ring_read_o,
+    output logic                             busy_o,
+    output logic                             table_derr_o
+);
+
+  // Place the stages in ticks after the request tick
+  localparam int unsigned DecisionTick = 4;
+  localparam int unsigned SlotTick = RequestToAccept - 1;
+  localparam int unsigned DelayStages = SlotTick - DecisionTick;
+
+  // Split the word index between the two lookup stages
+  localparam int unsigned WordIndexWidth = $clog2(NumTableWords);
+  localparam int unsigned GroupIndexWidth = 3;
+  localparam int unsigned NumGroups = 1 << GroupIndexWidth;
+  localparam int unsigned MemberIndexWidth = WordIndexWidth - GroupIndexWidth;
+  localparam int unsigned EntryWidth = DataWidth / 2;
+
+  typedef logic [GroupIndexWidth-1:0] group_index_t;
+  typedef logic [MemberIndexWidth-1:0] member_index_t;
+  typedef logic [PrescaleWidth-1:0] prescale_t;
+
+  // Carry the request flags through every stage
+  typedef struct packed {
+    logic req;
+    logic pile_req;
+    logic cfg_dead;
+    logic map_err;
+  } flags_t;
+
+  `VT_ASSERT_INIT(EntriesFillWord, EntryWidth == NumEngines)
+  `VT_ASSERT_INIT(IndexFitsCond, WordIndexWidth + 1 == CondWidth)
+  `VT_ASSERT_INIT(DelayFits, DecisionTick < SlotTick)
+
+  flags_t form_flags;
+
+  always_comb begin
+    form_flags = '0;
+    form_flags.req = form_i;
+    form_flags.pile_req = pile_req_i;
+    form_flags.cfg_dead = cfg_dead_i;
+    form_flags.map_err = map_err_i;
+  end
+
+  // Narrow the table to one word per group
+  member_index_t member_index;
+  code_t [NumGroups-1:0] group_word_d;
+  code_t [NumGroups-1:0] group_word_q;
+  group_index_t group_index_q;
+  logic odd_entry_q;
+  flags_t lookup_flags_q;
+
+  assign member_index = cond_i[MemberIndexWidth:1];
+
+  always_comb begin
+    for (int unsigned group = 0; group < NumGroups; group++) begin
+      group_word_d[group] = table_i[{group_index_t'(group), member_index}];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    group_word_q <= group_word_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_index_q <= '0;
+      odd_entry_q <= 1'b0;
+      lookup_flags_q <= '0;
+    end else begin
+      group_index_q <= cond_i[CondWidth-1-:GroupIndexWidth];
+      odd_entry_q <= cond_i[0];
+      lookup_flags_q <= form_flags;
+    end
+  end
+
+  // Pick the word, correct it and take the entry
+  code_t table_word;
+  logic [DataWidth-1:0] table_data;
+  logic table_single;
+  logic table_double;
+  engine_set_t engine_set_d;
+  engine_set_t engine_set_q;
+  logic table_err_q;
+  logic table_derr_q;
+  flags_t set_flags_q;
+
+  assign table_word = group_word_q[group_index_q];
+
+  vt_secded_dec u_decode (
+      .code_i  (table_word),
+      .data_o  (table_data),
+      .single_o(table_single),
+      .double_o(table_double)
+  );
+
+  assign engine_set_d = odd_entry_q ? table_data[DataWidth-1-:EntryWidth] :
+      table_data[EntryWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engine_set_q <= '0;
+      table_err_q  <= 1'b0;
+      table_derr_q <= 1'b0;
+      set_flags_q  <= '0;
+    end else begin
+      engine_set_q <= engine_set_d;
+      table_err_q  <= table_double;
+      table_derr_q <= lookup_flags_q.req && table_double;
+      set_flags_q  <= lookup_flags_q;
+    end
+  end
+
+  // Mask inhibited engines and grant the lowest
+  engine_set_t candidates;
+  engine_set_t grant_d;
+  engine_set_t grant_q;
+  prescale_t prescale_d;
+  prescale_t prescale_q;
+  mode_t mode_d;
+  mode_t mode_q;
+  logic grant_err_q;
+  flags_t grant_flags_q;
+
+  always_comb begin
+    logic taken;
+    taken = 1'b0;
+    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+      candidates[engine] = engine_set_q[engine] && !engine_i[engine].inhibit;
+      grant_d[engine] = set_flags_q.req && candidates[engine] && !taken;
+      taken = taken || candidates[engine];
+    end
+  end
+
+  always_comb begin
+    prescale_d = '0;
+    mode_d = '0;
+    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+      prescale_d |= grant_d[engine] ? engine_i[engine].prescale : '0;
+      mode_d |= grant_d[engine] ? engine_i[engine].mode : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= '0;
+      prescale_q <= '0;
+      mode_q <= '0;
+      grant_err_q <= 1'b0;
+      grant_flags_q <= '0;
+    end else begin
+      grant_q <= grant_d;
+      prescale_q <= prescale_d;
+      mode_q <= mode_d;
+      grant_err_q <= table_err_q;
+      grant_flags_q <= set_flags_q;
+    end
+  end
+
+  // Count the selection in the granted engine
+  prescale_t [NumEngines-1:0] count_q;
+  logic [NumEngines-1:0] at_limit;
+  logic pass;
+  engine_t engine_number;
+
+  always_comb begin
+    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+      at_limit[engine] = count_q[engine] == prescale_q;
+    end
+  end
+
+  assign pass = (grant_q & at_limit) != '0;
+
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : gen_prescaler
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[engine] <= '0;
+      end else if (restart_i) begin
+        count_q[engine] <= '0;
+      end else if (grant_q[engine]) begin
+        count_q[engine] <= at_limit[engine] ? '0 : count_q[engine] + 1'b1;
+      end
+    end
+  end
+
+  // Encode the granted engine
+  always_comb begin
+    engine_number = '0;
+    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+      engine_number |= grant_q[engine] ? engine_t'(engine) : '0;
+    end
+  end
+
+  // Assemble the decision
+  menu_slot_t decision_d;
+
+  always_comb begin
+    decision_d = '0;
+    decision_d.req = grant_flags_q.req;
+    decision_d.pass = pass;
+    decision_d.engine = engine_number;
+    decision_d.mode = mode_q;
+    decision_d.ecc_err = grant_flags_q.req && (grant_flags_q.map_err || grant_err_q);
+    decision_d.cfg_dead = grant_flags_q.cfg_dead;
+    decision_d.pile_req = grant_flags_q.pile_req;
+  end
+
+  // Carry the decision to the slot tick
+  menu_slot_t [DelayStages:0] slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+    end else begin
+      slot_q[0] <= decision_d;
+      for (int unsigned stage = 1; stage <= DelayStages; stage++) begin
+        slot_q[stage] <= slot_q[stage-1];
+      end
+    end
+  end
+
+  assign slot_o = slot_q[DelayStages];
+  assign ring_read_o = slot_q[DelayStages-1].req;
+  assign table_derr_o = table_derr_q;
+
+  // Flag every request still between formation and the slot
+  logic [RequestToAccept-1:0] in_flight;
+  logic busy_q;
+
+  always_comb begin
+    in_flight = '0;
+    in_flight[0] = form_i;
+    in_flight[1] = lookup_flags_q.req;
+    in_flight[2] = set_flags_q.req;
+    in_flight[3] = grant_flags_q.req;
+    for (int unsigned stage = 0; stage <= DelayStages; stage++) begin
+      in_flight[DecisionTick+stage] = slot_q[stage].req;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= in_flight != '0;
+    end
+  end
+
+  assign busy_o = busy_q;
+
+  // Check the pipeline invariants
+  `VT_ASSERT_INIT(InFlightCoversBudget, DecisionTick + DelayStages + 1 == RequestToAccept)
+  `VT_ASSERT(GrantOneHot, $onehot0(grant_q))
+  `VT_ASSERT(GrantNeedsRequest, grant_q != '0 |-> grant_flags_q.req)
+  `VT_ASSERT(PassNeedsRequest, slot_o.pass |-> slot_o.req)
+  `VT_ASSERT(RequestNotDead, slot_o.req |-> !slot_o.cfg_dead && slot_o.pile_req)
+  `VT_ASSERT(RestartWhenQuiet, restart_i |-> !busy_o && !form_i)
+  `VT_ASSERT(SlotAfterFormation, form_i |-> ##SlotTick slot_o.req)
+  `VT_COVER(RequestEveryTick, in_flight == '1)
+  `VT_COVER(EmptyCandidates, set_flags_q.req && engine_set_q != '0 && candidates == '0)
+  `VT_COVER(TableSingleError, lookup_flags_q.req && table_single)
+  `VT_COVER(TableDoubleError, table_derr_o)
+  `VT_COVER(PrescaledPass, pass && prescale_q != '0)
+
+endmodule

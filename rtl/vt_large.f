@@ -21,6 +21,11 @@ rtl/vt_acd_map.sv
 rtl/vt_acd.sv
 rtl/vt_pu.sv
 rtl/vt_time.sv
+rtl/vt_menu_word.sv
+rtl/vt_menu_image.sv
+rtl/vt_menu_engine.sv
+rtl/vt_menu_ring.sv
+rtl/vt_menu.sv
 rtl/vt_ro_image.sv
 rtl/vt_ro_count.sv
 rtl/vt_ro.sv
@@ -31,3 +36,4 @@ rtl/vt_cfg_scrub.sv
 rtl/vt_cfg_ctrl.sv
 rtl/vt_cfg.sv
 rtl/vt_regs.sv
+rtl/vt_top.sv

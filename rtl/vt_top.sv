@@ -1,0 +1,339 @@
+// Vulpecula-TRG top level
+
+module vt_top
+  import vt_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic [NumTrkLines-1:0] trk_i,
+    input  logic [   NumTiles-1:0] acd_lo_i,
+    input  logic [   NumTiles-1:0] acd_hi_i,
+    input  logic [     NumExt-1:0] ext_i,
+    input  logic                   pps_i,
+    input  logic [    NumBusy-1:0] fe_busy_i,
+    output logic                   trig_accept_o,
+    output logic [  BeatWidth-1:0] acc_tdata_o,
+    output logic                   acc_tvalid_o,
+    input  logic                   acc_tready_i,
+    output logic                   acc_tlast_o,
+    output logic [  BeatWidth-1:0] rec_tdata_o,
+    output logic                   rec_tvalid_o,
+    input  logic                   rec_tready_i,
+    output logic                   rec_tlast_o,
+    input  logic [           15:0] paddr_i,
+    input  logic                   psel_i,
+    input  logic                   penable_i,
+    input  logic                   pwrite_i,
+    input  logic [           31:0] pwdata_i,
+    input  logic [            3:0] pstrb_i,
+    input  logic [            2:0] pprot_i,
+    output logic                   pready_o,
+    output logic [           31:0] prdata_o,
+    output logic                   pslverr_o,
+    output logic                   irq_o
+);
+
+  `include "vt_assert.svh"
+
+  localparam int unsigned LevelWidth = 4;
+  localparam int unsigned NumCfgIrq = IrqScrubFix + 1;
+  localparam int unsigned BoundWidth = 16;
+
+  logic rst_n;
+
+  // Configuration bus
+  cfg_bus_t cfg_bus;
+  code_t in_rdata;
+  code_t trk_rdata;
+  code_t acd_rdata;
+  code_t menu_rdata;
+  code_t ro_rdata;
+  code_t pu_rdata;
+
+  // Conditioned channels
+  logic [NumLines-1:0] line_raw;
+  logic [NumLines-1:0] line;
+  logic [NumLines-1:0] line_edge;
+  logic [NumLines-1:0] line_stale;
+  logic [NumLines-1:0] raw_edge;
+
+  // Primitives and decisions
+  trk_prim_t trk_prim;
+  acd_prim_t acd_prim;
+  logic map_derr;
+  logic table_derr;
+  logic request_block;
+  logic request_hold;
+  menu_slot_t slot;
+  evt_ctx_t ctx;
+  logic menu_busy;
+
+  // Accept stage
+  logic accept;
+  accept_info_t accept_info;
+  logic [WindowWidth-1:0] window_len;
+  logic pile_req;
+  logic window_open;
+  snapshot_t snap_last;
+  snapshot_t snap_prev;
+  logic pile_done;
+  pile_info_t pile_info;
+  logic fifo_full;
+  seq_t seq;
+  logic [LevelWidth-1:0] msg_level;
+  logic [LevelWidth-1:0] rec_level;
+  epoch_t epoch;
+
+  // Time
+  time_t tick_count;
+  logic strobe;
+  time_t strobe_time;
+  logic flywheel;
+  logic [31:0] snap_count;
+  logic [31:0] fly_period;
+
+  // Register side of the configuration
+  img_access_t img_req;
+  logic img_ack;
+  logic img_err;
+  logic [DataWidth-1:0] img_rdata;
+  logic cmd_valid;
+  logic [DataWidth-1:0] cmd;
+  logic key_valid;
+  logic [DataWidth-1:0] key;
+  logic [DataWidth-1:0] crc_expected;
+  logic [BoundWidth-1:0] bound;
+  logic scrub_enable;
+  logic inj_start;
+  logic [DataWidth-1:0] inj_data;
+  logic [CheckWidth-1:0] inj_check;
+  img_addr_t inj_addr;
+  img_sel_e inj_img;
+  logic inj_busy;
+  logic [DataWidth-1:0] cfg_status;
+  logic [DataWidth-1:0] cfg_last_crc;
+  logic [DataWidth-1:0] scrub_status;
+  logic [NumCfgIrq-1:0] cfg_irq;
+
+  // Release reset
+  vt_rst_sync u_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
+  );
+
+  // Gather channels in spec order
+  assign line_raw = {ext_i, acd_hi_i, acd_lo_i, trk_i};
+
+  vt_in u_in (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .line_i     (line_raw),
+    .cfg_i      (cfg_bus),
+    .cfg_rdata_o(in_rdata),
+    .line_o     (line),
+    .edge_o     (line_edge),
+    .stale_o    (line_stale),
+    .raw_edge_o (raw_edge)
+  );
+
+  vt_trk u_trk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .cfg_i      (cfg_bus),
+    .cfg_rdata_o(trk_rdata),
+    .line_i     (line[TrkBase+:NumTrkLines]),
+    .stale_i    (line_stale[TrkBase+:NumTrkLines]),
+    .trk_prim_o (trk_prim)
+  );
+
+  vt_acd u_acd (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .cfg_i      (cfg_bus),
+    .cfg_rdata_o(acd_rdata),
+    .tile_lo_i  (line[AcdLoBase+:NumTiles]),
+    .tile_hi_i  (line[AcdHiBase+:NumTiles]),
+    .acd_prim_o (acd_prim),
+    .map_derr_o (map_derr)
+  );
+
+  vt_menu u_menu (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .cfg_i       (cfg_bus),
+    .cfg_rdata_o (menu_rdata),
+    .trk_prim_i  (trk_prim),
+    .acd_prim_i  (acd_prim),
+    .ext_line_i  (line[ExtBase+:NumExt]),
+    .block_i     (request_block),
+    .hold_i      (request_hold),
+    .slot_o      (slot),
+    .ctx_o       (ctx),
+    .busy_o      (menu_busy),
+    .table_derr_o(table_derr)
+  );
+
+  vt_ro u_ro (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .cfg_i        (cfg_bus),
+    .cfg_rdata_o  (ro_rdata),
+    .slot_i       (slot),
+    .ctx_i        (ctx),
+    .fe_busy_i    (fe_busy_i),
+    .fifo_full_i  (fifo_full),
+    .strobe_i     (strobe),
+    .strobe_time_i(strobe_time),
+    .trig_accept_o(accept),
+    .accept_info_o(accept_info),
+    .window_len_o (window_len),
+    .pile_req_o   (pile_req),
+    .window_o     (window_open),
+    .snap_last_o  (snap_last),
+    .snap_prev_o  (snap_prev)
+  );
+
+  assign trig_accept_o = accept;
+
+  vt_pu u_pu (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .cfg_i       (cfg_bus),
+    .cfg_rdata_o (pu_rdata),
+    .accept_i    (accept),
+    .window_len_i(window_len),
+    .pile_req_i  (pile_req),
+    .tile_edge_i (line_edge[AcdLoBase+:NumTiles]),
+    .pile_done_o (pile_done),
+    .pile_info_o (pile_info)
+  );
+
+  vt_time u_time (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .pps_i        (pps_i),
+    .fly_period_i (fly_period),
+    .time_o       (tick_count),
+    .strobe_o     (strobe),
+    .strobe_time_o(strobe_time),
+    .flywheel_o   (flywheel),
+    .snap_count_o (snap_count)
+  );
+
+  vt_evt u_evt (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .accept_i     (accept),
+    .accept_info_i(accept_info),
+    .epoch_i      (epoch),
+    .time_i       (tick_count),
+    .pile_done_i  (pile_done),
+    .pile_info_i  (pile_info),
+    .acc_tdata_o  (acc_tdata_o),
+    .acc_tvalid_o (acc_tvalid_o),
+    .acc_tready_i (acc_tready_i),
+    .acc_tlast_o  (acc_tlast_o),
+    .rec_tdata_o  (rec_tdata_o),
+    .rec_tvalid_o (rec_tvalid_o),
+    .rec_tready_i (rec_tready_i),
+    .rec_tlast_o  (rec_tlast_o),
+    .fifo_full_o  (fifo_full),
+    .seq_o        (seq),
+    .msg_level_o  (msg_level),
+    .rec_level_o  (rec_level)
+  );
+
+  vt_cfg u_cfg (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .cfg_o         (cfg_bus),
+    .in_rdata_i    (in_rdata),
+    .trk_rdata_i   (trk_rdata),
+    .acd_rdata_i   (acd_rdata),
+    .menu_rdata_i  (menu_rdata),
+    .ro_rdata_i    (ro_rdata),
+    .pu_rdata_i    (pu_rdata),
+    .menu_busy_i   (menu_busy),
+    .ro_window_i   (window_open),
+    .map_derr_i    (map_derr),
+    .table_derr_i  (table_derr),
+    .block_o       (request_block),
+    .hold_o        (request_hold),
+    .epoch_o       (epoch),
+    .img_req_i     (img_req),
+    .img_ack_o     (img_ack),
+    .img_err_o     (img_err),
+    .img_rdata_o   (img_rdata),
+    .cmd_valid_i   (cmd_valid),
+    .cmd_i         (cmd),
+    .key_valid_i   (key_valid),
+    .key_i         (key),
+    .crc_expected_i(crc_expected),
+    .bound_i       (bound),
+    .scrub_enable_i(scrub_enable),
+    .inj_start_i   (inj_start),
+    .inj_data_i    (inj_data),
+    .inj_check_i   (inj_check),
+    .inj_addr_i    (inj_addr),
+    .inj_img_i     (inj_img),
+    .inj_busy_o    (inj_busy),
+    .status_o      (cfg_status),
+    .last_crc_o    (cfg_last_crc),
+    .scrub_status_o(scrub_status),
+    .irq_o         (cfg_irq)
+  );
+
+  vt_regs u_regs (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .paddr_i          (paddr_i),
+    .psel_i           (psel_i),
+    .penable_i        (penable_i),
+    .pwrite_i         (pwrite_i),
+    .pwdata_i         (pwdata_i),
+    .pstrb_i          (pstrb_i),
+    .pprot_i          (pprot_i),
+    .pready_o         (pready_o),
+    .prdata_o         (prdata_o),
+    .pslverr_o        (pslverr_o),
+    .irq_o            (irq_o),
+    .time_i           (tick_count),
+    .flywheel_i       (flywheel),
+    .snap_count_i     (snap_count),
+    .strobe_i         (strobe),
+    .flywheel_strobe_i(strobe & flywheel),
+    .fly_period_o     (fly_period),
+    .snap_last_i      (snap_last),
+    .snap_prev_i      (snap_prev),
+    .seq_i            (seq),
+    .msg_level_i      (msg_level),
+    .rec_level_i      (rec_level),
+    .img_req_o        (img_req),
+    .img_ack_i        (img_ack),
+    .img_err_i        (img_err),
+    .img_rdata_i      (img_rdata),
+    .cmd_valid_o      (cmd_valid),
+    .cmd_o            (cmd),
+    .key_valid_o      (key_valid),
+    .key_o            (key),
+    .crc_expected_o   (crc_expected),
+    .bound_o          (bound),
+    .scrub_enable_o   (scrub_enable),
+    .inj_start_o      (inj_start),
+    .inj_data_o       (inj_data),
+    .inj_check_o      (inj_check),
+    .inj_addr_o       (inj_addr),
+    .inj_img_o        (inj_img),
+    .inj_busy_i       (inj_busy),
+    .cfg_status_i     (cfg_status),
+    .cfg_last_crc_i   (cfg_last_crc),
+    .scrub_status_i   (scrub_status),
+    .cfg_irq_i        (cfg_irq)
+  );
+
+  // Keep outputs meant for the rate monitor, which is not built yet
+  logic unused_monitor;
+  assign unused_monitor = ^{raw_edge, line_edge, line_stale};
+
+endmodule

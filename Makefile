@@ -75,7 +75,7 @@ synth:
 	@$(SYNTH_CMD) $(BUILD_DIR)/synth $(SYNTH_TOP) rtl/vt_large.f syn/vt_top.sdc
 
 mutants:
-	@dv/mutants/mutants run --work $(BUILD_DIR)/mutants
+	@dv/mutants/mutants run --opt=$(TEST_OPT) --work $(BUILD_DIR)/mutants
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/test-* $(BUILD_DIR)/elab \

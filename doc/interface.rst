@@ -350,7 +350,7 @@ For tests you can inject errors. Writing ``INJ_CTRL`` with bit 31 set reads one 
 Registers
 ---------
 
-The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. An image window read takes 4 wait states and a staging write 1, or up to 8 when an injection is under way. Window accesses that are refused answer without a wait state. A local register read returns the value the register holds on the setup tick (the tick before the access tick), and a local write takes effect on the tick after the access tick. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored.
+The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. A monitor window read takes 5 wait states. An image window read takes 4 wait states and a staging write 1, or up to 8 when an injection is under way. Window accesses that are refused answer without a wait state. A local register read returns the value the register holds on the setup tick (the tick before the access tick), and a local write takes effect on the tick after the access tick. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored.
 
 =======  ===============  ======  ============  =========================================================================
 Offset   Name             Access  Reset         Fields
@@ -379,9 +379,14 @@ Offset   Name             Access  Reset         Fields
 0x0E4    EVT_LEVEL        RO      0             [3:0] and [11:8] the message and record counts of the Fifo test
 0x0F0    IRQ_STATUS       W1C     0             one bit per source, see below
 0x0F4    IRQ_ENABLE       RW      0
+0x100    MON_CTRL         RW      0             [0] noisy-channel detector enable
+0x104    MON_PROPOSALS    RO      0             mask bits set by the detector, saturating
+0x110    MON_THRESHOLD    RW      0             four words: tracker, shield low, shield high, external
 0x1000   IMG_STAGING      RW                    512 words, staging image word ``(offset - 0x1000) / 4``
 0x1800   IMG_ACTIVE       RO                    512 words, active image
 0x2000   IMG_LASTGOOD     RO                    512 words, last-good image
+0x4000   MON_LAST         RO      0             2048 words, last completed interval of the rate monitor
+0x6000   MON_PREV         RO      0             2048 words, the interval before
 =======  ===============  ======  ============  =========================================================================
 
 The last-error codes are 0 none, 1 CRC mismatch, 2 uncorrectable staging word, 3 bad command, 4 bad key, 5 not armed, 6 busy (a walk or switch is already under way), 7 no valid last-good, 8 uncorrectable last-good word.
@@ -433,7 +438,14 @@ Rollback versus last-good turning invalid         The rollback is cancelled.
 Two switch commands                               Only one switch can be pending. The second is refused.
 ================================================  ====================================================================================
 
-Not built yet
--------------
+Rate monitor
+------------
 
-The rate monitor (per-channel and per-engine rate counters with noisy-channel mask proposals into staging) is not built yet, and its registers are not mapped.
+The rate monitor counts, in every snapshot interval, the leading edges of every channel before its mask, and for every engine its selections (a formed request that selects the engine, before the prescaler) and its accepts. Counters are 32 bits wide and saturate. Three banks hold the live interval, the last completed one and the one before it, so two strobes close together never lose an interval.
+
+A leading edge on aligned tick ``a`` counts in the interval of the first strobe ``s`` with ``s >= a + 6``. A selection on request tick ``T`` counts in the interval of the first strobe with ``s >= T + 27``, and an accept on tick ``A`` in that of the first strobe with ``s >= A``.
+
+You read the last completed interval in the ``MON_LAST`` window and the one before in ``MON_PREV``. Word ``i`` of a window holds channel ``i`` for ``i`` below the number of channels, followed by the 16 engine selection counts and the 16 engine accept counts. Other words read as zero. A read whose access starts after the strobe tick sees the new interval. A channel word read while two strobes fall within two ticks of the read (one strobe for ``MON_PREV``) can return zero, so check ``SNAP_COUNT`` around a set of reads, as for the snapshot registers.
+
+The noisy-channel detector runs once after every strobe while ``MON_CTRL`` enables it. It compares each channel's count in the last completed interval with the threshold of its class, and for every channel above it sets that channel's mask bit in the staging image, in ascending channel order. A threshold of 0 turns the detector off for its class. It never writes the active image, and it waits while staging is locked. Its writes change the staging CRC, so turn it off, or read staging back, before you compute the CRC of an image you are about to arm. ``MON_PROPOSALS`` counts the mask bits it has set.
+

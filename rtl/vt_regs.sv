@@ -153,7 +153,19 @@ module vt_regs
   logic inj_start_ok;
   logic [DataWidth-1:0] read_value;
 
-  assign setup = psel_i && !penable_i;
+  // Transfer state
+  logic ready_q, slverr_q;
+  logic [DataWidth-1:0] rdata_q;
+  logic local_write_q;
+  logic [5:0] local_word_q;
+  img_access_t img_req_q;
+
+  // Start a transfer whenever one is selected and none is under way. This also catches an access
+  // phase whose setup phase fell in the last tick of reset, one wait state late.
+  logic transfer_pending;
+
+  assign transfer_pending = ready_q || img_req_q.req;
+  assign setup = psel_i && !transfer_pending;
   assign access = psel_i && penable_i;
   assign word = paddr_i[7:2];
   assign window = paddr_i[AddrWidth-1:WindowShift];
@@ -254,14 +266,8 @@ module vt_regs
   assign local_error  = !known || (pwrite_i && (!full_strobe || read_only || inj_refused));
   assign window_error = pwrite_i && (!full_strobe || !window_write_ok);
 
-  // Transfer state
   // Local transfers complete in their first access cycle, so the response is registered in the
   // setup phase.
-  logic ready_q, slverr_q;
-  logic [DataWidth-1:0] rdata_q;
-  logic local_write_q;
-  logic [5:0] local_word_q;
-  img_access_t img_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,0 +1,26 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+prove: depth 3
+bmc: mode bmc
+bmc: depth 24
+
+[engines]
+prove: smtbmc bitwuzla
+bmc: smtbmc yices
+
+[script]
+read_slang -DVT_BUILD_SMALL -DSYNTHESIS -DFORMAL -I rtl rtl/vt_pkg.sv rtl/vt_fifo.sv rtl/vt_evt_stream.sv rtl/vt_evt.sv vt_evt_check.sv vt_evt_formal.sv --top vt_evt_formal
+prep -top vt_evt_formal
+
+[files]
+rtl/vt_assert.svh rtl/vt_assert.svh
+rtl/vt_pkg.sv rtl/vt_pkg.sv
+rtl/vt_fifo.sv rtl/vt_fifo.sv
+rtl/vt_evt_stream.sv rtl/vt_evt_stream.sv
+rtl/vt_evt.sv rtl/vt_evt.sv
+vt_evt_check.sv formal/vt_evt_check.sv
+vt_evt_formal.sv formal/vt_evt_formal.sv

@@ -1,0 +1,151 @@
+// Record stream checks
+
+`include "vt_assert.svh"
+
+module vt_evt_check
+  import vt_pkg::*;
+(
+    input logic  clk_i,
+    input logic  rst_ni,
+    input logic  accept_i,
+    input logic  pile_done_i,
+    input logic  fifo_full_o,
+    input seq_t  seq_o,
+    input beat_t acc_tdata_o,
+    input logic  acc_tvalid_o,
+    input logic  acc_tready_i,
+    input logic  acc_tlast_o,
+    input beat_t rec_tdata_o,
+    input logic  rec_tvalid_o,
+    input logic  rec_tready_i,
+    input logic  rec_tlast_o,
+    input logic  msg_queue_full_i,
+    input logic  rec_queue_full_i
+);
+
+  localparam int unsigned BeatCountWidth = 4;
+  localparam int unsigned WaitWidth = 5;
+  localparam logic [BeatCountWidth-1:0] MsgLastBeat = BeatCountWidth'(MsgBeats - 1);
+  localparam logic [BeatCountWidth-1:0] RecLastBeat = BeatCountWidth'(RecBeats - 1);
+  localparam logic [BeatCountWidth-1:0] RecSeqBeat = BeatCountWidth'(1);
+
+  logic msg_take, msg_done, rec_take, rec_done;
+  logic window_open_q;
+  seq_t accept_count_q, pushed_count_q, msg_done_count_q, rec_done_count_q;
+  seq_t msg_held, rec_held, rec_pushed_held;
+  logic [BeatCountWidth-1:0] msg_beat_q, rec_beat_q;
+  logic [WaitWidth-1:0] msg_wait_q, rec_wait_q;
+
+  assign msg_take = acc_tvalid_o && acc_tready_i;
+  assign msg_done = msg_take && acc_tlast_o;
+  assign rec_take = rec_tvalid_o && rec_tready_i;
+  assign rec_done = rec_take && rec_tlast_o;
+
+  // Count accepts, record pushes and delivered entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_open_q    <= 1'b0;
+      accept_count_q   <= '0;
+      pushed_count_q   <= '0;
+      msg_done_count_q <= '0;
+      rec_done_count_q <= '0;
+    end else begin
+      if (accept_i || pile_done_i) window_open_q <= accept_i;
+      if (accept_i) accept_count_q <= accept_count_q + 1'b1;
+      if (pile_done_i) pushed_count_q <= pushed_count_q + 1'b1;
+      if (msg_done) msg_done_count_q <= msg_done_count_q + 1'b1;
+      if (rec_done) rec_done_count_q <= rec_done_count_q + 1'b1;
+    end
+  end
+
+  assign msg_held        = accept_count_q - msg_done_count_q;
+  assign rec_held        = accept_count_q - rec_done_count_q;
+  assign rec_pushed_held = pushed_count_q - rec_done_count_q;
+
+  // Number the beats of each entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_beat_q <= '0;
+      rec_beat_q <= '0;
+    end else begin
+      if (msg_take) msg_beat_q <= acc_tlast_o ? '0 : msg_beat_q + 1'b1;
+      if (rec_take) rec_beat_q <= rec_tlast_o ? '0 : rec_beat_q + 1'b1;
+    end
+  end
+
+  // Count ticks on which a held entry could move but its last beat was not taken
+  // Ticks on which the sink holds tready low do not count, so the bound holds for any sink.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_wait_q <= '0;
+      rec_wait_q <= '0;
+    end else begin
+      if (msg_done || msg_held == '0) begin
+        msg_wait_q <= '0;
+      end else if (acc_tready_i || !acc_tvalid_o) begin
+        msg_wait_q <= msg_wait_q + 1'b1;
+      end
+      if (rec_done || rec_pushed_held == '0) begin
+        rec_wait_q <= '0;
+      end else if (rec_tready_i || !rec_tvalid_o) begin
+        rec_wait_q <= rec_wait_q + 1'b1;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // Assume the accept stage and pile-up rules
+  always_comb begin
+    if (rst_ni) begin
+      AcceptWithRoom : assume (!(accept_i && fifo_full_o));
+      DoneClosesWindow : assume (!(pile_done_i && !window_open_q));
+      AcceptOutsideWindow : assume (!(accept_i && window_open_q && !pile_done_i));
+    end
+  end
+
+  // Check numbering, order, bounds and progress
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      SeqCountsAccepts : assert (seq_o == accept_count_q);
+      MsgNeverAhead : assert (msg_held <= seq_t'(MsgDepth));
+      RecNeverAhead : assert (rec_held <= seq_t'(RecDepth));
+      MsgValidWhenHeld : assert (!(acc_tvalid_o && msg_held == '0));
+      RecValidWhenPushed : assert (!(rec_tvalid_o && rec_pushed_held == '0));
+      MsgLastOnLastBeat : assert (!msg_take || (acc_tlast_o == (msg_beat_q == MsgLastBeat)));
+      RecLastOnLastBeat : assert (!rec_take || (rec_tlast_o == (rec_beat_q == RecLastBeat)));
+      MsgSeqInOrder :
+      assert (!(msg_take && msg_beat_q == '0) || acc_tdata_o[SeqWidth-1:0] == msg_done_count_q);
+      RecSeqInOrder :
+      assert (!(rec_take && rec_beat_q == RecSeqBeat) ||
+              rec_tdata_o[SeqWidth-1:0] == rec_done_count_q);
+      MsgProgress : assert (msg_wait_q <= WaitWidth'(MsgBeats));
+      RecProgress : assert (rec_wait_q <= WaitWidth'(RecBeats));
+      MsgQueueNoOverflow : assert (!(accept_i && msg_queue_full_i));
+      RecQueueNoOverflow : assert (!(pile_done_i && rec_queue_full_i));
+    end
+  end
+`else
+  // Assume the accept stage and pile-up rules
+  `VT_ASSUME(AcceptWithRoom, accept_i |-> !fifo_full_o)
+  `VT_ASSUME(DoneClosesWindow, pile_done_i |-> window_open_q)
+  `VT_ASSUME(AcceptOutsideWindow, accept_i |-> !window_open_q || pile_done_i)
+
+  // Check numbering, order, bounds and progress
+  `VT_ASSERT(SeqCountsAccepts, seq_o == accept_count_q)
+  `VT_ASSERT(MsgNeverAhead, msg_held <= seq_t'(MsgDepth))
+  `VT_ASSERT(RecNeverAhead, rec_held <= seq_t'(RecDepth))
+  `VT_ASSERT(MsgValidWhenHeld, acc_tvalid_o |-> msg_held != '0)
+  `VT_ASSERT(RecValidWhenPushed, rec_tvalid_o |-> rec_pushed_held != '0)
+  `VT_ASSERT(MsgLastOnLastBeat, msg_take |-> acc_tlast_o == (msg_beat_q == MsgLastBeat))
+  `VT_ASSERT(RecLastOnLastBeat, rec_take |-> rec_tlast_o == (rec_beat_q == RecLastBeat))
+  `VT_ASSERT(MsgSeqInOrder,
+             msg_take && msg_beat_q == '0 |-> acc_tdata_o[SeqWidth-1:0] == msg_done_count_q)
+  `VT_ASSERT(RecSeqInOrder,
+             rec_take && rec_beat_q == RecSeqBeat |-> rec_tdata_o[SeqWidth-1:0] == rec_done_count_q)
+  `VT_ASSERT(MsgProgress, msg_wait_q <= WaitWidth'(MsgBeats))
+  `VT_ASSERT(RecProgress, rec_wait_q <= WaitWidth'(RecBeats))
+  `VT_ASSERT(MsgQueueNoOverflow, accept_i |-> !msg_queue_full_i)
+  `VT_ASSERT(RecQueueNoOverflow, pile_done_i |-> !rec_queue_full_i)
+`endif
+
+endmodule

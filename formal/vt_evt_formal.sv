@@ -1,0 +1,155 @@
+// Formal harness of vt_evt
+
+module vt_evt_formal
+  import vt_pkg::*;
+(
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         accept_i,
+    input accept_info_t accept_info_i,
+    input epoch_t       epoch_i,
+    input time_t        time_i,
+    input logic         pile_done_i,
+    input pile_info_t   pile_info_i,
+    input logic         acc_tready_i,
+    input logic         rec_tready_i
+);
+
+  beat_t acc_tdata, rec_tdata;
+  logic acc_tvalid, acc_tlast, rec_tvalid, rec_tlast;
+  logic fifo_full;
+  seq_t seq;
+
+  // Reset on the first tick only
+  logic started = 1'b0;
+
+  always_ff @(posedge clk_i) started <= 1'b1;
+
+  always_comb assume (rst_ni == started);
+
+  vt_evt u_evt (
+      .clk_i,
+      .rst_ni,
+      .accept_i,
+      .accept_info_i,
+      .epoch_i,
+      .time_i,
+      .pile_done_i,
+      .pile_info_i,
+      .acc_tdata_o (acc_tdata),
+      .acc_tvalid_o(acc_tvalid),
+      .acc_tready_i,
+      .acc_tlast_o (acc_tlast),
+      .rec_tdata_o (rec_tdata),
+      .rec_tvalid_o(rec_tvalid),
+      .rec_tready_i,
+      .rec_tlast_o (rec_tlast),
+      .fifo_full_o (fifo_full),
+      .seq_o       (seq),
+      .msg_level_o (),
+      .rec_level_o ()
+  );
+
+  vt_evt_check u_check (
+      .clk_i,
+      .rst_ni,
+      .accept_i,
+      .pile_done_i,
+      .fifo_full_o     (fifo_full),
+      .seq_o           (seq),
+      .acc_tdata_o     (acc_tdata),
+      .acc_tvalid_o    (acc_tvalid),
+      .acc_tready_i,
+      .acc_tlast_o     (acc_tlast),
+      .rec_tdata_o     (rec_tdata),
+      .rec_tvalid_o    (rec_tvalid),
+      .rec_tready_i,
+      .rec_tlast_o     (rec_tlast),
+      .msg_queue_full_i(u_evt.u_msg.queue_full),
+      .rec_queue_full_i(u_evt.u_rec.queue_full)
+  );
+
+  // Strengthen the induction with the state of both queues
+  // These facts are proved with the properties, and let the induction step start only from
+  // queue contents that the stream can reach.
+  localparam int unsigned MsgSeqLsb = TimeWidth;
+  localparam int unsigned RecSeqLsb = $bits(pile_info_t) + TimeWidth + 1 +
+      NumTowers * (1 + PairIdxWidth) + NumTiles + MultWidth + 1 + NumPairs;
+  localparam int unsigned MsgPtrWidth = $clog2(MsgDepth);
+  localparam int unsigned RecPtrWidth = $clog2(RecDepth);
+
+  seq_t msg_next, rec_next;
+
+  assign msg_next = u_check.msg_done_count_q +
+      seq_t'(u_evt.u_msg.tvalid_q && u_evt.u_msg.tlast_q);
+  assign rec_next = u_check.rec_done_count_q +
+      seq_t'(u_evt.u_rec.tvalid_q && u_evt.u_rec.tlast_q);
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (u_evt.u_msg.u_queue.wptr_q ==
+              MsgPtrWidth'(u_evt.u_msg.u_queue.rptr_q + u_evt.u_msg.u_queue.level_q));
+      assert (u_evt.u_msg.u_queue.level_q <= MsgDepth);
+      assert (u_evt.u_msg.u_queue.full_q == (u_evt.u_msg.u_queue.level_q == MsgDepth));
+      assert (u_evt.u_msg.u_queue.empty_q == (u_evt.u_msg.u_queue.level_q == 0));
+      assert (u_evt.u_msg.level_q == u_check.msg_held);
+      assert (u_evt.u_msg.full_q == (u_evt.u_msg.level_q >= MsgDepth));
+      assert (u_evt.u_msg.u_queue.level_q + (u_evt.u_msg.tvalid_q && u_evt.u_msg.tlast_q) ==
+              u_check.msg_held);
+      assert (u_evt.u_msg.tvalid_q || u_evt.u_msg.beat_q == 0);
+      assert (!u_evt.u_msg.tvalid_q || u_evt.u_msg.tlast_q == (u_evt.u_msg.beat_q == 0));
+      assert (u_check.msg_beat_q == (u_evt.u_msg.tvalid_q ?
+                                     u_evt.u_msg.beat_q - 1'b1 : '0) % MsgBeats);
+      assert (!(u_evt.u_msg.tvalid_q && u_evt.u_msg.beat_q == 1) ||
+              u_evt.u_msg.tdata_q[SeqWidth-1:0] == u_check.msg_done_count_q);
+      assert (u_check.msg_wait_q <= (u_evt.u_msg.tvalid_q ? u_check.msg_beat_q + 1'b1 : '0));
+
+      assert (u_evt.u_rec.u_queue.wptr_q ==
+              RecPtrWidth'(u_evt.u_rec.u_queue.rptr_q + u_evt.u_rec.u_queue.level_q));
+      assert (u_evt.u_rec.u_queue.level_q <= RecDepth);
+      assert (u_evt.u_rec.u_queue.full_q == (u_evt.u_rec.u_queue.level_q == RecDepth));
+      assert (u_evt.u_rec.u_queue.empty_q == (u_evt.u_rec.u_queue.level_q == 0));
+      assert (u_evt.u_rec.level_q == u_check.rec_held);
+      assert (u_evt.u_rec.full_q == (u_evt.u_rec.level_q >= RecDepth));
+      assert (u_evt.u_rec.u_queue.level_q + (u_evt.u_rec.tvalid_q && u_evt.u_rec.tlast_q) ==
+              u_check.rec_pushed_held);
+      assert (u_evt.u_rec.tvalid_q || u_evt.u_rec.beat_q == 0);
+      assert (!u_evt.u_rec.tvalid_q || u_evt.u_rec.tlast_q == (u_evt.u_rec.beat_q == 0));
+      assert (u_check.rec_beat_q == (u_evt.u_rec.tvalid_q ?
+                                     u_evt.u_rec.beat_q - 1'b1 : '0) % RecBeats);
+      assert (!(u_evt.u_rec.tvalid_q && u_evt.u_rec.beat_q == 2) ||
+              u_evt.u_rec.tdata_q[SeqWidth-1:0] == u_check.rec_done_count_q);
+      assert (u_check.rec_wait_q <= (u_evt.u_rec.tvalid_q ? u_check.rec_beat_q + 1'b1 : '0));
+
+      assert (u_evt.pending_valid_q == u_check.window_open_q);
+      assert (u_check.accept_count_q == u_check.pushed_count_q + u_evt.pending_valid_q);
+      assert (!u_evt.pending_valid_q ||
+              u_evt.pending_q.head.seq == u_check.pushed_count_q);
+    end
+  end
+
+  for (genvar slot = 0; slot < MsgDepth; slot++) begin : gen_msg_slot
+    logic [MsgPtrWidth-1:0] index;
+
+    assign index = MsgPtrWidth'(u_evt.u_msg.u_queue.rptr_q + slot);
+
+    always_comb begin
+      if (rst_ni && slot < u_evt.u_msg.u_queue.level_q) begin
+        assert (u_evt.u_msg.u_queue.mem_q[index][MsgSeqLsb+:SeqWidth] == msg_next + slot);
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < RecDepth; slot++) begin : gen_rec_slot
+    logic [RecPtrWidth-1:0] index;
+
+    assign index = RecPtrWidth'(u_evt.u_rec.u_queue.rptr_q + slot);
+
+    always_comb begin
+      if (rst_ni && slot < u_evt.u_rec.u_queue.level_q) begin
+        assert (u_evt.u_rec.u_queue.mem_q[index][RecSeqLsb+:SeqWidth] == rec_next + slot);
+      end
+    end
+  end
+
+endmodule

@@ -259,36 +259,39 @@ static unsigned image_bytes(int small, const struct change *changes, int count, 
     return n;
 }
 
-/* Write staging, arm on tick 102 and commit on tick 414, so the decision tick is 415 */
+/*
+ * Write staging, arm on tick 97 and commit on tick 414, so the decision
+ * tick is 415. Register reads show the value held on the tick before.
+ */
 static long long commit(int small, const struct change *changes, int count, int check_timing)
 {
     uint8_t image[4 * 512];
     unsigned n = image_bytes(small, changes, count, image);
-    long long arm_access = 102, words = small ? 182 : 308;
+    long long arm_access = 97, words = small ? 182 : 308;
 
-    advance(100 - count);
+    advance(90 - 2 * count);
     for (int i = 0; i < count; i++) {
         vt_model_apb_write(0x1000 + 4 * changes[i].address, changes[i].value, 0xF);
-        advance(now + 1);
+        advance(now + 2);
     }
-    advance(101);
+    advance(95);
     vt_model_apb_write(0x018, crc_by_table(image, n), 0xF);
     advance(arm_access);
     vt_model_apb_write(0x010, 1, 0xF);
 
-    advance(arm_access + words + 2);
+    advance(arm_access + words + 7);
     if (check_timing)
-        check((reg(0x020) & 0x83) == 0x82, "arming and locked on w + N + 2");
-    advance(arm_access + words + 3);
+        check((reg(0x020) & 0x83) == 0x82, "arming and locked on w + N + 6");
+    advance(arm_access + words + 8);
     if (check_timing)
-        check((reg(0x020) & 0x83) == 0x81, "armed on w + N + 3");
+        check((reg(0x020) & 0x83) == 0x81, "armed on w + N + 7");
 
     advance(414);
     vt_model_apb_write(0x014, 0x5654434B, 0xF);
-    advance(415);
+    advance(416);
     if (check_timing)
         check((reg(0x020) & 0x4) && (reg(0x020) >> 16) == 0, "pending with epoch 0 on the decision tick");
-    advance(416);
+    advance(417);
     if (check_timing)
         check((reg(0x020) & 0x85) == 0 && (reg(0x020) >> 16) == 1, "epoch 1, unlocked, nothing pending on D + 1");
     return 415;
@@ -325,6 +328,7 @@ static void test_latency(void)
           "record: tower 0, multiplicity 2, CNO, first pair 0");
     check(record[8] == 1u << 5 && record[9] == 0 && record[10] == 1u << 6, "prompt tiles 5 and 70");
     check(reg(0x0E0) == 1, "EVT_SEQ is 1 after one accept");
+    check(reg(0x040) == 1019, "TIME_LO reads the setup tick");
 }
 
 static void test_stretch(void)
@@ -474,13 +478,13 @@ static void test_hold(void)
     advance(50);
     vt_model_apb_write(0x01C, 10, 0xF);
     commit(0, &filter1, 1, 0);
-    advance(425);
-    check(!(reg(0x020) & 0x8), "no hold on p + B");
     advance(426);
+    check(!(reg(0x020) & 0x8), "no hold on p + B");
+    advance(427);
     check((reg(0x020) & 0xC) == 0xC, "hold from p + B + 1");
-    advance(1020);
-    check((reg(0x020) & 0xC) == 0x4 && (reg(0x020) >> 16) == 0, "decision tick 1020 after the window, hold ended");
     advance(1021);
+    check((reg(0x020) & 0xC) == 0x4 && (reg(0x020) >> 16) == 0, "decision tick 1020 after the window, hold ended");
+    advance(1022);
     check((reg(0x020) >> 16) == 1, "epoch 1 from 1021");
     vt_model_pop_msg(beat0, beat1);
     vt_model_pop_rec(record);
@@ -498,20 +502,28 @@ static void test_rollback(void)
     printf("Rollback\n");
     scenario(0);
     commit(0, &filter3, 1, 0);
+    advance(access - 10);
+    vt_model_apb_write(0x0F0, 0x3FF, 0xF);
+    advance(access - 8);
+    check(reg(0x0F0) == 0, "interrupts cleared");
     advance(access);
     vt_model_apb_write(0x010, 3, 0xF);
-    advance(access + 176 + 2);
-    check((reg(0x020) & 0x44) == 0x40, "verifying on w + E + 2");
-    advance(access + 176 + 3);
-    check((reg(0x020) & 0x44) == 0x04, "restore pending on w + E + 3, the decision tick");
-    advance(access + 176 + 4);
+    advance(access + 176 + 6);
+    check((reg(0x020) & 0x44) == 0x40, "verifying on w + E + 5");
+    advance(access + 176 + 7);
+    check((reg(0x020) & 0x44) == 0x04, "restore pending on w + E + 6, the decision tick");
+    advance(access + 176 + 8);
     check((reg(0x020) >> 16) == 2 && reg(0x1800 + 4 * 0x010) == 0x001FF210u, "epoch 2 with the old class word");
-    check((reg(0x0F0) & 0x0D) == 0x05, "arm-done and switch interrupts, no command error");
+    check(!(reg(0x0F0) & 0x04), "switch interrupt not yet set on D + 1");
+    advance(access + 176 + 9);
+    check(reg(0x0F0) == 0x04, "switch interrupt set on D + 2");
 
     advance(access + 200);
     vt_model_apb_write(0x014, 0x12345678, 0xF);
     advance(access + 202);
-    check(((reg(0x020) >> 8) & 0xF) == 4 && (reg(0x0F0) & 0x08), "bad key refused with code 4");
+    check(((reg(0x020) >> 8) & 0xF) == 4 && !(reg(0x0F0) & 0x08), "bad key refused with code 4");
+    advance(access + 204);
+    check((reg(0x0F0) & 0x08) != 0, "command-error interrupt two ticks after the command tick");
 }
 
 static void test_speed(void)

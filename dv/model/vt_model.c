@@ -1,6 +1,8 @@
 /* Vulpecula-TRG reference model */
 
+#include <stdarg.h>
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "vt_model.h"
@@ -23,7 +25,13 @@ enum {
     BLOCK_TICKS = 9,
     BUSY_LAG = 3,
     PPS_LAG = 3,
-    INJECT_TICKS = 3
+    INJECT_TICKS = 3,
+    IRQ_LAG = 2,
+    ARM_RESULT_LAG = 6,
+    CHECK_RESULT_LAG = 5,
+    MON_READ_SETUP = 6,
+    EDGE_COUNT_LAG = 6,
+    SELECT_COUNT_LAG = 27
 };
 
 enum {
@@ -31,7 +39,9 @@ enum {
     ALIGNED_DEPTH = 64,
     REQUEST_DEPTH = 64,
     PILEUP_DEPTH = 2048,
-    QUEUE_DEPTH = 1024
+    QUEUE_DEPTH = 1024,
+    MON_WORDS = MAX_LINES + 2 * ENGINES,
+    MON_BANKS = 4
 };
 
 enum { STAGING, ACTIVE, LASTGOOD };
@@ -46,6 +56,17 @@ enum { SWITCH_NONE, SWITCH_COMMIT, SWITCH_ROLLBACK, SWITCH_FALLBACK };
 enum { STROBE_NONE, STROBE_PPS, STROBE_FLYWHEEL };
 enum { COMMAND_NONE, COMMAND_CMD, COMMAND_KEY };
 
+#ifndef VT_REG_MON_CTRL
+#define VT_REG_MON_CTRL 0x100u
+#define VT_REG_MON_PROPOSALS 0x104u
+#define VT_REG_MON_THRESHOLD 0x110u
+#endif
+#ifndef VT_MON_LAST
+#define VT_MON_LAST 0x4000u
+#define VT_MON_PREV 0x6000u
+#endif
+#define MON_WINDOW_BYTES 0x2000u
+#define LOCAL_WORDS (VT_REG_MON_THRESHOLD / 4u + 4u)
 #define REG_SNAP_WORDS 10u
 #define WINDOW_BYTES (IMAGE_SIZE * 4u)
 
@@ -149,7 +170,7 @@ static struct model {
     int walk, walk_remaining;
     long long walk_start, walk_result;
     int armed, locked, pending;
-    long long pending_since, decision, block_from, block_to;
+    long long pending_since, pending_bound, decision, block_from, block_to;
     int hold, lastgood_valid, active_flag, last_error;
     unsigned epoch;
     uint32_t last_crc;
@@ -162,13 +183,39 @@ static struct model {
     /* registers */
     uint32_t cfg_crc, cfg_bound, scrub_ctrl, scrub_corrected, scrub_uncorrectable;
     uint32_t inj_data, inj_check, inj_ctrl, fly_period;
-    uint32_t irq_status, irq_enable, irq_next, irq_clear;
+    uint32_t irq_status, irq_enable, irq_clear, irq_pending[4];
+    uint32_t held[LOCAL_WORDS];
+    long long held_tick;
+
+    /* rate monitor */
+    uint32_t mon_live[MON_WORDS], mon_bank[MON_BANKS][MON_WORDS];
+    long long mon_strobe[MON_BANKS];
+    uint16_t mon_rises[MAX_LINES];
+    int mon_rise_count, detect_pending;
+    uint8_t mon_selection[32];
+    uint32_t mon_ctrl, mon_threshold[4], mon_proposals;
 
     /* output queues */
     struct message msg[QUEUE_DEPTH];
     struct record rec[QUEUE_DEPTH];
     unsigned msg_head, msg_tail, rec_head, rec_tail;
 } m;
+
+/* Print model events when VT_MODEL_TRACE is set in the environment */
+static int trace_on;
+
+static void trace(const char *format, ...)
+{
+    va_list args;
+
+    if (!trace_on)
+        return;
+    printf("model %lld: ", m.tick);
+    va_start(args, format);
+    vprintf(format, args);
+    va_end(args);
+    putchar('\n');
+}
 
 static int ceil_div(int a, int b)
 {
@@ -265,10 +312,9 @@ static void layout_init(void)
     layout_plain(VT_IMG_ACD_CTRL, VT_ACD_CNO_MIN_MASK, VT_DEFAULT_ACD_CTRL);
     layout_plain(VT_IMG_MENU_CTRL, VT_MENU_REQUEST_MASK_MASK | VT_MENU_SPARE_ENABLE_MASK, VT_DEFAULT_MENU_CTRL);
 
-    /* lay out class words, stretch is 7 bits outside the tracker */
+    /* lay out class words, stretch bits 8:7 are stored but unused outside the tracker */
     for (unsigned k = 0; k < VT_NUM_IN_CLASSES; k++)
-        layout_plain((int)(VT_IMG_IN_CLASS_BASE + k),
-                     (k == VT_CLASS_TRK ? VT_IN_STRETCH_MASK : 0x7Fu) | VT_IN_FILTER_MASK | VT_IN_STALE_MASK,
+        layout_plain((int)(VT_IMG_IN_CLASS_BASE + k), VT_IN_STRETCH_MASK | VT_IN_FILTER_MASK | VT_IN_STALE_MASK,
                      VT_DEFAULT_IN_CLASS);
 
     for (int t = 0; t < b->towers; t++)
@@ -428,20 +474,24 @@ static void config_decode(void)
 
 /* Configuration control */
 
-static void raise_now(uint32_t bits)
+/* Set interrupt bits two ticks after their event */
+static void raise(uint32_t bits, long long event)
 {
-    m.irq_status |= bits;
-}
-
-static void raise_next(uint32_t bits)
-{
-    m.irq_next |= bits;
+    m.irq_pending[(event + IRQ_LAG) & 3] |= bits;
 }
 
 static void refuse(int code)
 {
+    trace("command refused, code %d", code);
     m.last_error = code;
-    raise_now(VT_IRQ_CMD_ERR);
+    raise(VT_IRQ_CMD_ERR, m.tick);
+}
+
+/* Sample the bound as the register holds it when the switch becomes pending */
+static void pending_start(long long t)
+{
+    m.pending_since = t;
+    m.pending_bound = m.cfg_bound & VT_CFG_BOUND_MASK;
 }
 
 static void walk_begin(int kind, long long command_tick)
@@ -462,12 +512,13 @@ static int quiet_at(long long t)
     return m.last_formed < t - DECISION_LAG && !window_open_at(t);
 }
 
-static void lastgood_lost(void)
+static void lastgood_lost(long long event)
 {
     if (!m.lastgood_valid)
         return;
+    trace("last-good invalid");
     m.lastgood_valid = 0;
-    raise_next(VT_IRQ_LASTGOOD_ECC);
+    raise(VT_IRQ_LASTGOOD_ECC, event);
     if (m.walk == WALK_ROLLBACK || m.walk == WALK_FALLBACK)
         m.walk = WALK_NONE;
     if (m.pending == SWITCH_ROLLBACK || m.pending == SWITCH_FALLBACK)
@@ -483,8 +534,9 @@ static void active_error(long long t)
 {
     if (m.active_flag)
         return;
+    trace("active double-error flag set");
     m.active_flag = 1;
-    raise_next(VT_IRQ_ACTIVE_ECC);
+    raise(VT_IRQ_ACTIVE_ECC, t);
     if (!m.lastgood_valid)
         return;
     m.armed = 0;
@@ -513,7 +565,7 @@ static void command_execute(long long t)
         else {
             m.armed = 0;
             m.pending = SWITCH_COMMIT;
-            m.pending_since = t;
+            pending_start(t);
         }
         return;
     }
@@ -562,6 +614,7 @@ static void command_execute(long long t)
 /* An uncorrectable staging word outranks a CRC mismatch, and only a rollback's check reports code 8 */
 static void walk_finish(long long t)
 {
+    trace("walk %d done", m.walk);
     if (m.walk == WALK_ARM) {
         int bad = image_uncorrectable(STAGING);
 
@@ -569,32 +622,41 @@ static void walk_finish(long long t)
         if (bad || m.last_crc != m.cfg_crc) {
             m.last_error = bad ? VT_ERR_STAGING_ECC : VT_ERR_CRC_MISMATCH;
             m.locked = 0;
-            raise_now(VT_IRQ_ARM_FAIL);
+            raise(VT_IRQ_ARM_FAIL, t - 1);
         } else {
             m.armed = 1;
-            raise_now(VT_IRQ_ARM_DONE);
+            raise(VT_IRQ_ARM_DONE, t - 1);
         }
     } else if (image_uncorrectable(LASTGOOD)) {
         if (m.walk == WALK_ROLLBACK)
             m.last_error = VT_ERR_LASTGOOD_ECC;
         m.lastgood_valid = 0;
-        raise_now(VT_IRQ_LASTGOOD_ECC);
+        raise(VT_IRQ_LASTGOOD_ECC, t - 1);
     } else {
         m.pending = m.walk == WALK_ROLLBACK ? SWITCH_ROLLBACK : SWITCH_FALLBACK;
-        m.pending_since = t;
+        pending_start(t);
     }
     m.walk = WALK_NONE;
 }
 
-/* Read one walk word on every tick without an APB image access */
+/*
+ * The injection holds the configuration bus on the two ticks after its
+ * write (read, then write back) and lands INJECT_TICKS after the access.
+ */
+static int bus_injecting(long long tick)
+{
+    return m.inject_due >= 0 && tick >= m.inject_due - 2 && tick < m.inject_due;
+}
+
+/* Read one walk word on every tick without an APB image access or injection */
 static void walk_advance(long long previous)
 {
     if (m.walk == WALK_NONE || m.walk_result >= 0)
         return;
-    if (previous < m.walk_start || m.image_access == previous)
+    if (previous < m.walk_start || m.image_access == previous || bus_injecting(previous))
         return;
     if (--m.walk_remaining == 0)
-        m.walk_result = previous + 2;
+        m.walk_result = previous + (m.walk == WALK_ARM ? ARM_RESULT_LAG : CHECK_RESULT_LAG);
 }
 
 static void switch_apply(long long t)
@@ -602,6 +664,7 @@ static void switch_apply(long long t)
     uint8_t old_delay[MAX_LINES];
     int kind = m.pending;
 
+    trace("switch %d applied, epoch %u", kind, (m.epoch + 1) & 0xFFFF);
     memcpy(old_delay, m.cfg.delay, sizeof old_delay);
 
     if (kind == SWITCH_COMMIT) {
@@ -612,9 +675,9 @@ static void switch_apply(long long t)
     } else {
         image_copy(ACTIVE, LASTGOOD);
         if (kind == SWITCH_FALLBACK)
-            raise_now(VT_IRQ_FALLBACK);
+            raise(VT_IRQ_FALLBACK, t - 1);
     }
-    raise_now(VT_IRQ_SWITCH);
+    raise(VT_IRQ_SWITCH, t - 1);
     m.pending = SWITCH_NONE;
     m.active_flag = 0;
     m.epoch = (m.epoch + 1) & 0xFFFF;
@@ -630,10 +693,6 @@ static void switch_apply(long long t)
         }
 }
 
-/*
- * Injection timing is given only as a bound. The model reads the word on
- * the tick after the write and lands it INJECT_TICKS after the access.
- */
 static void inject_apply(void)
 {
     int image = (int)((m.inj_ctrl & VT_INJ_IMAGE_MASK) >> VT_INJ_IMAGE_SHIFT);
@@ -651,16 +710,16 @@ static void inject_apply(void)
 }
 
 /*
- * The scrubber is bounded, not exact. It reads one ECC word per idle tick,
- * active and last-good in turn, and skips last-good while it is invalid.
- * Each uncorrectable read is counted.
+ * Scrub timing is bounded, not exact. The model reads one ECC word per idle
+ * tick, active and last-good in turn, also while last-good is invalid, and
+ * counts every uncorrectable read.
  */
 static void scrub_advance(long long previous)
 {
     int image, address, status;
     uint32_t value;
 
-    if (!(m.scrub_ctrl & VT_SCRUB_ENABLE) || m.walk != WALK_NONE || m.inject_due >= 0 || m.image_access == previous)
+    if (!(m.scrub_ctrl & VT_SCRUB_ENABLE) || m.walk != WALK_NONE || bus_injecting(previous) || m.image_access == previous)
         return;
 
     image = m.scrub_lastgood ? LASTGOOD : ACTIVE;
@@ -668,8 +727,6 @@ static void scrub_advance(long long previous)
     if (m.scrub_lastgood)
         m.scrub_position = (m.scrub_position + 1) % m.b.ecc_words;
     m.scrub_lastgood = !m.scrub_lastgood;
-    if (image == LASTGOOD && !m.lastgood_valid)
-        return;
 
     value = image_read(image, address, &status);
     if (status == 1) {
@@ -677,7 +734,7 @@ static void scrub_advance(long long previous)
         m.check[image][address] = (uint8_t)vt_model_secded_check(value);
         if (m.scrub_corrected < 0xFFFF)
             m.scrub_corrected++;
-        raise_next(VT_IRQ_SCRUB_FIX);
+        raise(VT_IRQ_SCRUB_FIX, previous);
         if (image == ACTIVE)
             m.cfg_dirty = 1;
     } else if (status == 2) {
@@ -686,7 +743,7 @@ static void scrub_advance(long long previous)
         if (image == ACTIVE)
             active_error(previous);
         else
-            lastgood_lost();
+            lastgood_lost(previous);
     }
 }
 
@@ -697,11 +754,15 @@ static void switch_decide(long long t)
     if (m.pending == SWITCH_NONE || m.decision >= 0)
         return;
     if (quiet_at(t)) {
+        trace("decision tick, pending since %lld", m.pending_since);
         m.decision = t;
         m.block_from = t;
         m.block_to = t + BLOCK_TICKS - 1;
-    } else if (t >= m.pending_since + (long long)(m.cfg_bound & VT_CFG_BOUND_MASK) + 1)
+    } else if (t >= m.pending_since + m.pending_bound + 1) {
+        if (t == m.pending_since + m.pending_bound + 1)
+            trace("hold starts");
         m.hold = 1;
+    }
 }
 
 /* Time and snapshots */
@@ -718,7 +779,7 @@ static void strobe_capture(long long s)
     memset(m.counter, 0, sizeof m.counter);
     m.snap_count++;
     m.time_flywheel = m.strobe_prev == STROBE_FLYWHEEL;
-    raise_now(VT_IRQ_STROBE | (m.time_flywheel ? VT_IRQ_FLYWHEEL : 0));
+    raise(VT_IRQ_STROBE | (m.time_flywheel ? VT_IRQ_FLYWHEEL : 0), s);
 }
 
 /*
@@ -729,7 +790,8 @@ static void strobe_capture(long long s)
  */
 static void strobe_decide(long long t, int pps)
 {
-    uint32_t period = m.fly_period < 2 ? 2 : m.fly_period;
+    uint32_t held_period = m.held[VT_REG_FLY_PERIOD / 4];
+    uint32_t period = held_period < 2 ? 2 : held_period;
     int from_pps = m.strobe_due[t & 7];
 
     m.strobe_due[t & 7] = 0;
@@ -744,6 +806,59 @@ static void strobe_decide(long long t, int pps)
         m.strobe_prev = STROBE_FLYWHEEL;
     if (m.strobe_prev != STROBE_NONE)
         m.last_strobe = t;
+}
+
+/* Rate monitor */
+
+/* Count the raw rises of aligned tick t - 6, found on the step before */
+static void monitor_add_rises(void)
+{
+    for (int i = 0; i < m.mon_rise_count; i++) {
+        uint32_t *count = &m.mon_live[m.mon_rises[i]];
+        *count = saturate_add32(*count);
+    }
+    m.mon_rise_count = 0;
+}
+
+/* Count the selection of request tick t - 27 and close the interval on a strobe */
+static void monitor_step(long long t)
+{
+    long long request_tick = t - SELECT_COUNT_LAG;
+
+    if (request_tick >= 0 && m.mon_selection[request_tick & 31]) {
+        uint32_t *count = &m.mon_live[m.b.lines + m.mon_selection[request_tick & 31] - 1];
+        *count = saturate_add32(*count);
+    }
+    if (m.strobe_prev == STROBE_NONE)
+        return;
+
+    memmove(m.mon_bank[1], m.mon_bank[0], sizeof m.mon_bank[0] * (MON_BANKS - 1));
+    memmove(&m.mon_strobe[1], &m.mon_strobe[0], sizeof m.mon_strobe[0] * (MON_BANKS - 1));
+    memcpy(m.mon_bank[0], m.mon_live, sizeof m.mon_live);
+    memset(m.mon_live, 0, sizeof m.mon_live);
+    m.mon_strobe[0] = t;
+    if (m.mon_ctrl & 1)
+        m.detect_pending = 1;
+}
+
+/*
+ * Run the noisy-channel detector on the first tick after the strobe on
+ * which staging is unlocked, all channels at once. MON_PROPOSALS counts
+ * every channel found above its threshold, also one whose bit was set.
+ */
+static void monitor_detect(void)
+{
+    if (!m.detect_pending || m.locked)
+        return;
+    m.detect_pending = 0;
+    for (int c = 0; c < m.b.lines; c++) {
+        uint32_t threshold = m.mon_threshold[m.channel_class[c]];
+
+        if (threshold == 0 || m.mon_bank[0][c] <= threshold)
+            continue;
+        m.data[STAGING][VT_IMG_MASK_BASE + c / 32] |= 1u << (c % 32);
+        m.mon_proposals = saturate_add32(m.mon_proposals);
+    }
 }
 
 /* Channel chain, tracker, shield and condition word */
@@ -773,6 +888,7 @@ static void channel_chain(long long t)
     int high_count = 0, low_count = 0;
     unsigned word = 0;
 
+    monitor_add_rises();
     if (a < 0)
         return;
     out = &m.aligned[a & (ALIGNED_DEPTH - 1)];
@@ -792,8 +908,10 @@ static void channel_chain(long long t)
 
         int rise = level && !m.level_prev[ch];
         m.level_prev[ch] = (uint8_t)level;
-        if (rise)
+        if (rise) {
             m.age[ch] = 0;
+            m.mon_rises[m.mon_rise_count++] = (uint16_t)ch;
+        }
         else if (m.age[ch] < 511)
             m.age[ch]++;
 
@@ -895,6 +1013,7 @@ static void request_form(long long t)
     int blocked = t >= m.block_from && t <= m.block_to;
 
     memset(r, 0, sizeof *r);
+    m.mon_selection[t & 31] = 0;
     r->config = (uint8_t)(blocked || m.hold);
     m.pileup[t & (PILEUP_DEPTH - 1)] = 0;
     if (a < 0 || blocked)
@@ -927,6 +1046,7 @@ static void request_form(long long t)
     if (!engines)
         return;
     int e = __builtin_ctz(engines);
+    m.mon_selection[t & 31] = (uint8_t)(e + 1);
     r->engine = (uint8_t)e;
     r->mode = (uint8_t)c->mode[e];
     if (++m.prescale_count[e] > c->prescale[e]) {
@@ -979,6 +1099,7 @@ static void event_accept(long long t, const struct request *r)
     rec->beat[5] = al->prompt[1] & 0xFFFFFFFFu;
     rec->due = t + c->window;
 
+    m.mon_live[m.b.lines + ENGINES + r->engine] = saturate_add32(m.mon_live[m.b.lines + ENGINES + r->engine]);
     m.seq_next++;
     m.accepts++;
     m.window_valid = 1;
@@ -994,10 +1115,8 @@ static void window_collect(long long t)
     long long a = t - ACCEPT_LAG;
 
     if (request_tick >= 0 && m.pileup[request_tick & (PILEUP_DEPTH - 1)]) {
-        unsigned count = (unsigned)(rec->beat[2] >> 48);
         rec->beat[2] |= 1ull << 27;
-        if (count < 0xFFFF)
-            rec->beat[2] = (rec->beat[2] & 0x0000FFFFFFFFFFFFull) | (uint64_t)(count + 1) << 48;
+        rec->beat[2] += 1ull << 48;
     }
     if (a >= 0) {
         const struct aligned *al = &m.aligned[a & (ALIGNED_DEPTH - 1)];
@@ -1039,6 +1158,7 @@ static int accept_stage(long long t)
 
     if (r && r->pass) {
         if (tick_class == CLASS_LIVE) {
+            trace("accept, word 0x%02x engine %d", r->word, r->engine);
             event_accept(t, r);
             m.accept_now = 1;
         } else if (tick_class == CLASS_WINDOW)
@@ -1053,6 +1173,8 @@ static int accept_stage(long long t)
 
 /* Tick */
 
+static void registers_hold(void);
+
 /*
  * Apply the register updates of clock edge t. Counters, snapshots,
  * EVT_SEQ and most interrupts show the events of tick t - 1 from tick t.
@@ -1064,8 +1186,8 @@ static void edge_update(long long t)
 
     m.irq_status &= ~m.irq_clear;
     m.irq_clear = 0;
-    m.irq_status |= m.irq_next;
-    m.irq_next = 0;
+    m.irq_status |= m.irq_pending[t & 3];
+    m.irq_pending[t & 3] = 0;
 
     if (previous >= 0) {
         static const int count_of_class[] = { COUNT_LIVE, COUNT_DEAD_WINDOW, COUNT_DEAD_BUSY,
@@ -1089,16 +1211,20 @@ static void edge_update(long long t)
         scrub_advance(previous);
     }
 
+    /* land an injection first, so a switch copy on the same edge wins */
+    if (m.inject_due == t) {
+        trace("injection lands");
+        inject_apply();
+    }
+
     if (m.decision >= 0 && m.decision == previous) {
         if (m.pending != SWITCH_NONE)
             switch_apply(t);
         m.decision = -1;
     }
 
-    if (m.inject_due == t)
-        inject_apply();
-
     if (m.command != COMMAND_NONE) {
+        trace("command %s 0x%08x", m.command == COMMAND_KEY ? "key" : "cmd", m.command_value);
         command_execute(t);
         m.command = COMMAND_NONE;
     }
@@ -1106,12 +1232,16 @@ static void edge_update(long long t)
     if (m.walk != WALK_NONE && m.walk_result == t)
         walk_finish(t);
 
+    monitor_detect();
+
     if (m.cfg_dirty)
         config_decode();
 }
 
 int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_hs, int rec_last_hs)
 {
+    registers_hold();
+
     long long t = ++m.tick;
     uint8_t *raw = m.raw[t & (RAW_DEPTH - 1)];
 
@@ -1128,6 +1258,8 @@ int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_h
     request_form(t);
 
     int accept = accept_stage(t);
+
+    monitor_step(t);
 
     if (acc_last_hs)
         m.msg_handshakes++;
@@ -1179,33 +1311,20 @@ static unsigned window_base(int image)
     return image == STAGING ? VT_IMG_STAGING : image == ACTIVE ? VT_IMG_ACTIVE : VT_IMG_LASTGOOD;
 }
 
-/*
- * Treat unaligned addresses as unmapped. The write-only command registers
- * read as zero without an error. Every image window read is a bus access
- * that delays a walk.
- */
-int vt_model_apb_read(int address, unsigned *data)
+/* Local register value as the register holds it now, without side effects */
+static int local_value(unsigned addr, uint32_t *data)
 {
-    unsigned addr = (unsigned)address & 0xFFFF;
-    int image = image_window(addr);
-
     *data = 0;
-    if (addr & 3)
-        return 1;
-
-    if (image >= 0) {
-        int word = (int)((addr - window_base(image)) >> 2);
-        m.image_access = m.tick;
-        *data = m.kind[word] == HOLE ? 0 : m.data[image][word];
-        return 0;
-    }
-
     if (addr >= VT_REG_SNAP_LAST && addr < VT_REG_SNAP_LAST + 4 * REG_SNAP_WORDS) {
         *data = m.snap[0][(addr - VT_REG_SNAP_LAST) >> 2];
         return 0;
     }
     if (addr >= VT_REG_SNAP_PREV && addr < VT_REG_SNAP_PREV + 4 * REG_SNAP_WORDS) {
         *data = m.snap[1][(addr - VT_REG_SNAP_PREV) >> 2];
+        return 0;
+    }
+    if (addr >= VT_REG_MON_THRESHOLD && addr < VT_REG_MON_THRESHOLD + 16) {
+        *data = m.mon_threshold[(addr - VT_REG_MON_THRESHOLD) >> 2];
         return 0;
     }
 
@@ -1223,10 +1342,7 @@ int vt_model_apb_read(int address, unsigned *data)
     case VT_REG_INJ_DATA: *data = m.inj_data; break;
     case VT_REG_INJ_CHECK: *data = m.inj_check; break;
     case VT_REG_INJ_CTRL: *data = m.inj_ctrl; break;
-    case VT_REG_TIME_LO:
-        *data = (uint32_t)m.tick;
-        m.time_hi = (uint32_t)((unsigned long long)m.tick >> 32);
-        break;
+    case VT_REG_TIME_LO: *data = (uint32_t)m.tick; break;
     case VT_REG_TIME_HI: *data = m.time_hi; break;
     case VT_REG_FLY_PERIOD: *data = m.fly_period; break;
     case VT_REG_TIME_STATUS: *data = (uint32_t)m.time_flywheel; break;
@@ -1236,8 +1352,69 @@ int vt_model_apb_read(int address, unsigned *data)
                                     ((m.level_rec << VT_EVT_REC_LEVEL_SHIFT) & VT_EVT_REC_LEVEL_MASK); break;
     case VT_REG_IRQ_STATUS: *data = m.irq_status; break;
     case VT_REG_IRQ_ENABLE: *data = m.irq_enable; break;
+    case VT_REG_MON_CTRL: *data = m.mon_ctrl; break;
+    case VT_REG_MON_PROPOSALS: *data = m.mon_proposals; break;
     default: return 1;
     }
+    return 0;
+}
+
+/* Keep every local register as it holds on the tick before, the setup tick of a read */
+static void registers_hold(void)
+{
+    for (unsigned i = 0; i < LOCAL_WORDS; i++)
+        local_value(4 * i, &m.held[i]);
+    m.held_tick = m.tick;
+}
+
+/* Monitor window word, seen from a read whose setup tick is MON_READ_SETUP before the access */
+static uint32_t monitor_value(int previous_set, unsigned word)
+{
+    long long setup = m.tick - MON_READ_SETUP;
+    int newer = 0;
+
+    if (word >= (unsigned)m.b.lines + 2 * ENGINES)
+        return 0;
+    for (int k = 0; k < MON_BANKS; k++)
+        if (m.mon_strobe[k] >= 0 && m.mon_strobe[k] >= setup)
+            newer++;
+    if (newer + previous_set >= MON_BANKS)
+        return 0;
+    return m.mon_bank[newer + previous_set][word];
+}
+
+/*
+ * Read with paddr[1:0] ignored. The write-only command registers read as
+ * zero without an error. Every image window read is a bus access that
+ * delays a walk.
+ */
+static int apb_read(int address, unsigned *data)
+{
+    unsigned addr = (unsigned)address & 0xFFFC;
+    int image = image_window(addr);
+    uint32_t now;
+
+    *data = 0;
+    if (image >= 0) {
+        int word = (int)((addr - window_base(image)) >> 2);
+        m.image_access = m.tick;
+        *data = m.kind[word] == HOLE ? 0 : m.data[image][word];
+        return 0;
+    }
+    if (addr >= VT_MON_LAST && addr < VT_MON_LAST + MON_WINDOW_BYTES) {
+        *data = monitor_value(0, (addr - VT_MON_LAST) >> 2);
+        return 0;
+    }
+    if (addr >= VT_MON_PREV && addr < VT_MON_PREV + MON_WINDOW_BYTES) {
+        *data = monitor_value(1, (addr - VT_MON_PREV) >> 2);
+        return 0;
+    }
+
+    if (addr >= 4 * LOCAL_WORDS || local_value(addr, &now))
+        return 1;
+    *data = m.held[addr >> 2];
+    if (addr == VT_REG_TIME_LO)
+        m.time_hi = (uint32_t)((unsigned long long)m.held_tick >> 32);
     return 0;
 }
 
@@ -1252,12 +1429,12 @@ static int staging_write(int word, uint32_t value)
     return 0;
 }
 
-int vt_model_apb_write(int address, unsigned data, int strb)
+static int apb_write(int address, unsigned data, int strb)
 {
-    unsigned addr = (unsigned)address & 0xFFFF;
+    unsigned addr = (unsigned)address & 0xFFFC;
     int image = image_window(addr);
 
-    if ((strb & 0xF) != 0xF || (addr & 3))
+    if ((strb & 0xF) != 0xF)
         return 1;
 
     if (image >= 0) {
@@ -1278,6 +1455,11 @@ int vt_model_apb_write(int address, unsigned data, int strb)
     case VT_REG_INJ_DATA: m.inj_data = data; break;
     case VT_REG_INJ_CHECK: m.inj_check = data & VT_INJ_CHECK_MASK; break;
     case VT_REG_INJ_CTRL:
+        if (data & VT_INJ_START) {
+            unsigned target = (data & VT_INJ_IMAGE_MASK) >> VT_INJ_IMAGE_SHIFT;
+            if (m.inject_due >= 0 || target > LASTGOOD || (target == STAGING && m.locked))
+                return 1;
+        }
         m.inj_ctrl = (data & (VT_INJ_ADDR_MASK | VT_INJ_IMAGE_MASK)) | (m.inj_ctrl & VT_INJ_START);
         if (data & VT_INJ_START) {
             m.inj_ctrl |= VT_INJ_START;
@@ -1287,9 +1469,30 @@ int vt_model_apb_write(int address, unsigned data, int strb)
     case VT_REG_FLY_PERIOD: m.fly_period = data; break;
     case VT_REG_IRQ_STATUS: m.irq_clear |= data & VT_IRQ_ALL; break;
     case VT_REG_IRQ_ENABLE: m.irq_enable = data & VT_IRQ_ALL; break;
+    case VT_REG_MON_CTRL: m.mon_ctrl = data & 1; break;
+    case VT_REG_MON_THRESHOLD:
+    case VT_REG_MON_THRESHOLD + 4:
+    case VT_REG_MON_THRESHOLD + 8:
+    case VT_REG_MON_THRESHOLD + 12: m.mon_threshold[(addr - VT_REG_MON_THRESHOLD) >> 2] = data; break;
     default: return 1;
     }
     return 0;
+}
+
+int vt_model_apb_read(int address, unsigned *data)
+{
+    int error = apb_read(address, data);
+
+    trace("read 0x%04x -> 0x%08x%s", (unsigned)address & 0xFFFF, *data, error ? " error" : "");
+    return error;
+}
+
+int vt_model_apb_write(int address, unsigned data, int strb)
+{
+    int error = apb_write(address, data, strb);
+
+    trace("write 0x%04x <- 0x%08x strobe %x%s", (unsigned)address & 0xFFFF, data, (unsigned)strb, error ? " error" : "");
+    return error;
 }
 
 /* Streams and introspection */
@@ -1349,6 +1552,7 @@ void vt_model_reset(void)
     struct build b = m.b;
 
     memset(&m, 0, sizeof m);
+    trace_on = getenv("VT_MODEL_TRACE") != NULL;
     m.small = small;
     m.b = b;
     hsiao_init();
@@ -1378,6 +1582,8 @@ void vt_model_reset(void)
     m.walk_result = -1;
     m.image_access = -1;
     m.inject_due = -1;
+    for (int k = 0; k < MON_BANKS; k++)
+        m.mon_strobe[k] = -1;
     m.cfg_bound = VT_CFG_BOUND_RESET;
     m.scrub_ctrl = VT_SCRUB_CTRL_RESET;
     m.fly_period = VT_FLY_PERIOD_RESET;

@@ -11,7 +11,8 @@ module vt_cfg_check
 ) (
     input logic                  clk_i,
     input logic                  rst_ni,
-    input cfg_bus_t              cfg_o,
+    input logic                  commit_i,
+    input logic                  restore_i,
     input logic                  menu_busy_i,
     input logic                  ro_window_i,
     input logic                  block_o,
@@ -40,7 +41,7 @@ module vt_cfg_check
   logic [CountWidth-1:0] age_q, track_bound_q, window_run_q, window_max_q;
   logic [CountWidth-1:0] window_run, limit;
 
-  assign switch_now = cfg_o.commit || cfg_o.restore;
+  assign switch_now = commit_i || restore_i;
   assign pending    = status_o[PendingBit];
   assign commit_cmd = key_valid_i && key_i == CommitKey && status_o[ArmedBit];
   assign stopped    = block_o || hold_o;
@@ -129,7 +130,8 @@ module vt_cfg_check
   // Assume what the request and window paths do once formation stops
   if (CheckBound) begin : gen_bound
     `VT_ASSUME(BusyDrains, stopped_run_q >= BusyDrainTicks |-> !menu_busy_i)
-    `VT_ASSUME(WindowOpensFromRequest, $rose(ro_window_i) |-> stopped_run_q < WindowDrainTicks)
+    `VT_ASSUME(WindowOpensFromRequest,
+               ro_window_i && !window_q |-> stopped_run_q < WindowDrainTicks)
     `VT_ASSERT(SwitchWithinBound, track_q |-> age_q <= limit)
   end
 

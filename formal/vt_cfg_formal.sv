@@ -108,7 +108,8 @@ module vt_cfg_formal
   ) u_check (
       .clk_i,
       .rst_ni,
-      .cfg_o(cfg),
+      .commit_i(cfg.commit),
+      .restore_i(cfg.restore),
       .menu_busy_i,
       .ro_window_i,
       .block_o(block),

@@ -1,16 +1,15 @@
 [tasks]
 prove
-bmc
+cover
 
 [options]
 prove: mode prove
 prove: depth 3
-bmc: mode bmc
-bmc: depth 24
+cover: mode cover
+cover: depth 16
 
 [engines]
-prove: smtbmc bitwuzla
-bmc: smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DVT_BUILD_SMALL -DSYNTHESIS -DFORMAL -I rtl rtl/vt_pkg.sv rtl/vt_fifo.sv rtl/vt_evt_stream.sv rtl/vt_evt.sv vt_evt_check.sv vt_evt_formal.sv --top vt_evt_formal

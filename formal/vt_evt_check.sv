@@ -11,11 +11,11 @@ module vt_evt_check
     input logic  pile_done_i,
     input logic  fifo_full_o,
     input seq_t  seq_o,
-    input beat_t acc_tdata_o,
+    input seq_t  acc_seq_i,
     input logic  acc_tvalid_o,
     input logic  acc_tready_i,
     input logic  acc_tlast_o,
-    input beat_t rec_tdata_o,
+    input seq_t  rec_seq_i,
     input logic  rec_tvalid_o,
     input logic  rec_tready_i,
     input logic  rec_tlast_o,
@@ -114,14 +114,23 @@ module vt_evt_check
       MsgLastOnLastBeat : assert (!msg_take || (acc_tlast_o == (msg_beat_q == MsgLastBeat)));
       RecLastOnLastBeat : assert (!rec_take || (rec_tlast_o == (rec_beat_q == RecLastBeat)));
       MsgSeqInOrder :
-      assert (!(msg_take && msg_beat_q == '0) || acc_tdata_o[SeqWidth-1:0] == msg_done_count_q);
+      assert (!(msg_take && msg_beat_q == '0) || acc_seq_i == msg_done_count_q);
       RecSeqInOrder :
       assert (!(rec_take && rec_beat_q == RecSeqBeat) ||
-              rec_tdata_o[SeqWidth-1:0] == rec_done_count_q);
+              rec_seq_i == rec_done_count_q);
       MsgProgress : assert (msg_wait_q <= WaitWidth'(MsgBeats));
       RecProgress : assert (rec_wait_q <= WaitWidth'(RecBeats));
       MsgQueueNoOverflow : assert (!(accept_i && msg_queue_full_i));
       RecQueueNoOverflow : assert (!(pile_done_i && rec_queue_full_i));
+    end
+  end
+
+  // Reach the corners
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      RecordDelivered : cover (rec_done);
+      QueuesFull : cover (fifo_full_o);
+      AcceptOnDoneTick : cover (accept_i && pile_done_i);
     end
   end
 `else
@@ -139,13 +148,18 @@ module vt_evt_check
   `VT_ASSERT(MsgLastOnLastBeat, msg_take |-> acc_tlast_o == (msg_beat_q == MsgLastBeat))
   `VT_ASSERT(RecLastOnLastBeat, rec_take |-> rec_tlast_o == (rec_beat_q == RecLastBeat))
   `VT_ASSERT(MsgSeqInOrder,
-             msg_take && msg_beat_q == '0 |-> acc_tdata_o[SeqWidth-1:0] == msg_done_count_q)
+             msg_take && msg_beat_q == '0 |-> acc_seq_i == msg_done_count_q)
   `VT_ASSERT(RecSeqInOrder,
-             rec_take && rec_beat_q == RecSeqBeat |-> rec_tdata_o[SeqWidth-1:0] == rec_done_count_q)
+             rec_take && rec_beat_q == RecSeqBeat |-> rec_seq_i == rec_done_count_q)
   `VT_ASSERT(MsgProgress, msg_wait_q <= WaitWidth'(MsgBeats))
   `VT_ASSERT(RecProgress, rec_wait_q <= WaitWidth'(RecBeats))
   `VT_ASSERT(MsgQueueNoOverflow, accept_i |-> !msg_queue_full_i)
   `VT_ASSERT(RecQueueNoOverflow, pile_done_i |-> !rec_queue_full_i)
+
+  // Reach the corners
+  `VT_COVER(RecordDelivered, rec_done)
+  `VT_COVER(QueuesFull, fifo_full_o)
+  `VT_COVER(AcceptOnDoneTick, accept_i && pile_done_i)
 `endif
 
 endmodule

@@ -1,0 +1,3 @@
+formal/vt_cfg_check.sv
+formal/vt_evt_check.sv
+formal/vt_bind.sv

@@ -526,6 +526,31 @@ static void test_rollback(void)
     check((reg(0x0F0) & 0x08) != 0, "command-error interrupt two ticks after the command tick");
 }
 
+static void test_monitor(void)
+{
+    printf("Rate monitor\n");
+    scenario(0);
+    pulse(5, 20, 20);
+    pps_tick = 23;
+    advance(40);
+    check(reg(0x4000 + 4 * 5) == 1, "edge on aligned 20 counts in the strobe on 26");
+
+    scenario(0);
+    pulse(5, 20, 20);
+    pps_tick = 22;
+    advance(40);
+    check(reg(0x4000 + 4 * 5) == 0, "but not in the strobe on 25");
+
+    scenario(0);
+    tower_pulse(0, 20, 20);
+    pps_tick = 56;
+    advance(65);
+    check(reg(0x4000 + 4 * 584) == 0, "a read whose setup tick is the strobe tick sees the old interval");
+    advance(66);
+    check(reg(0x4000 + 4 * 584) == 1 && reg(0x4000 + 4 * 600) == 0,
+          "selection on request tick 32 counts on strobe 59, the accept on 60 does not");
+}
+
 static void test_speed(void)
 {
     clock_t start;
@@ -560,6 +585,7 @@ int main(void)
     test_delay();
     test_hold();
     test_rollback();
+    test_monitor();
     test_speed();
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;

@@ -1,0 +1,106 @@
+// Gate-level reset testbench
+
+`timescale 1ps / 1ps
+
+module tb_gate;
+  import vt_pkg::*;
+
+  localparam int Period = 2084;
+  localparam int ResetTicks = 16;
+  localparam int SettleTicks = 8;
+  localparam int CheckTicks = 400;
+
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b1;
+  logic [NumTrkLines-1:0] trk = '0;
+  logic [   NumTiles-1:0] acd_lo = '0;
+  logic [   NumTiles-1:0] acd_hi = '0;
+  logic [     NumExt-1:0] ext = '0;
+  logic                   pps = 1'b0;
+  logic [    NumBusy-1:0] fe_busy = '0;
+  logic                   trig_accept;
+  logic [  BeatWidth-1:0] acc_tdata;
+  logic                   acc_tvalid;
+  logic                   acc_tlast;
+  logic [  BeatWidth-1:0] rec_tdata;
+  logic                   rec_tvalid;
+  logic                   rec_tlast;
+  logic                   pready;
+  logic [           31:0] prdata;
+  logic                   pslverr;
+  logic                   irq;
+
+  vt_top dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .trk_i        (trk),
+      .acd_lo_i     (acd_lo),
+      .acd_hi_i     (acd_hi),
+      .ext_i        (ext),
+      .pps_i        (pps),
+      .fe_busy_i    (fe_busy),
+      .trig_accept_o(trig_accept),
+      .acc_tdata_o  (acc_tdata),
+      .acc_tvalid_o (acc_tvalid),
+      .acc_tready_i (1'b1),
+      .acc_tlast_o  (acc_tlast),
+      .rec_tdata_o  (rec_tdata),
+      .rec_tvalid_o (rec_tvalid),
+      .rec_tready_i (1'b1),
+      .rec_tlast_o  (rec_tlast),
+      .paddr_i      (16'h0000),
+      .psel_i       (1'b0),
+      .penable_i    (1'b0),
+      .pwrite_i     (1'b0),
+      .pwdata_i     (32'h0),
+      .pstrb_i      (4'h0),
+      .pprot_i      (3'h0),
+      .pready_o     (pready),
+      .prdata_o     (prdata),
+      .pslverr_o    (pslverr),
+      .irq_o        (irq)
+  );
+
+  always #(Period / 2) clk = ~clk;
+
+  initial begin
+    int unknown_ticks;
+    logic [5:0] control;
+
+    // Fall before the first clock edge, so that the asynchronous resets see an edge
+    #(Period / 4);
+    $display("gate: control outputs before reset: %b",
+             {trig_accept, acc_tvalid, rec_tvalid, pready, pslverr, irq});
+    rst_n = 1'b0;
+    $display("gate: reset asserted");
+    repeat (ResetTicks) @(posedge clk);
+
+    // Release away from the clock edge
+    #(Period / 4);
+    rst_n = 1'b1;
+    $display("gate: reset released");
+    repeat (SettleTicks) @(posedge clk);
+
+    // Check the control outputs with idle inputs
+    unknown_ticks = 0;
+    for (int tick = 0; tick < CheckTicks; tick++) begin
+      @(negedge clk);
+      control = {trig_accept, acc_tvalid, rec_tvalid, pready, pslverr, irq};
+      if ($isunknown(control)) begin
+        if (unknown_ticks < 8) begin
+          $display("gate: tick %0d control outputs unknown: trig_accept %b acc_tvalid %b rec_tvalid %b pready %b pslverr %b irq %b",
+                   tick, trig_accept, acc_tvalid, rec_tvalid, pready, pslverr, irq);
+        end
+        unknown_ticks++;
+      end
+      if (tick % 100 == 99) $display("gate: %0d ticks checked", tick + 1);
+    end
+
+    if (unknown_ticks != 0) begin
+      $error("gate: control outputs unknown on %0d of %0d ticks", unknown_ticks, CheckTicks);
+    end else begin
+      $display("gate: control outputs known on all %0d ticks", CheckTicks);
+    end
+    $finish;
+  end
+endmodule

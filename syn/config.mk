@@ -1,0 +1,35 @@
+# Layout settings, the small build whole or one unit of the large build
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= vt_top
+export DESIGN_NICKNAME ?= vt_small
+export SDC_FILE ?= $(SYN_DIR)/vt_top.sdc
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros, each with one Liberty view for both corners
+MACROS = fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.62
+
+# Time data pins alone until the reset tree is buffered
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)/pre_place.tcl
+export PRE_GLOBAL_PLACE_TCL = $(SYN_DIR)/pre_place.tcl
+
+# Sign-off figures after the final report
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl

@@ -11,3 +11,6 @@ ELAB_CMD = gatesyn lint --top "$$top" --rules chip --no-latches \
 
 # Synthesis of the large build at the slow corner
 SYNTH_CMD = tools/synth.sh
+
+# Layout, equivalence and netlist runs of the small build and the large build's units
+PNR_CMD = tools/pnr.sh

@@ -1,0 +1,207 @@
+#!/usr/bin/env bash
+# Layout and sign-off checks
+# usage: tools/pnr.sh OUT_DIR small
+#        tools/pnr.sh OUT_DIR large UNIT..
+
+set -euo pipefail
+out=$(mkdir -p "$1" && cd "$1" && pwd)
+build=$2
+shift 2
+units=("$@")
+
+if [[ -z ${FLOW_HOME:-} ]]; then
+  echo "pnr: FLOW_HOME must point at OpenROAD-flow-scripts' flow folder" >&2
+  exit 1
+fi
+root=$(pwd)
+threads=${PNR_THREADS:-4}
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
+passed=0
+failed=0
+
+cell_libs=()
+for name in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
+  cell_libs+=("$lib_dir/asap7sc7p5t_$name")
+done
+macro_libs=()
+for model in rtl/asap7/*.sv; do
+  macro_libs+=("$lib_dir/$(basename "$model" .sv).lib")
+done
+
+result() {
+  if [[ $2 == pass ]]; then
+    echo "pnr: $1: passed"
+    passed=$((passed + 1))
+  else
+    echo "pnr: $1: FAILED ($3)"
+    failed=$((failed + 1))
+  fi
+}
+
+# Synthesize one block at the slow corner, keeping the stages for eqcheck
+synthesize() {
+  local dir=$1 top=$2 list=$3 sdc=$4
+  mkdir -p "$dir"
+  grep -v '^rtl/asap7/' "$list" > "$dir/sources.f"
+  local lib_args=()
+  for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do lib_args+=(--lib "$lib"); done
+  echo "pnr: synthesizing $top from $list"
+  gatesyn --top "$top" "${lib_args[@]}" --sdc "$sdc" --same-polarity --reset rst_ni \
+    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+    --threads "$threads" --stages "$dir/stages" --stat "$dir/cells.txt" \
+    -o "$dir/$top.v" -f "$dir/sources.f" > "$dir/synth.log" 2>&1 || return 1
+  if grep -q 'SDC-002' "$dir/synth.log"; then
+    echo "pnr: a constraint was not applied (see $dir/synth.log)" >&2
+    return 1
+  fi
+  grep -o 'FLOW-040\] .*' "$dir/synth.log" | sed 's/^FLOW-040\] /pnr: synthesis: /'
+}
+
+# Place and route one block under the stock flow, through the final report
+layout() {
+  local dir=$1 name=$2 top=$3 netlist=$4 sdc=$5
+  local results=$dir/results/asap7/$name/base
+  mkdir -p "$results"
+  cp -p "$netlist" "$results/1_2_yosys.v"
+  cp -p "$sdc" "$results/1_2_yosys.sdc"
+  echo "pnr: placing and routing $top in $dir"
+  local start=$SECONDS
+  make -C "$dir" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    WORK_HOME="$dir" DESIGN_NAME="$top" DESIGN_NICKNAME="$name" SDC_FILE="$sdc" \
+    OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$threads" SYNTH_NETLIST_FILES="$netlist" \
+    -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$dir/flow.log" 2>&1 || {
+    tail -20 "$dir/flow.log"
+    return 1
+  }
+  echo "layout run time: $((SECONDS - start)) s" >> "$dir/reports/asap7/$name/base/signoff.txt"
+  sed 's/^/pnr: /' "$dir/reports/asap7/$name/base/signoff.txt"
+}
+
+# Judge the sign-off figures: all nets routed, no violation, no negative slack
+judge() {
+  local summary=$1
+  awk -F': ' '
+    /worst slack/ && $2 + 0 < 0 { bad = 1 }
+    /nets without wires|router violations/ && $2 + 0 != 0 { bad = 1 }
+    /^routed nets/ { routed = $2 + 0 }
+    END { exit (bad || routed == 0) }' "$summary"
+}
+
+# Prove the routed netlist equal to the RTL
+equivalence() {
+  local dir=$1 top=$2 list=$3 netlist=$4 stages=$5
+  mkdir -p "$dir/in"
+  local lib_args=()
+  for lib in "${macro_libs[@]}"; do lib_args+=(--lib "$lib"); done
+  gatesyn ref --top "$top" "${lib_args[@]}" --findings "$dir/in/ref.findings" \
+    -o "$dir/in/ref.v" -f "$(dirname "$stages")/sources.f" > "$dir/ref.log" 2>&1 || return 1
+  cp "$netlist" "$dir/in/net.v"
+  local libs
+  libs=$(printf "'%s', " "${cell_libs[@]}" "${macro_libs[@]}")
+  # An undriven net of the RTL reads as x, which the netlist may resolve either way
+  {
+    echo "input_paths:"
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    echo "liberty_files: [${libs%, }]"
+    echo "mode: replace"
+    echo "golden_x: dont_care"
+    echo "coarse_cells: true"
+    echo "clock: ['clk_i']"
+    echo "hints: ['$stages']"
+    echo "threads: $threads"
+    echo "budget_wall_s: 3600"
+    echo "report_json: 'report.json'"
+    echo "log_file: 'eqcheck.log'"
+  } > "$dir/job.yaml"
+  echo "pnr: proving $top equal to its RTL"
+  (cd "$dir" && eqcheck --config job.yaml > run.log 2>&1)
+  local status=$?
+  grep -o 'Verdict: .*' "$dir/eqcheck.log" | sed 's/^/pnr: /' || true
+  return $status
+}
+
+# Run the synthesized netlist from X in the simulator
+gate_run() {
+  local dir=$1 netlist=$2 top=$3 files=$4
+  shift 4
+  mkdir -p "$dir"
+  echo "pnr: simulating the netlist with $top $*"
+  poppy sim --build-threads "$threads" --threads 1 --cache "$dir/cache" -nospecify --timescale 1ps/1ps \
+    +define+VT_BUILD_SMALL +incdir+rtl +incdir+dv/tb rtl/vt_pkg.sv "$netlist" \
+    "$cell_dir"/asap7sc7p5t_*_RVT_TT_*.v "$cell_dir/empty.v" $files \
+    --top "$top" --seed 1 "$@" > "$dir/sim.log" 2>&1 || {
+    tail -20 "$dir/sim.log"
+    return 1
+  }
+  grep -E '^gate:|TEST PASSED' "$dir/sim.log" | tail -3 | sed 's/^/pnr: /'
+}
+
+# Take one block from RTL to the routed, proved netlist
+block() {
+  local dir=$out/$1 name=$2 top=$3 list=$4 sdc=$5
+  if ! synthesize "$dir/synth" "$top" "$list" "$sdc"; then
+    result "$name synthesis" fail "see $dir/synth/synth.log"
+    return 1
+  fi
+  result "$name synthesis" pass
+
+  if ! layout "$dir/flow" "$name" "$top" "$dir/synth/$top.v" "$sdc"; then
+    result "$name layout" fail "see $dir/flow/flow.log"
+    return 1
+  fi
+  local reports=$dir/flow/reports/asap7/$name/base
+  cp "$reports/signoff.txt" "$dir/summary.txt"
+  if judge "$dir/summary.txt"; then
+    result "$name layout" pass
+  else
+    result "$name layout" fail "see $dir/summary.txt"
+  fi
+
+  if equivalence "$dir/eq" "$top" "$list" "$dir/flow/results/asap7/$name/base/6_final.v" \
+    "$dir/synth/stages"; then
+    result "$name equivalence" pass
+  else
+    result "$name equivalence" fail "see $dir/eq/eqcheck.log"
+  fi
+}
+
+case $build in
+  small)
+    block small vt_small vt_top rtl/vt_small.f syn/vt_top.sdc || true
+    netlist=$out/small/synth/vt_top.v
+    if [[ -f $netlist ]] && gate_run "$out/small/gate" "$netlist" tb_gate dv/gate/tb_gate.sv; then
+      result "vt_small reset from X" pass
+    else
+      result "vt_small reset from X" fail "see $out/small/gate/sim.log"
+    fi
+    if [[ -f $netlist ]] && gate_run "$out/small/latency" "$netlist" tb_top \
+      "-f dv/tb/tb.f" +TEST=latency +SEED=21 && grep -qx 'TEST PASSED' "$out/small/latency/sim.log"; then
+      result "vt_small latency test" pass
+    else
+      result "vt_small latency test" fail "see $out/small/latency/sim.log"
+    fi
+    ;;
+  large)
+    for unit in "${units[@]}"; do
+      # Add a unit that the top level does not instantiate yet, with its submodules
+      list=$out/$unit.f
+      cp rtl/vt_large.f "$list"
+      if ! grep -qx "rtl/$unit.sv" "$list"; then
+        ls rtl/"$unit"_*.sv "rtl/$unit.sv" >> "$list"
+      fi
+      block "$unit" "$unit" "$unit" "$list" syn/vt_unit.sdc || true
+    done
+    ;;
+  *)
+    echo "usage: tools/pnr.sh OUT_DIR small | OUT_DIR large UNIT.." >&2
+    exit 1
+    ;;
+esac
+
+echo "pnr: $passed passed, $failed failed"
+test "$failed" -eq 0

@@ -7,6 +7,7 @@ module vt_cfg_check
 #(
     parameter bit CheckBound = 1'b1,
     parameter int unsigned CountWidth = 18,
+    parameter int unsigned SwitchSlack = RequestToAccept + 1,
     localparam int unsigned BoundWidth = 16
 ) (
     input logic                  clk_i,
@@ -30,7 +31,6 @@ module vt_cfg_check
   localparam logic [StopWidth-1:0] BusyDrainTicks = StopWidth'(RequestToAccept);
   localparam logic [StopWidth-1:0] WindowDrainTicks = StopWidth'(RequestToAccept + 1);
   localparam logic [SinceWidth-1:0] BlockEndTick = SinceWidth'(SwitchBlockTicks);
-  localparam logic [CountWidth-1:0] SwitchSlack = CountWidth'(RequestToAccept + 1);
 
   logic switch_now, pending, commit_cmd, stopped;
   logic [StopWidth-1:0] stopped_run_q;
@@ -74,7 +74,7 @@ module vt_cfg_check
   // A commit starts on its command tick and a restore on its first pending tick. The restore
   // takes the bound written one tick before, when its walk ended.
   assign window_run = ro_window_i ? window_run_q + 1'b1 : '0;
-  assign limit      = track_bound_q + SwitchSlack + window_max_q;
+  assign limit      = track_bound_q + CountWidth'(SwitchSlack) + window_max_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

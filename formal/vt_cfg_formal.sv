@@ -6,6 +6,7 @@ module vt_cfg_formal
     parameter bit CheckBound = 1'b1,
     parameter int unsigned MaxBound = 3,
     parameter int unsigned MaxWindowRun = 63,
+    parameter int unsigned SwitchSlack = RequestToAccept + 1,
     localparam int unsigned BoundWidth = 16,
     localparam int unsigned CountWidth = 8
 ) (
@@ -104,7 +105,8 @@ module vt_cfg_formal
 
   vt_cfg_check #(
       .CheckBound(CheckBound),
-      .CountWidth(CountWidth)
+      .CountWidth(CountWidth),
+      .SwitchSlack(SwitchSlack)
   ) u_check (
       .clk_i,
       .rst_ni,

@@ -1,10 +1,13 @@
 [tasks]
 prove
 cover
+large
 
 [options]
 prove: mode prove
 prove: depth 3
+large: mode prove
+large: depth 3
 cover: mode cover
 cover: depth 16
 
@@ -12,7 +15,8 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -DVT_BUILD_SMALL -DSYNTHESIS -DFORMAL -I rtl rtl/vt_pkg.sv rtl/vt_fifo.sv rtl/vt_evt_stream.sv rtl/vt_evt.sv vt_evt_check.sv vt_evt_formal.sv --top vt_evt_formal
+~large: read_slang -DVT_BUILD_SMALL -DSYNTHESIS -DFORMAL -I rtl rtl/vt_pkg.sv rtl/vt_fifo.sv rtl/vt_evt_stream.sv rtl/vt_evt.sv vt_evt_check.sv vt_evt_formal.sv --top vt_evt_formal
+large: read_slang -DSYNTHESIS -DFORMAL -I rtl rtl/vt_pkg.sv rtl/vt_fifo.sv rtl/vt_evt_stream.sv rtl/vt_evt.sv vt_evt_check.sv vt_evt_formal.sv --top vt_evt_formal
 prep -top vt_evt_formal
 
 [files]

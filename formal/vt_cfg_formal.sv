@@ -59,8 +59,10 @@ module vt_cfg_formal
   end
 
   always_comb begin
-    assume (bound_i <= BoundWidth'(MaxBound));
-    assume (!(ro_window_i && window_run_q >= CountWidth'(MaxWindowRun)));
+    if (CheckBound) begin
+      assume (bound_i <= BoundWidth'(MaxBound));
+      assume (!(ro_window_i && window_run_q >= CountWidth'(MaxWindowRun)));
+    end
   end
 
   vt_cfg u_cfg (

@@ -375,7 +375,7 @@ module vt_cfg_ctrl
     status_o[0] = state_q == StArmed;
     status_o[1] = state_q == StArming;
     status_o[2] = pending;
-    status_o[3] = hold_q;
+    status_o[3] = hold_o;
     status_o[4] = lastgood_valid_q;
     status_o[5] = active_flag_q;
     status_o[6] = state_q == StVerify;

@@ -52,6 +52,9 @@ module tb_top;
 
     if (!$value$plusargs("TEST=%s", name)) name = "latency";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    // start high and fall before the first clock edge, so asynchronous resets see an edge
+    bus.rst_n = 1;
+    #(Period / 4);
     bus.rst_n = 0;
     vt_model_init(int'(SmallBuild));
     env = new(bus, longint'(seed));

@@ -164,7 +164,7 @@ package vt_tb_pkg;
     endfunction
 
     function int stretch(int cls);
-      return int'(word['h010 + cls][8:0]);
+      return cls == 0 ? int'(word['h010][8:0]) : int'(word['h010 + cls][6:0]);
     endfunction
 
     function int filter(int cls);
@@ -228,6 +228,7 @@ package vt_tb_pkg;
       set_class(1, rng.range(4, 60), rng.below(4), rng.below(512));
       set_class(2, rng.range(4, 60), rng.below(4), rng.below(512));
       set_class(3, rng.range(2, 60), rng.below(4), rng.below(512));
+      for (int cls = 1; cls < 4; cls++) word['h010 + cls][8:7] = 2'(rng.below(4));
       for (int t = 0; t < Towers; t++) begin
         bit [15:0] lm = 0;
         if (rng.chance(0.2)) lm[rng.below(Pairs)] = 1'b1;
@@ -368,6 +369,7 @@ package vt_tb_pkg;
     int waits;
     longint tick;
     bit check;  // compare against the model
+    bit setup_in_reset;
   endclass
 
   typedef class vt_env;
@@ -436,6 +438,8 @@ package vt_tb_pkg;
     int epoch_seen;
     int window_floor;
     bit trace;
+    bit injecting;
+    bit loose;  // read data inside a span whose timing is bounded, not exact, goes unchecked
     item_t last_msg;
     item_t last_rec;
 
@@ -552,7 +556,6 @@ package vt_tb_pkg;
 
     // Per-cycle loop: edge bookkeeping, drive at the falling edge, check before the next edge
     task run();
-      vif.rst_n = 0;
       drive_idle();
       forever begin
         @(posedge vif.clk);
@@ -633,10 +636,11 @@ package vt_tb_pkg;
       end
       if (apb_q.size() != 0) begin
         apb_cur = apb_q.pop_front();
+        apb_cur.setup_in_reset = in_reset;
         vif.psel = 1;
         vif.penable = 0;
         vif.pwrite = apb_cur.write;
-        vif.paddr = 16'(apb_cur.addr);
+        vif.paddr = 16'(apb_cur.addr) | 16'(rng.below(4));
         vif.pwdata = apb_cur.write ? apb_cur.data : rng.next() >> 32;
         vif.pstrb = apb_cur.write ? apb_cur.strb : 4'(rng.below(16));
         vif.pprot = 3'(rng.below(8));
@@ -741,9 +745,13 @@ package vt_tb_pkg;
         else if (vif.pready !== 1'b0) err("pready_o unknown");
         else begin
           apb_cur.waits++;
-          if (apb_cur.waits == 1 && apb_cur.addr < c("IMG_STAGING"))
-            err($sformatf("APB access to local register 0x%04h with a wait state", apb_cur.addr));
           if (apb_cur.waits == 9) err($sformatf("APB access to 0x%04h over 8 wait states", apb_cur.addr));
+          // give up on a hung slave so the test can go on and report
+          if (apb_cur.waits == 64) begin
+            apb_cur.done = 1;
+            apb_cur.aborted = 1;
+            apb_state = 0;
+          end
         end
       end
 
@@ -820,10 +828,32 @@ package vt_tb_pkg;
       if (vif.pslverr !== 1'(merr))
         err($sformatf("APB %s 0x%04h pslverr %b, model %0d", apb_cur.write ? "write" : "read",
                       apb_cur.addr, vif.pslverr, merr));
-      if (!apb_cur.write && apb_cur.check && vif.prdata !== mdata)
+      if (!apb_cur.write && apb_cur.check && !loose && vif.prdata !== mdata)
         err($sformatf("APB read 0x%04h prdata %h, model %h", apb_cur.addr, vif.prdata, mdata));
+      check_waits(merr != 0);
+      if (trace)
+        $display("[tick %0d] APB %s 0x%04h data %h err %b waits %0d, model %h err %0d", tick,
+                 apb_cur.write ? "write" : "read", apb_cur.addr, apb_cur.write ? apb_cur.data : vif.prdata,
+                 vif.pslverr, apb_cur.waits, mdata, merr);
       apb_cur.done = 1;
       apb_state = 0;
+    endfunction
+
+    // Wait states: none for local registers (one when the setup fell in reset), none for a
+    // refused window access, 4 for an image read and 1 for a staging write
+    function void check_waits(bit refused);
+      int a = apb_cur.addr & 'hFFFC;
+      int want;
+      if (a < c("IMG_STAGING")) want = apb_cur.setup_in_reset ? 1 : 0;
+      else if (a >= c("IMG_LASTGOOD") + 4 * 512) return;
+      else if (refused) want = 0;
+      else if (injecting) begin
+        if (apb_cur.waits > 8) err($sformatf("image access 0x%04h took %0d wait states", a, apb_cur.waits));
+        return;
+      end else want = apb_cur.write ? 1 : 4;
+      if (apb_cur.waits != want)
+        err($sformatf("APB %s 0x%04h took %0d wait states, expected %0d", apb_cur.write ? "write" : "read", a,
+                      apb_cur.waits, want));
     endfunction
 
     // Waiting

@@ -93,6 +93,16 @@ static const struct vt_tb_named vt_tb_table[] = {
     {"IRQ_SCRUB_FIX", VT_IRQ_SCRUB_FIX},
     {"IRQ_ALL", VT_IRQ_ALL},
 
+#ifdef VT_REG_MON_CTRL
+    /* rate monitor */
+    {"MON_CTRL", VT_REG_MON_CTRL},
+    {"MON_PROPOSALS", VT_REG_MON_PROPOSALS},
+    {"MON_THRESHOLD", VT_REG_MON_THRESHOLD},
+    {"MON_LAST", VT_MON_LAST},
+    {"MON_PREV", VT_MON_PREV},
+    {"MON_DETECT_ENABLE", VT_MON_DETECT_ENABLE},
+#endif
+
     /* image layout, checked against the testbench's own */
     {"IMG_TRK_BASE", VT_IMG_TRK_BASE},
     {"IMG_ENGINE_BASE", VT_IMG_ENGINE_BASE},

@@ -268,7 +268,8 @@ class vt_reset_test extends vt_base_test;
     env.rec.ready_prob = 1.0;
     t = env.post(0, env.c("ID"), 0);
     while (!t.done) @(env.tick_ev);
-    if (t.tick != 0) env.err($sformatf("first access landed on tick %0d", t.tick));
+    // the setup phase fell in reset, so the access is answered on tick 1
+    if (t.tick != 1) env.err($sformatf("first access landed on tick %0d", t.tick));
   endtask
 
   task run();
@@ -283,6 +284,8 @@ class vt_reset_test extends vt_base_test;
     join_none
     env.wait_ticks(env.rng.range(2000, 5000));
     env.note("reset in mid-traffic");
+    // PPS already high when reset ends counts as a rising edge
+    env.lines.pulse(vt_lines::PpsChan, env.cyc + 2, 30);
     fork
       env.reset(env.rng.range(1, 6));
     join
@@ -345,6 +348,62 @@ class vt_backpressure_test extends vt_base_test;
   endtask
 endclass
 
+// Rate monitor counts after every strobe, and the noisy-channel detector's proposals
+class vt_monitor_test extends vt_base_test;
+  function new(vt_env env);
+    super.new(env, "monitor");
+  endfunction
+
+  task read_interval();
+    bit [31:0] count0, count1, v;
+    do begin
+      env.reg_rd("SNAP_COUNT", count0);
+      for (int i = 0; i < NumLines + 32; i++) env.rd(env.c("MON_LAST") + 4 * i, v);
+      for (int i = 0; i < NumLines + 32; i += 7) env.rd(env.c("MON_PREV") + 4 * i, v);
+      env.reg_rd("SNAP_COUNT", count1);
+    end while (count0 != count1);
+  endtask
+
+  task run();
+    int strobes = arg("+STROBES", 4);
+    vt_image img = probe_image(64, 200, 0.2);
+    bit [31:0] v;
+    env.configure(img);
+    env.add_noise(6, 0.02);
+    fork
+      env.traffic(700.0, 64'h7FFF_FFFF_FFFF);
+    join_none
+    for (int i = 0; i < strobes; i++) begin
+      int gap = env.rng.range(3000, 6000);
+      env.pps_at(env.tick + gap, 3);
+      env.wait_ticks(gap + 20);
+      read_interval();
+      env.check_snapshot();
+      env.note($sformatf("interval %0d read", i));
+    end
+
+    // detector on: noisy channels are masked in staging
+    for (int cls = 0; cls < 4; cls++) begin
+      bit slverr;
+      env.wr(env.c("MON_THRESHOLD") + 4 * cls, 40, slverr);
+    end
+    env.reg_wr("MON_CTRL", env.c("MON_DETECT_ENABLE"));
+    env.pps_at(env.tick + 10, 3);
+    env.wait_ticks(400);
+    env.reg_rd("MON_PROPOSALS", v);
+    env.note($sformatf("%0d mask proposals", v));
+    env.reg_wr("MON_CTRL", 0);
+    env.wait_ticks(20);
+    for (int a = 'h040; a < 'h040 + MaskWords; a++) begin
+      env.rd(env.c("IMG_STAGING") + 4 * a, v);
+      env.staged.word[a] = v;
+    end
+    disable fork;
+    env.lines.noisy.delete();
+    env.drain();
+  endtask
+endclass
+
 // Corner cases, one scenario per test name
 class vt_corner_test extends vt_base_test;
   function new(vt_env env, string name);
@@ -391,6 +450,10 @@ class vt_corner_test extends vt_base_test;
     a = env.probe_ext(0, env.tick + 20);
     env.wr_at(a - 1, env.c("CFG_KEY"), env.c("COMMIT_KEY"), slverr);
     env.take(next);
+    // the switch lands on A+L; a request on D+9 is the first one formed
+    env.strict_accepts = 1;
+    void'(env.probe_ext(0, a + img.window() + 8 - 12, 0));
+    void'(env.probe_ext(1, a + img.window() + 9 - 12));
     env.wait_ticks(20);
     read_status_expect("pending behind the window", "CFG_STATUS_PENDING", 1);
     env.wait_switch(e0);
@@ -632,10 +695,14 @@ class vt_corner_test extends vt_base_test;
     env.reg_wr("INJ_CHECK", 32'(check));
     env.reg_wr("INJ_CTRL", env.put("INJ_CTRL_ADDR", addr) | env.put("INJ_CTRL_IMAGE", image) |
                             env.put("INJ_CTRL_START", 1));
+    env.loose = 1;
+    env.injecting = 1;
     do begin
       env.wait_ticks(4);
       env.reg_rd("INJ_CTRL", v);
     end while ((v & env.c("INJ_CTRL_START")) != 0);
+    env.loose = 0;
+    env.injecting = 0;
   endtask
 
   // Double-bit upset in the active map during a window: fallback to last-good
@@ -649,7 +716,9 @@ class vt_corner_test extends vt_base_test;
     void'(env.probe_tower(0, env.tick + 10));
     env.wait_ticks(100);
     inject(env.c("IMAGE_ACTIVE"), 'h180, 32'h0000_0003, 7'h0);
+    env.loose = 1;
     env.wait_switch(e0);
+    env.loose = 0;
     env.take(env.lastgood);
     read_status_expect("after the fallback", "CFG_STATUS_ACTIVE_DBE", 0);
     env.reg_rd("IRQ_STATUS", v);
@@ -686,7 +755,11 @@ class vt_corner_test extends vt_base_test;
     void'(env.probe_tower(0, env.tick + 10, 0));
     env.wait_ticks(300);
     if (env.last_rec[128+25] != 1'b0) env.err("record after the recovering commit still flagged");
+    // the uncorrectable count depends on how often the scrubber passed the upset word
+    env.loose = 1;
     env.reg_rd("SCRUB_STATUS", v);
+    env.loose = 0;
+    if ((v & env.c("SCRUB_FAILED")) == 0) env.err("no uncorrectable scrubber read counted");
   endtask
 
   // A single-bit error is scrubbed and counted
@@ -812,6 +885,7 @@ function automatic vt_test make_test(vt_env env, string name);
   vt_accounting_test accounting;
   vt_reset_test reset;
   vt_backpressure_test backpressure;
+  vt_monitor_test monitor;
   vt_corner_test corner;
   case (name)
     "latency": begin latency = new(env); return latency; end
@@ -820,6 +894,7 @@ function automatic vt_test make_test(vt_env env, string name);
     "accounting": begin accounting = new(env); return accounting; end
     "reset": begin reset = new(env); return reset; end
     "backpressure": begin backpressure = new(env); return backpressure; end
+    "monitor": begin monitor = new(env); return monitor; end
     default: begin corner = new(env, name); return corner; end
   endcase
 endfunction

@@ -15,6 +15,8 @@ module vt_menu
     input  logic                    block_i,
     input  logic                    hold_i,
     output menu_slot_t              slot_o,
+    output logic                    select_o,
+    output engine_t                 select_engine_o,
     output evt_ctx_t                ctx_o,
     output logic                    busy_o,
     output logic                    table_derr_o
@@ -117,20 +119,22 @@ module vt_menu
   logic ring_read;
 
   vt_menu_engine u_engine (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cond_i      (cond_q),
-      .form_i      (form),
-      .pile_req_i  (pile_req),
-      .cfg_dead_i  (cfg_dead),
-      .map_err_i   (map_err_q),
-      .table_i     (table_word),
-      .engine_i    (engine),
-      .restart_i   (cfg_i.commit || cfg_i.restore),
-      .slot_o      (slot_o),
-      .ring_read_o (ring_read),
-      .busy_o      (busy_o),
-      .table_derr_o(table_derr_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cond_i         (cond_q),
+      .form_i         (form),
+      .pile_req_i     (pile_req),
+      .cfg_dead_i     (cfg_dead),
+      .map_err_i      (map_err_q),
+      .table_i        (table_word),
+      .engine_i       (engine),
+      .restart_i      (cfg_i.commit || cfg_i.restore),
+      .slot_o         (slot_o),
+      .select_o       (select_o),
+      .select_engine_o(select_engine_o),
+      .ring_read_o    (ring_read),
+      .busy_o         (busy_o),
+      .table_derr_o   (table_derr_o)
   );
 
   // Keep the context of every rise until its slot

@@ -16,6 +16,8 @@ module vt_menu_engine
     input  engine_ctrl_t [   NumEngines-1:0] engine_i,
     input  logic                             restart_i,
     output menu_slot_t                       slot_o,
+    output logic                             select_o,
+    output engine_t                          select_engine_o,
     output logic                             ring_read_o,
     output logic                             busy_o,
     output logic                             table_derr_o
@@ -222,21 +224,28 @@ module vt_menu_engine
     decision_d.pile_req = grant_flags_q.pile_req;
   end
 
-  // Carry the decision to the slot tick
+  // Carry the decision and the selection to the slot tick
+  // A selection is a granted engine before the prescaler, so it is kept apart from pass.
   menu_slot_t [DelayStages:0] slot_q;
+  logic [DelayStages:0] select_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q <= '0;
+      slot_q   <= '0;
+      select_q <= '0;
     end else begin
-      slot_q[0] <= decision_d;
+      slot_q[0]   <= decision_d;
+      select_q[0] <= grant_q != '0;
       for (int unsigned stage = 1; stage <= DelayStages; stage++) begin
-        slot_q[stage] <= slot_q[stage-1];
+        slot_q[stage]   <= slot_q[stage-1];
+        select_q[stage] <= select_q[stage-1];
       end
     end
   end
 
   assign slot_o = slot_q[DelayStages];
+  assign select_o = select_q[DelayStages];
+  assign select_engine_o = slot_q[DelayStages].engine;
   assign ring_read_o = slot_q[DelayStages-1].req;
   assign table_derr_o = table_derr_q;
 
@@ -273,10 +282,14 @@ module vt_menu_engine
   `VT_ASSERT(RequestNotDead, slot_o.req |-> !slot_o.cfg_dead && slot_o.pile_req)
   `VT_ASSERT(RestartWhenQuiet, restart_i |-> !busy_o && !form_i)
   `VT_ASSERT(SlotAfterFormation, form_i |-> ##SlotTick slot_o.req)
+  `VT_ASSERT(SelectNeedsRequest, select_o |-> slot_o.req)
+  `VT_ASSERT(PassNeedsSelect, slot_o.pass |-> select_o)
+  `VT_ASSERT(EngineOnlyWhenSelected, !select_o |-> select_engine_o == '0)
   `VT_COVER(RequestEveryTick, in_flight == '1)
   `VT_COVER(EmptyCandidates, set_flags_q.req && engine_set_q != '0 && candidates == '0)
   `VT_COVER(TableSingleError, lookup_flags_q.req && table_single)
   `VT_COVER(TableDoubleError, table_derr_o)
   `VT_COVER(PrescaledPass, pass && prescale_q != '0)
+  `VT_COVER(SelectWithoutPass, select_o && !slot_o.pass)
 
 endmodule

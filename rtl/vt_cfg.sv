@@ -5,58 +5,66 @@
 module vt_cfg
   import vt_pkg::*;
 #(
-    localparam int unsigned NumCfgIrq  = IrqScrubFix + 1,
-    localparam int unsigned BoundWidth = 16
+    localparam int unsigned NumCfgIrq    = IrqScrubFix + 1,
+    localparam int unsigned BoundWidth   = 16,
+    localparam int unsigned ChannelWidth = $clog2(NumLines)
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // Config bus
-    output cfg_bus_t                     cfg_o,
-    input  code_t                        in_rdata_i,
-    input  code_t                        trk_rdata_i,
-    input  code_t                        acd_rdata_i,
-    input  code_t                        menu_rdata_i,
-    input  code_t                        ro_rdata_i,
-    input  code_t                        pu_rdata_i,
+    output cfg_bus_t                       cfg_o,
+    input  code_t                          in_rdata_i,
+    input  code_t                          trk_rdata_i,
+    input  code_t                          acd_rdata_i,
+    input  code_t                          menu_rdata_i,
+    input  code_t                          ro_rdata_i,
+    input  code_t                          pu_rdata_i,
     // Quiet flags and datapath errors
-    input  logic                         menu_busy_i,
-    input  logic                         ro_window_i,
-    input  logic                         map_derr_i,
-    input  logic                         table_derr_i,
-    output logic                         block_o,
-    output logic                         hold_o,
-    output epoch_t                       epoch_o,
+    input  logic                           menu_busy_i,
+    input  logic                           ro_window_i,
+    input  logic                           map_derr_i,
+    input  logic                           table_derr_i,
+    output logic                           block_o,
+    output logic                           hold_o,
+    output epoch_t                         epoch_o,
     // Register block
-    input  img_access_t                  img_req_i,
-    output logic                         img_ack_o,
-    output logic                         img_err_o,
-    output logic        [ DataWidth-1:0] img_rdata_o,
-    input  logic                         cmd_valid_i,
-    input  logic        [ DataWidth-1:0] cmd_i,
-    input  logic                         key_valid_i,
-    input  logic        [ DataWidth-1:0] key_i,
-    input  logic        [ DataWidth-1:0] crc_expected_i,
-    input  logic        [BoundWidth-1:0] bound_i,
-    input  logic                         scrub_enable_i,
-    input  logic                         inj_start_i,
-    input  logic        [ DataWidth-1:0] inj_data_i,
-    input  logic        [CheckWidth-1:0] inj_check_i,
-    input  img_addr_t                    inj_addr_i,
-    input  img_sel_e                     inj_img_i,
-    output logic                         inj_busy_o,
-    output logic        [ DataWidth-1:0] status_o,
-    output logic        [ DataWidth-1:0] last_crc_o,
-    output logic        [ DataWidth-1:0] scrub_status_o,
-    output logic        [ NumCfgIrq-1:0] irq_o
+    input  img_access_t                    img_req_i,
+    output logic                           img_ack_o,
+    output logic                           img_err_o,
+    output logic        [   DataWidth-1:0] img_rdata_o,
+    input  logic                           cmd_valid_i,
+    input  logic        [   DataWidth-1:0] cmd_i,
+    input  logic                           key_valid_i,
+    input  logic        [   DataWidth-1:0] key_i,
+    input  logic        [   DataWidth-1:0] crc_expected_i,
+    input  logic        [  BoundWidth-1:0] bound_i,
+    input  logic                           scrub_enable_i,
+    input  logic                           inj_start_i,
+    input  logic        [   DataWidth-1:0] inj_data_i,
+    input  logic        [  CheckWidth-1:0] inj_check_i,
+    input  img_addr_t                      inj_addr_i,
+    input  img_sel_e                       inj_img_i,
+    output logic                           inj_busy_o,
+    output logic        [   DataWidth-1:0] status_o,
+    output logic        [   DataWidth-1:0] last_crc_o,
+    output logic        [   DataWidth-1:0] scrub_status_o,
+    output logic        [   NumCfgIrq-1:0] irq_o,
+    // Mask proposals of the rate monitor
+    input  logic                           prop_valid_i,
+    input  logic        [ChannelWidth-1:0] prop_channel_i,
+    output logic                           prop_ready_o,
+    output logic                           lock_o
 );
 
   localparam int unsigned IndexWidth = $clog2(NumEccWords);
   localparam int unsigned RspStages = CfgReadLatency + 1;
+  localparam int unsigned BitWidth = $clog2(DataWidth);
 
   // Owner and purpose of a bus operation
   typedef struct packed {
     logic                  apb;
     logic                  inj;
+    logic                  prop;
     logic                  walk;
     logic                  scrub;
     logic                  scrub_wb;
@@ -72,6 +80,13 @@ module vt_cfg
     InjWait  = 2'd2,
     InjWrite = 2'd3
   } inj_state_e;
+
+  typedef enum logic [1:0] {
+    PropIdle  = 2'd0,
+    PropRead  = 2'd1,
+    PropWait  = 2'd2,
+    PropWrite = 2'd3
+  } prop_state_e;
 
   // Control
   logic walk_req, walk_last, walk_issue, walk_start, walk_flush;
@@ -213,7 +228,20 @@ module vt_cfg
                        inj_state_q inside {InjWait, InjWrite};
   assign inj_rsp_valid = rtag_q.inj && !inj_restart;
 
-  // Arbitrate the bus: APB and injection, then the walks, then the scrubber
+  // Mask proposals
+  // A proposal sets its mask bit by a read-modify-write of the staging word. Any other staging
+  // write to that word between the read and the write replaces the held word, so both changes
+  // survive. Nothing is issued while staging is locked or an injection runs.
+  prop_state_e prop_state_q, prop_state_d;
+  img_addr_t prop_addr_q;
+  logic [BitWidth-1:0] prop_lane_q;
+  logic [DataWidth-1:0] prop_data_q, prop_data_d;
+  logic prop_fresh_q, prop_fresh_d;
+  logic prop_take, prop_quiet, prop_answer, prop_snoop;
+  logic prop_read_req, prop_write_req, prop_read_go, prop_write_go;
+  logic [DataWidth-1:0] prop_word, prop_wdata;
+
+  // Arbitrate the bus: APB and injection, then the walks, then proposals, then the scrubber
   logic apb_busy_q, apb_busy_d;
   logic apb_go, apb_read_go, apb_write_go, apb_write_refused;
   logic inj_read_go, inj_write_go, host_go;
@@ -231,7 +259,10 @@ module vt_cfg
   assign host_go = apb_read_go || (apb_write_go && !apb_write_refused) || inj_read_go ||
                    inj_write_go;
   assign walk_issue = walk_req && !host_go;
-  assign scrub_issue = scrub_req && !host_go && !walk_req && !scrub_flush && !scrub_drop_younger;
+  assign prop_read_go = prop_read_req && !host_go && !walk_req;
+  assign prop_write_go = prop_write_req && !host_go && !walk_req;
+  assign scrub_issue = scrub_req && !host_go && !walk_req && !prop_read_req && !prop_write_req &&
+                       !scrub_flush && !scrub_drop_younger;
 
   always_comb begin
     cfg_d = '0;
@@ -268,6 +299,16 @@ module vt_cfg
       tag_d.walk = 1'b1;
       tag_d.ecc  = img_is_ecc(walk_addr);
       tag_d.last = walk_last;
+    end else if (prop_read_go) begin
+      cfg_d.rd   = 1'b1;
+      cfg_d.img  = ImgStaging;
+      cfg_d.addr = prop_addr_q;
+      tag_d.prop = 1'b1;
+    end else if (prop_write_go) begin
+      cfg_d.wr = 1'b1;
+      cfg_d.img = ImgStaging;
+      cfg_d.addr = prop_addr_q;
+      cfg_d.wdata = code_t'(prop_wdata);
     end else if (scrub_issue) begin
       cfg_d.rd = !scrub_write;
       cfg_d.wr = scrub_write;
@@ -422,6 +463,76 @@ module vt_cfg
 
   assign inj_busy_o = inj_state_q != InjIdle;
 
+  // Take one proposal at a time
+  assign prop_ready_o = prop_state_q == PropIdle;
+  assign prop_take = prop_valid_i && prop_ready_o;
+
+  // Request the bus for the read, then for the write
+  assign prop_quiet = !locked && inj_state_q == InjIdle && !inj_start_i;
+  assign prop_answer = rtag_q.prop;
+  assign prop_read_req = prop_quiet && prop_state_q == PropRead;
+  assign prop_write_req = prop_quiet &&
+                          (prop_state_q == PropWrite || (prop_state_q == PropWait && prop_answer));
+  assign prop_word = (prop_state_q == PropWait && !prop_fresh_q) ? rsp_q[DataWidth-1:0] :
+      prop_data_q;
+
+  always_comb begin
+    prop_wdata = prop_word;
+    prop_wdata[prop_lane_q] = 1'b1;
+  end
+
+  // Watch the other staging writes to the held word
+  assign prop_snoop = cfg_d.wr && cfg_d.img == ImgStaging && cfg_d.addr == prop_addr_q &&
+                      !prop_write_go && prop_state_q inside {PropWait, PropWrite};
+
+  // Step the read-modify-write
+  always_comb begin
+    prop_state_d = prop_state_q;
+    prop_data_d  = prop_data_q;
+    prop_fresh_d = prop_fresh_q;
+    unique case (prop_state_q)
+      PropIdle:  if (prop_take) prop_state_d = PropRead;
+      PropRead: begin
+        if (prop_read_go) begin
+          prop_state_d = PropWait;
+          prop_fresh_d = 1'b0;
+        end
+      end
+      PropWait: begin
+        if (prop_answer) begin
+          prop_state_d = prop_write_go ? PropIdle : PropWrite;
+          prop_data_d  = prop_word;
+        end
+      end
+      PropWrite: if (prop_write_go) prop_state_d = PropIdle;
+      default:   prop_state_d = PropIdle;
+    endcase
+    if (prop_snoop) begin
+      prop_data_d  = cfg_d.wdata[DataWidth-1:0];
+      prop_fresh_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prop_state_q <= PropIdle;
+      prop_addr_q  <= ImgMaskBase;
+      prop_lane_q  <= '0;
+      prop_data_q  <= '0;
+      prop_fresh_q <= 1'b0;
+    end else begin
+      prop_state_q <= prop_state_d;
+      prop_data_q  <= prop_data_d;
+      prop_fresh_q <= prop_fresh_d;
+      if (prop_take) begin
+        prop_addr_q <= ImgMaskBase + img_addr_t'(prop_channel_i[ChannelWidth-1:BitWidth]);
+        prop_lane_q <= prop_channel_i[BitWidth-1:0];
+      end
+    end
+  end
+
+  assign lock_o = locked;
+
   // Status and interrupts
   assign scrub_status_o = {scrub_failed_count, scrub_fixed_count};
 
@@ -441,12 +552,22 @@ module vt_cfg
   `VT_ASSERT(RequestHeldUntilAck, (apb_busy_q && !img_ack_o) |-> img_req_i.req)
   `VT_ASSERT(InjectionStartsIdle, inj_start_i |-> (inj_state_q == InjIdle && !apb_busy_q))
   `VT_ASSERT(WriteBackUnanswered, rtag_q.scrub_wb |-> !rtag_q.scrub)
-  `VT_ASSERT(OneResultOwner, $onehot0({rtag_q.apb, rtag_q.inj, rtag_q.walk, rtag_q.scrub}))
-  `VT_ASSERT(ReadTagged, cfg_q.rd |-> $onehot0({tag_q[0].apb, tag_q[0].inj, tag_q[0].walk,
-                                                tag_q[0].scrub}))
+  `VT_ASSERT(OneResultOwner, $onehot0({rtag_q.apb, rtag_q.inj, rtag_q.prop, rtag_q.walk,
+                                       rtag_q.scrub}))
+  `VT_ASSERT(ReadTagged, cfg_q.rd |-> $onehot0({tag_q[0].apb, tag_q[0].inj, tag_q[0].prop,
+                                                tag_q[0].walk, tag_q[0].scrub}))
+  `VT_ASSERT_INIT(ChannelSpansWords, ChannelWidth > BitWidth)
+  `VT_ASSERT(ProposalInRange, prop_valid_i |-> 32'(prop_channel_i) < NumLines)
+  `VT_ASSERT(ProposalWritesUnlocked, prop_write_go |-> !locked)
+  `VT_ASSERT(ProposalTargetsMask, (prop_read_go || prop_write_go) |-> img_in_range(
+                                  prop_addr_q, ImgMaskBase, NumMaskWords))
+  `VT_ASSERT(ProposalAnswerAwaited, prop_answer |-> prop_state_q == PropWait)
   `VT_ASSERT(KnownBus, !$isunknown({cfg_o.rd, cfg_o.wr, cfg_o.commit, cfg_o.restore}))
   `VT_COVER(ScrubFix, scrub_fix)
   `VT_COVER(ScrubDroppedBySwitch, switch_now && (tag_q[0].scrub_wb || rtag_q.scrub))
   `VT_COVER(InjectionRestarted, inj_restart)
+  `VT_COVER(ProposalTakenWhileLocked, prop_take && locked)
+  `VT_COVER(ProposalWordReplaced, prop_snoop)
+  `VT_COVER(ProposalWriteOnAnswer, prop_write_go && prop_state_q == PropWait)
 
 endmodule

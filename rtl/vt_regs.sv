@@ -5,60 +5,69 @@
 module vt_regs
   import vt_pkg::*;
 #(
-    localparam int unsigned AddrWidth  = 16,
-    localparam int unsigned NumCfgIrq  = IrqScrubFix + 1,
+    localparam int unsigned AddrWidth = 16,
+    localparam int unsigned NumCfgIrq = IrqScrubFix + 1,
     localparam int unsigned BoundWidth = 16,
-    localparam int unsigned LevelWidth = 4
+    localparam int unsigned LevelWidth = 4,
+    localparam int unsigned MonAddrWidth = 12
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
     // APB4 slave
-    input  logic        [ AddrWidth-1:0] paddr_i,
-    input  logic                         psel_i,
-    input  logic                         penable_i,
-    input  logic                         pwrite_i,
-    input  logic        [ DataWidth-1:0] pwdata_i,
-    input  logic        [           3:0] pstrb_i,
-    input  logic        [           2:0] pprot_i,
-    output logic                         pready_o,
-    output logic        [ DataWidth-1:0] prdata_o,
-    output logic                         pslverr_o,
-    output logic                         irq_o,
+    input  logic        [   AddrWidth-1:0]                   paddr_i,
+    input  logic                                             psel_i,
+    input  logic                                             penable_i,
+    input  logic                                             pwrite_i,
+    input  logic        [   DataWidth-1:0]                   pwdata_i,
+    input  logic        [             3:0]                   pstrb_i,
+    input  logic        [             2:0]                   pprot_i,
+    output logic                                             pready_o,
+    output logic        [   DataWidth-1:0]                   prdata_o,
+    output logic                                             pslverr_o,
+    output logic                                             irq_o,
     // Time and snapshots
-    input  time_t                        time_i,
-    input  logic                         flywheel_i,
-    input  logic        [ DataWidth-1:0] snap_count_i,
-    input  logic                         strobe_i,
-    input  logic                         flywheel_strobe_i,
-    output logic        [ DataWidth-1:0] fly_period_o,
-    input  snapshot_t                    snap_last_i,
-    input  snapshot_t                    snap_prev_i,
+    input  time_t                                            time_i,
+    input  logic                                             flywheel_i,
+    input  logic        [   DataWidth-1:0]                   snap_count_i,
+    input  logic                                             strobe_i,
+    input  logic                                             flywheel_strobe_i,
+    output logic        [   DataWidth-1:0]                   fly_period_o,
+    input  snapshot_t                                        snap_last_i,
+    input  snapshot_t                                        snap_prev_i,
     // Events
-    input  seq_t                         seq_i,
-    input  logic        [LevelWidth-1:0] msg_level_i,
-    input  logic        [LevelWidth-1:0] rec_level_i,
+    input  seq_t                                             seq_i,
+    input  logic        [  LevelWidth-1:0]                   msg_level_i,
+    input  logic        [  LevelWidth-1:0]                   rec_level_i,
     // Configuration
-    output img_access_t                  img_req_o,
-    input  logic                         img_ack_i,
-    input  logic                         img_err_i,
-    input  logic        [ DataWidth-1:0] img_rdata_i,
-    output logic                         cmd_valid_o,
-    output logic        [ DataWidth-1:0] cmd_o,
-    output logic                         key_valid_o,
-    output logic        [ DataWidth-1:0] key_o,
-    output logic        [ DataWidth-1:0] crc_expected_o,
-    output logic        [BoundWidth-1:0] bound_o,
-    output logic                         scrub_enable_o,
-    output logic                         inj_start_o,
-    output logic        [ DataWidth-1:0] inj_data_o,
-    output logic        [CheckWidth-1:0] inj_check_o,
-    output img_addr_t                    inj_addr_o,
-    output img_sel_e                     inj_img_o,
-    input  logic                         inj_busy_i,
-    input  logic        [ DataWidth-1:0] cfg_status_i,
-    input  logic        [ DataWidth-1:0] cfg_last_crc_i,
-    input  logic        [ DataWidth-1:0] scrub_status_i,
-    input  logic        [ NumCfgIrq-1:0] cfg_irq_i
+    output img_access_t                                      img_req_o,
+    input  logic                                             img_ack_i,
+    input  logic                                             img_err_i,
+    input  logic        [   DataWidth-1:0]                   img_rdata_i,
+    output logic                                             cmd_valid_o,
+    output logic        [   DataWidth-1:0]                   cmd_o,
+    output logic                                             key_valid_o,
+    output logic        [   DataWidth-1:0]                   key_o,
+    output logic        [   DataWidth-1:0]                   crc_expected_o,
+    output logic        [  BoundWidth-1:0]                   bound_o,
+    output logic                                             scrub_enable_o,
+    output logic                                             inj_start_o,
+    output logic        [   DataWidth-1:0]                   inj_data_o,
+    output logic        [  CheckWidth-1:0]                   inj_check_o,
+    output img_addr_t                                        inj_addr_o,
+    output img_sel_e                                         inj_img_o,
+    input  logic                                             inj_busy_i,
+    input  logic        [   DataWidth-1:0]                   cfg_status_i,
+    input  logic        [   DataWidth-1:0]                   cfg_last_crc_i,
+    input  logic        [   DataWidth-1:0]                   scrub_status_i,
+    input  logic        [   NumCfgIrq-1:0]                   cfg_irq_i,
+    // Rate monitor
+    output logic                                             mon_detect_enable_o,
+    output logic        [NumInClasses-1:0][CounterWidth-1:0] mon_threshold_o,
+    input  logic        [CounterWidth-1:0]                   mon_prop_count_i,
+    output logic                                             mon_rd_req_o,
+    output logic        [MonAddrWidth-1:0]                   mon_rd_addr_o,
+    input  logic                                             mon_rd_ready_i,
+    input  logic        [   DataWidth-1:0]                   mon_rd_data_i
 );
 
   localparam logic [DataWidth-1:0] IdValue = 32'h5654_4731;
@@ -71,54 +80,68 @@ module vt_regs
   localparam int unsigned StatusLockedBit = 7;
 
   // Word offsets of the local registers
-  typedef enum logic [5:0] {
-    RegId          = 6'h00,
-    RegBuild       = 6'h01,
-    RegCfgCmd      = 6'h04,
-    RegCfgKey      = 6'h05,
-    RegCfgCrc      = 6'h06,
-    RegCfgBound    = 6'h07,
-    RegCfgStatus   = 6'h08,
-    RegCfgLastCrc  = 6'h09,
-    RegScrubCtrl   = 6'h0A,
-    RegScrubStatus = 6'h0B,
-    RegInjData     = 6'h0C,
-    RegInjCheck    = 6'h0D,
-    RegInjCtrl     = 6'h0E,
-    RegTimeLo      = 6'h10,
-    RegTimeHi      = 6'h11,
-    RegFlyPeriod   = 6'h12,
-    RegTimeStatus  = 6'h13,
-    RegSnapCount   = 6'h14,
-    RegEvtSeq      = 6'h38,
-    RegEvtLevel    = 6'h39,
-    RegIrqStatus   = 6'h3C,
-    RegIrqEnable   = 6'h3D
+  localparam int unsigned LocalShift = 9;
+  localparam int unsigned WordWidth = LocalShift - 2;
+
+  typedef logic [WordWidth-1:0] word_t;
+
+  typedef enum logic [WordWidth-1:0] {
+    RegId           = 7'h00,
+    RegBuild        = 7'h01,
+    RegCfgCmd       = 7'h04,
+    RegCfgKey       = 7'h05,
+    RegCfgCrc       = 7'h06,
+    RegCfgBound     = 7'h07,
+    RegCfgStatus    = 7'h08,
+    RegCfgLastCrc   = 7'h09,
+    RegScrubCtrl    = 7'h0A,
+    RegScrubStatus  = 7'h0B,
+    RegInjData      = 7'h0C,
+    RegInjCheck     = 7'h0D,
+    RegInjCtrl      = 7'h0E,
+    RegTimeLo       = 7'h10,
+    RegTimeHi       = 7'h11,
+    RegFlyPeriod    = 7'h12,
+    RegTimeStatus   = 7'h13,
+    RegSnapCount    = 7'h14,
+    RegEvtSeq       = 7'h38,
+    RegEvtLevel     = 7'h39,
+    RegIrqStatus    = 7'h3C,
+    RegIrqEnable    = 7'h3D,
+    RegMonCtrl      = 7'h40,
+    RegMonProposals = 7'h41
   } reg_e;
 
-  localparam logic [5:0] SnapLastBase = 6'h18;
-  localparam logic [5:0] SnapPrevBase = 6'h28;
-  localparam logic [5:0] SnapWords = 6'd10;
+  localparam word_t SnapLastBase = 7'h18;
+  localparam word_t SnapPrevBase = 7'h28;
+  localparam word_t SnapWords = 7'd10;
+  localparam word_t MonThresholdBase = 7'h44;
+  localparam word_t MonThresholdWords = word_t'(NumInClasses);
+  localparam int unsigned ClassWidth = $clog2(NumInClasses);
 
   // Image windows sit at 0x1000, 0x1800 and 0x2000, 2 KiB each
   localparam int unsigned WindowShift = 11;
   localparam logic [AddrWidth-WindowShift-1:0] WindowStaging = 5'd2;
   localparam logic [AddrWidth-WindowShift-1:0] WindowLastGood = 5'd4;
 
+  // Monitor windows sit at 0x4000 (last) and 0x6000 (previous), 8 KiB each
+  localparam int unsigned MonitorShift = MonAddrWidth + 2;
+  localparam logic [AddrWidth-MonitorShift-1:0] MonitorWindows = 2'd1;
+
   // Read the snapshot sets as words
-  function automatic logic [DataWidth-1:0] snap_word(snapshot_t snap, logic [5:0] index);
+  function automatic logic [DataWidth-1:0] snap_word(snapshot_t snap, word_t index);
     logic [DataWidth-1:0] value;
     unique case (index)
-      6'd0: value = snap.strobe_time[31:0];
-      6'd1: value = snap.strobe_time[63:32];
-      6'd2: value = snap.live;
-      6'd3: value = snap.dead_window;
-      6'd4: value = snap.dead_busy;
-      6'd5: value = snap.dead_fifo;
-      6'd6: value = snap.dead_config;
-      6'd7: value = snap.lost_window;
-      6'd8: value = snap.lost_busy;
-      6'd9: value = snap.lost_fifo;
+      7'd0: value = snap.strobe_time[31:0];
+      7'd1: value = snap.strobe_time[63:32];
+      7'd2: value = snap.live;
+      7'd3: value = snap.dead_window;
+      7'd4: value = snap.dead_busy;
+      7'd5: value = snap.dead_fifo;
+      7'd6: value = snap.dead_config;
+      7'd7: value = snap.lost_window;
+      7'd8: value = snap.lost_busy;
+      7'd9: value = snap.lost_fifo;
       default: value = '0;
     endcase
     return value;
@@ -140,12 +163,14 @@ module vt_regs
   logic irq_q;
   logic cmd_valid_q, key_valid_q;
   logic [DataWidth-1:0] cmd_q, key_q;
+  logic mon_detect_enable_q;
+  logic [NumInClasses-1:0][CounterWidth-1:0] mon_threshold_q;
 
   // Decode the address in the setup phase
   logic setup, access;
-  logic [5:0] word;
+  word_t word;
   logic [AddrWidth-WindowShift-1:0] window;
-  logic is_local, is_window, window_write_ok;
+  logic is_local, is_window, is_monitor, window_write_ok;
   logic known, read_only, write_only;
   logic full_strobe;
   img_addr_t img_addr;
@@ -157,20 +182,23 @@ module vt_regs
   logic ready_q, slverr_q;
   logic [DataWidth-1:0] rdata_q;
   logic local_write_q;
-  logic [5:0] local_word_q;
+  word_t local_word_q;
   img_access_t img_req_q;
+  logic mon_req_q, mon_wait_q;
+  logic [MonAddrWidth-1:0] mon_addr_q;
 
   // Start a transfer whenever one is selected and none is under way. This also catches an access
   // phase whose setup phase fell in the last tick of reset, one wait state late.
   logic transfer_pending;
 
-  assign transfer_pending = ready_q || img_req_q.req;
+  assign transfer_pending = ready_q || img_req_q.req || mon_wait_q;
   assign setup = psel_i && !transfer_pending;
   assign access = psel_i && penable_i;
-  assign word = paddr_i[7:2];
+  assign word = paddr_i[LocalShift-1:2];
   assign window = paddr_i[AddrWidth-1:WindowShift];
-  assign is_local = paddr_i[AddrWidth-1:8] == '0;
+  assign is_local = paddr_i[AddrWidth-1:LocalShift] == '0;
   assign is_window = window >= WindowStaging && window <= WindowLastGood;
+  assign is_monitor = paddr_i[AddrWidth-1:MonitorShift] == MonitorWindows;
   assign img_sel = img_sel_e'(window - WindowStaging);
   assign img_addr = paddr_i[WindowShift-1:2];
   assign window_write_ok = img_sel == ImgStaging && img_is_defined(img_addr);
@@ -192,6 +220,8 @@ module vt_regs
     end else if (word >= SnapPrevBase && word < SnapPrevBase + SnapWords) begin
       read_only  = 1'b1;
       read_value = snap_word(snap_prev_i, word - SnapPrevBase);
+    end else if (word >= MonThresholdBase && word < MonThresholdBase + MonThresholdWords) begin
+      read_value = mon_threshold_q[ClassWidth'(word-MonThresholdBase)];
     end else begin
       unique case (word)
         RegId: begin
@@ -254,6 +284,11 @@ module vt_regs
         end
         RegIrqStatus: read_value = DataWidth'(irq_status_q);
         RegIrqEnable: read_value = DataWidth'(irq_enable_q);
+        RegMonCtrl: read_value = DataWidth'(mon_detect_enable_q);
+        RegMonProposals: begin
+          read_only  = 1'b1;
+          read_value = mon_prop_count_i;
+        end
         default: known = 1'b0;
       endcase
     end
@@ -264,7 +299,7 @@ module vt_regs
 
   assign inj_refused  = word == RegInjCtrl && pwdata_i[InjGoBit] && !inj_start_ok;
   assign local_error  = !known || (pwrite_i && (!full_strobe || read_only || inj_refused));
-  assign window_error = pwrite_i && (!full_strobe || !window_write_ok);
+  assign window_error = pwrite_i && (!is_window || !full_strobe || !window_write_ok);
 
   // Local transfers complete in their first access cycle, so the response is registered in the
   // setup phase.
@@ -277,16 +312,24 @@ module vt_regs
       local_write_q <= 1'b0;
       local_word_q <= '0;
       img_req_q <= '0;
+      mon_req_q <= 1'b0;
+      mon_wait_q <= 1'b0;
+      mon_addr_q <= '0;
     end else begin
       ready_q <= 1'b0;
       local_write_q <= 1'b0;
+      mon_req_q <= 1'b0;
       if (setup) begin
-        if (is_local || !is_window || window_error) begin
+        if (is_local || !(is_window || is_monitor) || window_error) begin
           ready_q <= 1'b1;
           slverr_q <= !is_local || local_error;
           rdata_q <= (is_local && !pwrite_i && known && !write_only) ? read_value : '0;
           local_write_q <= is_local && pwrite_i && !local_error;
           local_word_q <= word;
+        end else if (is_monitor) begin
+          mon_req_q  <= 1'b1;
+          mon_wait_q <= 1'b1;
+          mon_addr_q <= paddr_i[MonitorShift-1:2];
         end else begin
           img_req_q.req   <= 1'b1;
           img_req_q.write <= pwrite_i;
@@ -298,13 +341,31 @@ module vt_regs
       if (img_req_q.req && img_ack_i) begin
         img_req_q.req <= 1'b0;
       end
+      if (mon_rd_ready_i) begin
+        mon_wait_q <= 1'b0;
+      end
     end
   end
 
-  assign pready_o  = ready_q || (img_req_q.req && img_ack_i);
-  assign prdata_o  = img_req_q.req ? img_rdata_i : rdata_q;
-  assign pslverr_o = img_req_q.req ? img_err_i : slverr_q;
+  // Answer from the register, the image window or the monitor window
+  always_comb begin
+    pready_o  = ready_q;
+    prdata_o  = rdata_q;
+    pslverr_o = slverr_q;
+    if (img_req_q.req) begin
+      pready_o  = img_ack_i;
+      prdata_o  = img_rdata_i;
+      pslverr_o = img_err_i;
+    end else if (mon_wait_q) begin
+      pready_o  = mon_rd_ready_i;
+      prdata_o  = mon_rd_data_i;
+      pslverr_o = 1'b0;
+    end
+  end
+
   assign img_req_o = img_req_q;
+  assign mon_rd_req_o = mon_req_q;
+  assign mon_rd_addr_o = mon_addr_q;
 
   // Apply local writes in the access cycle
   logic write_now;
@@ -327,6 +388,8 @@ module vt_regs
       key_valid_q <= 1'b0;
       cmd_q <= '0;
       key_q <= '0;
+      mon_detect_enable_q <= 1'b0;
+      mon_threshold_q <= '0;
     end else begin
       cmd_valid_q <= 1'b0;
       key_valid_q <= 1'b0;
@@ -353,8 +416,14 @@ module vt_regs
           end
           RegFlyPeriod: fly_period_q <= pwdata_i;
           RegIrqEnable: irq_enable_q <= pwdata_i[NumIrq-1:0];
+          RegMonCtrl: mon_detect_enable_q <= pwdata_i[0];
           default: ;
         endcase
+        for (int unsigned class_index = 0; class_index < NumInClasses; class_index++) begin
+          if (local_word_q == MonThresholdBase + word_t'(class_index)) begin
+            mon_threshold_q[class_index] <= pwdata_i;
+          end
+        end
       end
     end
   end
@@ -406,6 +475,8 @@ module vt_regs
   assign inj_check_o = inj_check_q;
   assign inj_addr_o = inj_addr_q;
   assign inj_img_o = inj_img_q;
+  assign mon_detect_enable_o = mon_detect_enable_q;
+  assign mon_threshold_o = mon_threshold_q;
 
   // APB protection bits carry no meaning here
   logic unused_pprot;
@@ -417,7 +488,12 @@ module vt_regs
   `VT_ASSUME(StableDuringWait, (access && !pready_o) |=> ($stable(paddr_i) && $stable(pwrite_i)
                                && $stable(pwdata_i)))
   `VT_ASSERT(ReadyOnlyInAccess, pready_o |-> access)
-  `VT_ASSERT(LocalWithoutWait, (setup && (is_local || !is_window)) |=> pready_o)
+  `VT_ASSERT(LocalWithoutWait, (setup && (is_local || !(is_window || is_monitor))) |=> pready_o)
+  `VT_ASSERT(MonitorAfterFiveWaits, mon_rd_req_o |-> ##5 (mon_rd_ready_i && pready_o))
+  `VT_ASSERT(MonitorRequestWaits, mon_rd_req_o |-> mon_wait_q)
+  `VT_ASSERT(MonitorOneAtATime, (mon_wait_q && !mon_rd_ready_i) |=> !mon_rd_req_o)
+  `VT_ASSERT(MonitorAnswerAwaited, mon_rd_ready_i |-> mon_wait_q)
+  `VT_ASSERT(OneWindowAtATime, !(img_req_q.req && mon_wait_q))
   `VT_ASSERT(OneRequestAtATime, (img_req_q.req && !img_ack_i) |=> img_req_q.req)
   `VT_ASSERT(AckOnlyWithRequest, img_ack_i |-> img_req_q.req)
   `VT_ASSERT(WindowWriteIsStaging,

@@ -51,12 +51,24 @@
 #define VT_REG_EVT_LEVEL 0x0E4u
 #define VT_REG_IRQ_STATUS 0x0F0u
 #define VT_REG_IRQ_ENABLE 0x0F4u
+#define VT_REG_MON_CTRL 0x100u
+#define VT_REG_MON_PROPOSALS 0x104u
+#define VT_REG_MON_THRESHOLD 0x110u
 
 /* Image windows, one 32-bit word per image word */
 #define VT_IMG_STAGING 0x1000u
 #define VT_IMG_ACTIVE 0x1800u
 #define VT_IMG_LASTGOOD 0x2000u
 #define VT_IMG_WORD(window, addr) ((window) + 4u * (addr))
+
+/* Rate monitor windows, one 32-bit counter per word */
+#define VT_MON_LAST 0x4000u
+#define VT_MON_PREV 0x6000u
+#define VT_MON_WINDOW_WORDS 2048u
+#define VT_MON_CHANNEL_WORD(window, channel) ((window) + 4u * (channel))
+#define VT_MON_SELECT_WORD(window, engine) ((window) + 4u * (VT_NUM_LINES + (engine)))
+#define VT_MON_ACCEPT_WORD(window, engine)                                                \
+  ((window) + 4u * (VT_NUM_LINES + VT_NUM_ENGINES + (engine)))
 
 /* Reset values */
 #define VT_ID_VALUE 0x56544731u
@@ -149,6 +161,10 @@
 #define VT_EVT_MSG_LEVEL_MASK 0xFu
 #define VT_EVT_REC_LEVEL_SHIFT 8u
 #define VT_EVT_REC_LEVEL_MASK (0xFu << VT_EVT_REC_LEVEL_SHIFT)
+
+/* MON_CTRL and MON_THRESHOLD, one threshold word per channel class */
+#define VT_MON_DETECT_ENABLE (1u << 0)
+#define VT_MON_THRESHOLD_WORD(class) (VT_REG_MON_THRESHOLD + 4u * (class))
 
 /* Interrupt bits */
 #define VT_IRQ_ARM_DONE (1u << 0)

@@ -23,6 +23,8 @@ module tb;
 `endif
 
   localparam int unsigned NumUnits = 6;
+  localparam int unsigned ChannelWidth = $clog2(NumLines);
+  localparam int unsigned MonAnswerTicks = 5;
   localparam int unsigned WatchdogTicks = 400_000;
 
   // Clock, reset and tick count
@@ -230,6 +232,80 @@ module tb;
     strobe = tick == strobe_at;
   end
 
+  // Rate monitor side: proposals and the read port of the closed banks
+  logic prop_offer = 1'b0;
+  bit prop_obey_lock = 1;
+  logic [ChannelWidth-1:0] prop_channel = '0;
+  logic prop_valid, prop_ready, lock;
+  longint prop_handshakes = 0;
+  longint prop_last_handshake = -1;
+  logic mon_detect_enable;
+  logic [NumInClasses-1:0][CounterWidth-1:0] mon_threshold;
+  logic [CounterWidth-1:0] mon_prop_count;
+  logic mon_rd_req;
+  logic [11:0] mon_rd_addr;
+  logic mon_rd_ready;
+  logic [31:0] mon_rd_data;
+  logic [MonAnswerTicks-1:0] mon_pipe_valid;
+  logic [11:0] mon_pipe_addr[MonAnswerTicks];
+  longint mon_requests = 0;
+  longint mon_last_request = -1;
+  logic [11:0] mon_last_addr = '0;
+
+  // Offer like the monitor's detector, which withdraws while staging is locked
+  assign prop_valid = prop_offer && !(prop_obey_lock && lock);
+
+  always @(negedge clk) begin
+    if (rst_n && prop_valid && prop_ready) begin
+      prop_handshakes++;
+      prop_last_handshake = tick;
+    end
+  end
+
+  // Counter of a closed bank as the model returns it, zero past the engine words
+  function automatic logic [31:0] mon_word(logic [11:0] addr);
+    if (32'(addr[10:0]) >= NumLines + 2 * NumEngines) return '0;
+    return {8'h4D, 3'd0, addr[11], 9'd0, addr[10:0]} ^ 32'h0055_0000;
+  endfunction
+
+  // Answer every read five ticks after its request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_pipe_valid <= '0;
+      for (int k = 0; k < MonAnswerTicks; k++) mon_pipe_addr[k] <= '0;
+    end else begin
+      mon_pipe_valid <= {mon_pipe_valid[MonAnswerTicks-2:0], mon_rd_req};
+      mon_pipe_addr[0] <= mon_rd_addr;
+      for (int k = 1; k < MonAnswerTicks; k++) mon_pipe_addr[k] <= mon_pipe_addr[k-1];
+    end
+  end
+
+  assign mon_rd_ready = mon_pipe_valid[MonAnswerTicks-1];
+  assign mon_rd_data = mon_rd_ready ? mon_word(mon_pipe_addr[MonAnswerTicks-1]) : 32'hDEAD_0000;
+  assign mon_prop_count = 32'h5000_0000 + 32'(tick);
+
+  always @(negedge clk) begin
+    if (rst_n && mon_rd_req) begin
+      mon_requests++;
+      mon_last_request = tick;
+      mon_last_addr = mon_rd_addr;
+    end
+  end
+
+  // Staging never changes by a write issued while it is locked
+  logic lock_before = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (cfg.wr && cfg.img == ImgStaging) begin
+        check(!lock_before, $sformatf("staging word 0x%03h written while locked", cfg.addr));
+      end
+      lock_before = lock;
+    end else begin
+      lock_before = 1'b0;
+    end
+  end
+
   // Devices under test
   logic [15:0] paddr = '0;
   logic psel = 1'b0;
@@ -304,7 +380,14 @@ module tb;
       .cfg_status_i(cfg_status),
       .cfg_last_crc_i(last_crc),
       .scrub_status_i(scrub_status),
-      .cfg_irq_i(cfg_irq)
+      .cfg_irq_i(cfg_irq),
+      .mon_detect_enable_o(mon_detect_enable),
+      .mon_threshold_o(mon_threshold),
+      .mon_prop_count_i(mon_prop_count),
+      .mon_rd_req_o(mon_rd_req),
+      .mon_rd_addr_o(mon_rd_addr),
+      .mon_rd_ready_i(mon_rd_ready),
+      .mon_rd_data_i(mon_rd_data)
   );
 
   vt_cfg u_cfg (
@@ -344,7 +427,11 @@ module tb;
       .status_o(cfg_status),
       .last_crc_o(last_crc),
       .scrub_status_o(scrub_status),
-      .irq_o(cfg_irq)
+      .irq_o(cfg_irq),
+      .prop_valid_i(prop_valid),
+      .prop_channel_i(prop_channel),
+      .prop_ready_o(prop_ready),
+      .lock_o(lock)
   );
 
   // Switch monitor: quiet decision, block and hold windows
@@ -541,6 +628,8 @@ module tb;
     busy_toggle = 0;
     strobe_at = -1;
     table_derr = 1'b0;
+    prop_offer = 1'b0;
+    prop_obey_lock = 1;
     repeat (3) @(negedge clk);
     check(!pready, "pready high in reset");
     rst_n = 1'b1;
@@ -551,6 +640,7 @@ module tb;
     window_until = to;
   endtask
 
+  `include "tb_mon_cases.svh"
   `include "tb_cases.svh"
 
   initial begin

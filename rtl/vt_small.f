@@ -37,4 +37,8 @@ rtl/vt_cfg_scrub.sv
 rtl/vt_cfg_ctrl.sv
 rtl/vt_cfg.sv
 rtl/vt_regs.sv
+rtl/vt_mon_count.sv
+rtl/vt_mon_engine.sv
+rtl/vt_mon_detect.sv
+rtl/vt_mon.sv
 rtl/vt_top.sv

@@ -38,6 +38,8 @@ module vt_top
   localparam int unsigned LevelWidth = 4;
   localparam int unsigned NumCfgIrq = IrqScrubFix + 1;
   localparam int unsigned BoundWidth = 16;
+  localparam int unsigned MonAddrWidth = 12;
+  localparam int unsigned ChannelWidth = $clog2(NumLines);
 
   logic rst_n;
 
@@ -67,6 +69,8 @@ module vt_top
   menu_slot_t slot;
   evt_ctx_t ctx;
   logic menu_busy;
+  logic select;
+  engine_t select_engine;
 
   // Accept stage
   logic accept;
@@ -114,6 +118,19 @@ module vt_top
   logic [DataWidth-1:0] cfg_last_crc;
   logic [DataWidth-1:0] scrub_status;
   logic [NumCfgIrq-1:0] cfg_irq;
+  logic staging_lock;
+
+  // Rate monitor
+  logic mon_detect_enable;
+  logic [NumInClasses-1:0][CounterWidth-1:0] mon_threshold;
+  logic [CounterWidth-1:0] mon_prop_count;
+  logic mon_rd_req;
+  logic [MonAddrWidth-1:0] mon_rd_addr;
+  logic mon_rd_ready;
+  logic [DataWidth-1:0] mon_rd_data;
+  logic prop_valid;
+  logic [ChannelWidth-1:0] prop_channel;
+  logic prop_ready;
 
   // Release reset
   vt_rst_sync u_rst_sync (
@@ -170,8 +187,10 @@ module vt_top
     .hold_i      (request_hold),
     .slot_o      (slot),
     .ctx_o       (ctx),
-    .busy_o      (menu_busy),
-    .table_derr_o(table_derr)
+    .busy_o         (menu_busy),
+    .table_derr_o   (table_derr),
+    .select_o       (select),
+    .select_engine_o(select_engine)
   );
 
   vt_ro u_ro (
@@ -281,7 +300,11 @@ module vt_top
     .status_o      (cfg_status),
     .last_crc_o    (cfg_last_crc),
     .scrub_status_o(scrub_status),
-    .irq_o         (cfg_irq)
+    .irq_o         (cfg_irq),
+    .prop_valid_i  (prop_valid),
+    .prop_channel_i(prop_channel),
+    .prop_ready_o  (prop_ready),
+    .lock_o        (staging_lock)
   );
 
   vt_regs u_regs (
@@ -329,11 +352,41 @@ module vt_top
     .cfg_status_i     (cfg_status),
     .cfg_last_crc_i   (cfg_last_crc),
     .scrub_status_i   (scrub_status),
-    .cfg_irq_i        (cfg_irq)
+    .cfg_irq_i          (cfg_irq),
+    .mon_detect_enable_o(mon_detect_enable),
+    .mon_threshold_o    (mon_threshold),
+    .mon_prop_count_i   (mon_prop_count),
+    .mon_rd_req_o       (mon_rd_req),
+    .mon_rd_addr_o      (mon_rd_addr),
+    .mon_rd_ready_i     (mon_rd_ready),
+    .mon_rd_data_i      (mon_rd_data)
   );
 
-  // Keep outputs meant for the rate monitor, which is not built yet
-  logic unused_monitor;
-  assign unused_monitor = ^{raw_edge, line_edge, line_stale};
+  vt_mon u_mon (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .raw_edge_i     (raw_edge),
+    .select_i       (select),
+    .select_engine_i(select_engine),
+    .accept_i       (accept),
+    .accept_engine_i(accept_info.engine),
+    .strobe_i       (strobe),
+    .rd_req_i       (mon_rd_req),
+    .rd_addr_i      (mon_rd_addr),
+    .rd_ready_o     (mon_rd_ready),
+    .rd_data_o      (mon_rd_data),
+    .detect_enable_i(mon_detect_enable),
+    .threshold_i    (mon_threshold),
+    .lock_i         (staging_lock),
+    .prop_valid_o   (prop_valid),
+    .prop_channel_o (prop_channel),
+    .prop_ready_i   (prop_ready),
+    .prop_count_o   (mon_prop_count)
+  );
+
+  // Leave the edge and stale outputs that no unit takes
+  logic unused_line_state;
+  assign unused_line_state = ^{line_edge[AcdLoBase-1:0], line_edge[NumLines-1:AcdHiBase],
+                               line_stale[NumLines-1:AcdLoBase]};
 
 endmodule

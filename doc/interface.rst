@@ -309,7 +309,7 @@ A command written in the APB access phase on tick ``w`` takes effect on tick ``w
 ===========  ===================================================================================================
 Command      Effect
 ===========  ===================================================================================================
-Arm          Accepted when nothing is arming, armed, verifying or pending. Locks staging and walks it to compute the CRC. If the CRC equals ``CFG_CRC`` and no staging word is uncorrectable, the image is armed (arm-done interrupt). Otherwise it is not armed, staging is unlocked and the arm-fail interrupt is raised. ``CFG_LAST_CRC`` holds the computed value.
+Arm          Accepted when nothing is arming, armed, verifying or pending, and no injection is running. Locks staging and walks it to compute the CRC. If the CRC equals ``CFG_CRC`` and no staging word is uncorrectable, the image is armed (arm-done interrupt). Otherwise it is not armed, staging is unlocked and the arm-fail interrupt is raised. ``CFG_LAST_CRC`` holds the computed value.
 Disarm       Cancels an arm walk, an armed image or a pending commit, and unlocks staging. A disarm whose command tick is the decision tick is refused and the switch goes ahead.
 Commit       ``CFG_KEY`` written with 0x5654434B while armed. The commit is pending from its command tick. Any other value, or a commit when not armed or while a switch is pending, is refused.
 Rollback     Refused when last-good is invalid, or while anything is arming, armed, verifying or pending. Otherwise every last-good ECC word is read and checked first. An uncorrectable word marks last-good invalid and cancels the rollback. Otherwise the restore is pending.
@@ -343,7 +343,7 @@ When the active flag is first set, the active-ECC interrupt is raised. If last-g
 
 An uncorrectable last-good word, found by the scrubber or by the check before a rollback or fallback, marks last-good invalid, raises the last-good-ECC interrupt and cancels a pending rollback or fallback.
 
-The scrubber reads the active and last-good ECC words in turn when the configuration bus is idle (APB image accesses come first, then the arm and last-good walks). A single-bit error is written back corrected and counted. A switch drops any scrubber read-modify-write in flight and any result of a read issued before it, so an old word never lands in a new image. You can turn the scrubber off with ``SCRUB_CTRL``.
+The scrubber reads the active and last-good ECC words in turn when the configuration bus is idle (APB image accesses and injections come first, then the arm and last-good walks, then the monitor's mask writes). A single-bit error is written back corrected and counted. A switch drops any scrubber read-modify-write in flight and any result of a read issued before it, so an old word never lands in a new image. You can turn the scrubber off with ``SCRUB_CTRL``.
 
 For tests you can inject errors. Writing ``INJ_CTRL`` with bit 31 set reads one raw 39-bit word of the chosen image, XORs it with ``INJ_DATA`` and ``INJ_CHECK`` and writes it back without recomputing the check bits. An injection is done within 8 ticks of its access tick when no other image access is made, and ``INJ_CTRL[31]`` reads 1 until then. The exact tick is not specified, so poll ``INJ_CTRL`` until bit 31 reads 0. An injection into an active map word takes effect for aligned ticks from a few ticks after the write, and a fallback that it causes starts within 16 ticks of the injection being done, so a test must leave some ticks between an injection and the requests and status reads that it checks.
 

@@ -101,6 +101,8 @@ module vt_cfg
 
   logic [NumCfgIrq-1:0] ctrl_irq;
 
+  inj_state_e inj_state_q, inj_state_d;
+
   vt_cfg_ctrl u_ctrl (
       .clk_i,
       .rst_ni,
@@ -116,6 +118,7 @@ module vt_cfg
       .table_derr_i,
       .scrub_active_double_i(scrub_active_double),
       .scrub_lastgood_double_i(scrub_lastgood_double),
+      .inj_busy_i(inj_state_q != InjIdle),
       .walk_req_o(walk_req),
       .walk_img_o(walk_img),
       .walk_addr_o(walk_addr),
@@ -185,7 +188,6 @@ module vt_cfg
   code_t scrub_wdata;
   logic [15:0] scrub_fixed_count, scrub_failed_count;
   logic scrub_rsp_valid;
-  inj_state_e inj_state_q, inj_state_d;
 
   vt_cfg_scrub u_scrub (
       .clk_i,

@@ -22,6 +22,7 @@ module vt_cfg_ctrl
     input  logic                       table_derr_i,
     input  logic                       scrub_active_double_i,
     input  logic                       scrub_lastgood_double_i,
+    input  logic                       inj_busy_i,
     output logic                       walk_req_o,
     output img_sel_e                   walk_img_o,
     output img_addr_t                  walk_addr_o,
@@ -135,7 +136,8 @@ module vt_cfg_ctrl
   cfg_err_e command_code;
 
   assign state_seen = fallback_start ? StVerify : state_q;
-  assign accept_arm = cmd_arm && state_seen == StIdle;
+  // Refuse an arm while an injection runs, because its write could land in staging after the lock
+  assign accept_arm = cmd_arm && state_seen == StIdle && !inj_busy_i;
   assign accept_disarm = cmd_disarm && !switch_now &&
                          state_seen inside {StArming, StArmed, StPendCommit};
   assign accept_rollback = cmd_rollback && lastgood_usable && state_seen == StIdle;

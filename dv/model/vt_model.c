@@ -572,7 +572,8 @@ static void command_execute(long long t)
 
     switch (m.command_value) {
     case VT_CMD_ARM:
-        if (busy)
+        /* an injection still running would write staging after the lock */
+        if (busy || m.inject_due >= 0)
             refuse(VT_ERR_BUSY);
         else {
             m.locked = 1;

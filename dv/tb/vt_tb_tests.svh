@@ -389,6 +389,8 @@ class vt_monitor_test extends vt_base_test;
     end
     env.reg_wr("MON_CTRL", env.c("MON_DETECT_ENABLE"));
     env.pps_at(env.tick + 10, 3);
+    env.wait_ticks(30);
+    read_interval();
     env.wait_ticks(400);
     env.reg_rd("MON_PROPOSALS", v);
     env.note($sformatf("%0d mask proposals", v));
@@ -428,6 +430,7 @@ class vt_corner_test extends vt_base_test;
       "corner_hold_pileup": hold_pileup();
       "corner_unmask_veto": unmask_veto();
       "corner_pps_flywheel": pps_after_flywheel();
+      "corner_commands": refused_commands();
       default: env.err({"no corner named ", name});
     endcase
     env.drain();
@@ -859,6 +862,64 @@ class vt_corner_test extends vt_base_test;
     env.wait_tick(d + 200);
     void'(env.probe_tower(0, env.tick + 10));
     env.wait_ticks(100);
+  endtask
+
+  // Refused commands, each leaving its error code, then a rollback that goes through
+  task refused_commands();
+    vt_image img = plain_image(100, 8'h0D);
+    vt_image next;
+    bit [31:0] status;
+    int e0;
+
+    env.reg_wr("CFG_CMD", 7);
+    env.wait_ticks(4);
+    read_status_expect("unknown command", "CFG_STATUS_ERROR", 3);
+    env.reg_wr("CFG_KEY", env.c("COMMIT_KEY"));
+    env.wait_ticks(4);
+    read_status_expect("commit without arm", "CFG_STATUS_ERROR", 5);
+
+    // CRC mismatch, then a good arm, a second arm while armed and a wrong key
+    env.stage(img);
+    env.arm(status, img.crc() ^ 32'h1);
+    read_status_expect("arm with a wrong CRC", "CFG_STATUS_ERROR", 1);
+    env.arm(status, img.crc());
+    env.reg_wr("CFG_CMD", env.c("CMD_ARM"));
+    env.wait_ticks(4);
+    read_status_expect("arm while armed", "CFG_STATUS_ERROR", 6);
+    env.reg_wr("CFG_KEY", 32'h5654_434A);
+    env.wait_ticks(4);
+    read_status_expect("wrong key", "CFG_STATUS_ERROR", 4);
+    env.reg_wr("CFG_CMD", env.c("CMD_DISARM"));
+    env.wait_ticks(4);
+    read_status_expect("disarm", "CFG_STATUS_ARMED", 0);
+
+    // uncorrectable staging word
+    inject(0, 'h140, 32'h0000_0081, 7'h0);
+    env.arm(status, img.crc());
+    read_status_expect("arm over an upset staging word", "CFG_STATUS_ERROR", 2);
+    env.stage(img, 1);
+    env.configure(img);
+
+    // rollback to the default image goes through
+    env.epoch(e0);
+    env.reg_wr("CFG_CMD", env.c("CMD_ROLLBACK"));
+    env.wait_switch(e0);
+    env.take(env.lastgood);
+    env.strict_accepts = 1;
+    void'(env.probe_tower(2, env.tick + 10));
+    env.wait_ticks(1100);
+
+    // rollback over an upset last-good word is refused and invalidates last-good
+    next = plain_image(120, 8'h0D);
+    env.configure(next);
+    env.reg_wr("SCRUB_CTRL", 0);
+    inject(env.c("IMAGE_LASTGOOD"), 'h181, 32'h0000_0300, 7'h0);
+    env.reg_wr("CFG_CMD", env.c("CMD_ROLLBACK"));
+    env.loose = 1;
+    env.wait_ticks(400);
+    env.loose = 0;
+    read_status_expect("rollback over an upset last-good word", "CFG_STATUS_ERROR", 8);
+    read_status_expect("rollback over an upset last-good word", "CFG_STATUS_LG_VALID", 0);
   endtask
 
   // A PPS right after a flywheel strobe keeps both intervals

@@ -22,7 +22,7 @@ TOPS_OF_LIST = if grep -qx 'rtl/vt_top.sv' "$$list"; then tops=vt_top; else \
 VERILATOR_LINT = verilator --lint-only -Wall lint/verilator.vlt
 SLANG_LINT = slang -q -Wextra -Werror -f lint/slang.f
 
-.PHONY: help lint test elab synth mutants formal clean
+.PHONY: help lint test elab synth mutants formal coverage clean
 
 help:
 	@echo "make lint      Verilator -Wall and slang on both builds"
@@ -31,6 +31,7 @@ help:
 	@echo "make synth     synthesis of the large build at the slow corner"
 	@echo "make mutants   run the mutant table against its tests"
 	@echo "make formal    proofs of the switch timing and the event streams"
+	@echo "make coverage  RTL line, branch and cover point coverage of every test (90%)"
 
 lint:
 	@mkdir -p $(BUILD_DIR)/lint
@@ -81,6 +82,9 @@ mutants:
 formal:
 	@formal/run --work $(BUILD_DIR)/formal
 
+coverage:
+	@dv/coverage --opt=$(TEST_OPT) --work $(BUILD_DIR)/coverage
+
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/test-* $(BUILD_DIR)/elab \
-	  $(BUILD_DIR)/synth $(BUILD_DIR)/mutants $(BUILD_DIR)/formal
+	  $(BUILD_DIR)/synth $(BUILD_DIR)/mutants $(BUILD_DIR)/formal $(BUILD_DIR)/coverage

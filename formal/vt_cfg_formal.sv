@@ -34,7 +34,9 @@ module vt_cfg_formal
     input logic [ DataWidth-1:0] inj_data_i,
     input logic [CheckWidth-1:0] inj_check_i,
     input img_addr_t             inj_addr_i,
-    input img_sel_e              inj_img_i
+    input img_sel_e              inj_img_i,
+    input logic                  prop_valid_i,
+    input logic [$clog2(NumLines)-1:0] prop_channel_i
 );
 
   cfg_bus_t cfg;
@@ -102,7 +104,11 @@ module vt_cfg_formal
       .status_o(status),
       .last_crc_o(),
       .scrub_status_o(),
-      .irq_o()
+      .irq_o(),
+      .prop_valid_i,
+      .prop_channel_i,
+      .prop_ready_o(),
+      .lock_o()
   );
 
   vt_cfg_check #(

@@ -27,6 +27,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.62
 
+# Repair hold with 20 ps to spare. The extracted wires of the routed layout give
+# less hold slack at the fast corner than the estimates that repair works from.
+export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(SYN_DIR)/hold.tcl
+
 # Time data pins alone until the reset tree is buffered
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/pre_place.tcl
 export PRE_GLOBAL_PLACE_TCL = $(SYN_DIR)/pre_place.tcl

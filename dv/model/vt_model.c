@@ -1470,7 +1470,14 @@ static int apb_write(int address, unsigned data, int strb)
     case VT_REG_FLY_PERIOD: m.fly_period = data; break;
     case VT_REG_IRQ_STATUS: m.irq_clear |= data & VT_IRQ_ALL; break;
     case VT_REG_IRQ_ENABLE: m.irq_enable = data & VT_IRQ_ALL; break;
-    case VT_REG_MON_CTRL: m.mon_ctrl = data & 1; break;
+    case VT_REG_MON_CTRL:
+        /* switching the detector on runs it once on the last completed interval */
+        if ((data & 1) && !(m.mon_ctrl & 1))
+            m.detect_pending = 1;
+        if (!(data & 1))
+            m.detect_pending = 0;
+        m.mon_ctrl = data & 1;
+        break;
     case VT_REG_MON_THRESHOLD:
     case VT_REG_MON_THRESHOLD + 4:
     case VT_REG_MON_THRESHOLD + 8:

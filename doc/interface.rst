@@ -350,7 +350,7 @@ For tests you can inject errors. Writing ``INJ_CTRL`` with bit 31 set reads one 
 Registers
 ---------
 
-The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. A monitor window read takes 5 wait states. An image window read takes 4 wait states and a staging write 1, or up to 8 when an injection is under way. Window accesses that are refused answer without a wait state. A local register read returns the value the register holds on the setup tick (the tick before the access tick), and a local write takes effect on the tick after the access tick. The block ignores a setup phase that falls on a tick before tick 0, so an access phase that follows it on tick 0 is answered one tick late, with the value of tick 0. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored.
+The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. A monitor window read takes 5 wait states. An image window read takes 4 wait states and a staging write 1, or up to 8 when an injection is under way. Window accesses refused for their address, strobe or direction answer without a wait state, while a staging write refused because staging is locked takes the 1 wait state of any staging write. A local register read returns the value the register holds on the setup tick (the tick before the access tick), and a local write takes effect on the tick after the access tick. The block ignores a setup phase that falls on a tick before tick 0, so an access phase that follows it on tick 0 is answered one tick late, with the value of tick 0. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored.
 
 =======  ===============  ======  ============  =========================================================================
 Offset   Name             Access  Reset         Fields

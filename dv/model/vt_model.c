@@ -1495,6 +1495,16 @@ int vt_model_apb_read(int address, unsigned *data)
     return error;
 }
 
+/* A full-strobe write to a defined staging word refused only for the lock */
+int vt_model_lock_refusal(int address, int strb)
+{
+    unsigned addr = (unsigned)address & 0xFFFC;
+
+    if ((strb & 0xF) != 0xF || image_window(addr) != STAGING)
+        return 0;
+    return m.kind[(addr - VT_IMG_STAGING) >> 2] != HOLE && m.locked;
+}
+
 int vt_model_apb_write(int address, unsigned data, int strb)
 {
     int error = apb_write(address, data, strb);

@@ -38,6 +38,7 @@ int vt_model_pop_rec(svBitVecVal *record);
 unsigned long long vt_model_tick(void);
 int vt_model_epoch(void);
 int vt_model_window_open(void);
+int vt_model_lock_refusal(int address, int strb);
 unsigned vt_model_counter(int set, int index);
 
 /* Building blocks, also used by the self-test */

@@ -22,6 +22,7 @@ package vt_tb_pkg;
   import "DPI-C" function longint unsigned vt_model_tick();
   import "DPI-C" function int vt_model_epoch();
   import "DPI-C" function int vt_model_window_open();
+  import "DPI-C" function int vt_model_lock_refusal(input int addr, input int strb);
   import "DPI-C" function int unsigned vt_model_counter(input int set, input int index);
 
   // constants of the software register header
@@ -840,13 +841,14 @@ package vt_tb_pkg;
     endfunction
 
     // Wait states: none for local registers (one when the setup fell in reset), none for a
-    // refused window access, 4 for an image read and 1 for a staging write
+    // window access refused for its address, strobe or direction, 4 for an image read and 1
+    // for a staging write, also one refused by the lock
     function void check_waits(bit refused);
       int a = apb_cur.addr & 'hFFFC;
       int want;
       if (a < c("IMG_STAGING")) want = apb_cur.setup_in_reset ? 1 : 0;
       else if (a >= c("IMG_LASTGOOD") + 4 * 512) return;
-      else if (refused) want = 0;
+      else if (refused) want = (apb_cur.write && vt_model_lock_refusal(a, int'(apb_cur.strb)) != 0) ? 1 : 0;
       else if (injecting) begin
         if (apb_cur.waits > 8) err($sformatf("image access 0x%04h took %0d wait states", a, apb_cur.waits));
         return;

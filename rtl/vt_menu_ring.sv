@@ -44,6 +44,7 @@ module vt_menu_ring
       .Depth(CtxRingDepth)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (write_i),
       .waddr_i(write_index_q),
       .wdata_i(ctx_i),

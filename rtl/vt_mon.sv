@@ -294,6 +294,7 @@ module vt_mon
         .Depth(NumWords)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .we_i   (ram_we[b]),
         .waddr_i(sweep3_q.word),
         .wdata_i(sum3_q),

@@ -151,6 +151,7 @@ module vt_pu
       .Depth(EdgeRingDepth)
   ) u_edge_ring (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (1'b1),
       .waddr_i(edge_ptr_q),
       .wdata_i(tile_edge_i),

@@ -8,6 +8,7 @@ module vt_ram_1r1w #(
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
+    input  logic                 rst_ni,
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] waddr_i,
     input  logic [    Width-1:0] wdata_i,
@@ -109,9 +110,9 @@ module vt_ram_1r1w #(
   // Check the size against the macros on offer
   `VT_ASSERT_INIT(DepthSupported, !UseMacro || Depth <= 128)
 
-  // Check addresses whenever a port is used
-  `VT_ASSERT(WriteAddrKnown, we_i |-> !$isunknown(waddr_i) && 32'(waddr_i) < Depth, clk_i, 1'b1)
-  `VT_ASSERT(ReadAddrKnown, re_i |-> !$isunknown(raddr_i) && 32'(raddr_i) < Depth, clk_i, 1'b1)
-  `VT_ASSERT(WriteDataKnown, we_i |-> !$isunknown(wdata_i), clk_i, 1'b1)
+  // Check addresses whenever a port is used, out of reset. The array itself has no reset.
+  `VT_ASSERT(WriteAddrKnown, we_i |-> !$isunknown(waddr_i) && 32'(waddr_i) < Depth)
+  `VT_ASSERT(ReadAddrKnown, re_i |-> !$isunknown(raddr_i) && 32'(raddr_i) < Depth)
+  `VT_ASSERT(WriteDataKnown, we_i |-> !$isunknown(wdata_i))
 
 endmodule

@@ -8,6 +8,7 @@ module vt_ram_1rw #(
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
+    input  logic                 rst_ni,
     input  logic                 en_i,
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] addr_i,
@@ -93,7 +94,7 @@ module vt_ram_1rw #(
   `VT_ASSERT_INIT(DepthSupported, !UseMacro || Depth <= 2048)
 
   // Check the access whenever the port is enabled
-  `VT_ASSERT(AccessKnown, en_i |-> !$isunknown({we_i, addr_i}) && 32'(addr_i) < Depth, clk_i, 1'b1)
-  `VT_ASSERT(WriteDataKnown, en_i && we_i |-> !$isunknown(wdata_i), clk_i, 1'b1)
+  `VT_ASSERT(AccessKnown, en_i |-> !$isunknown({we_i, addr_i}) && 32'(addr_i) < Depth)
+  `VT_ASSERT(WriteDataKnown, en_i && we_i |-> !$isunknown(wdata_i))
 
 endmodule

@@ -34,6 +34,7 @@ module tb_vt_ram_1r1w_bench #(
       .Depth(Depth)
   ) u_dut (
       .clk_i  (clk),
+      .rst_ni (1'b1),
       .we_i   (we),
       .waddr_i(waddr),
       .wdata_i(wdata),

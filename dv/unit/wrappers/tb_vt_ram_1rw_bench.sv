@@ -33,6 +33,7 @@ module tb_vt_ram_1rw_bench #(
       .Depth(Depth)
   ) u_dut (
       .clk_i  (clk),
+      .rst_ni (1'b1),
       .en_i   (en),
       .we_i   (we),
       .addr_i (addr),

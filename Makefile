@@ -8,6 +8,7 @@ BUILD_DIR ?= build
 BUILDS := large small
 SIM ?= verilator
 TEST_OPT ?= -O2
+JOBS ?= 2
 SYNTH_TOP ?= vt_top
 MACRO_MODELS := $(sort $(wildcard rtl/asap7/*.sv))
 
@@ -53,7 +54,7 @@ lint:
 
 test:
 	@$(if $(filter verilator,$(SIM)),,$(if $(SIM_CMD_$(SIM)),,echo "unknown simulator $(SIM)"; exit 1;)) \
-	dv/run_tests --opt=$(TEST_OPT) --work $(BUILD_DIR)/test$(if $(filter verilator,$(SIM)),,-$(SIM) \
+	dv/run_tests --opt=$(TEST_OPT) --work $(BUILD_DIR)/test$(if $(filter verilator,$(SIM)), --jobs $(JOBS),-$(SIM) \
 	  --jobs $(SIM_JOBS_$(SIM)) --sim-cmd '$(SIM_CMD_$(SIM))')
 
 elab:
@@ -77,13 +78,13 @@ synth:
 	@$(SYNTH_CMD) $(BUILD_DIR)/synth $(SYNTH_TOP) rtl/vt_large.f syn/vt_top.sdc
 
 mutants:
-	@dv/mutants/mutants run --opt=$(TEST_OPT) --work $(BUILD_DIR)/mutants
+	@dv/mutants/mutants run --opt=$(TEST_OPT) --jobs $(JOBS) --work $(BUILD_DIR)/mutants
 
 formal:
 	@formal/run --work $(BUILD_DIR)/formal
 
 coverage:
-	@dv/coverage --opt=$(TEST_OPT) --work $(BUILD_DIR)/coverage
+	@dv/coverage --opt=$(TEST_OPT) --jobs $(JOBS) --work $(BUILD_DIR)/coverage
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/test-* $(BUILD_DIR)/elab \

@@ -13,6 +13,7 @@ rtl/vt_ram_1rw.sv
 rtl/vt_fifo.sv
 rtl/vt_secded_enc.sv
 rtl/vt_secded_dec.sv
+rtl/vt_img_word.sv
 rtl/vt_in_cfg.sv
 rtl/vt_in_chan.sv
 rtl/vt_in.sv
@@ -21,7 +22,6 @@ rtl/vt_acd_map.sv
 rtl/vt_acd.sv
 rtl/vt_pu.sv
 rtl/vt_time.sv
-rtl/vt_menu_word.sv
 rtl/vt_menu_image.sv
 rtl/vt_menu_engine.sv
 rtl/vt_menu_ring.sv

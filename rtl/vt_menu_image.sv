@@ -73,7 +73,7 @@ module vt_menu_image
 
   assign ctrl_write = (cfg_i.wr && ctrl_hit) ? image_hit : '0;
 
-  vt_menu_word #(
+  vt_img_word #(
       .Width     (CtrlBits),
       .ResetValue(DefaultCtrlBits)
   ) u_ctrl (
@@ -90,7 +90,7 @@ module vt_menu_image
     assign engine_write[engine] =
         (cfg_i.wr && engine_hit && engine_index == engine_index_t'(engine)) ? image_hit : '0;
 
-    vt_menu_word #(
+    vt_img_word #(
         .Width     (EngineBits),
         .ResetValue(DefaultEngineBits)
     ) u_engine (
@@ -110,7 +110,7 @@ module vt_menu_image
     assign table_write[word] =
         (cfg_i.wr && table_hit && table_index == table_index_t'(word)) ? image_hit : '0;
 
-    vt_menu_word #(
+    vt_img_word #(
         .Width     (CodeWidth),
         .ResetValue(DefaultTableCode)
     ) u_table (

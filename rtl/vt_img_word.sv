@@ -1,8 +1,8 @@
-// Menu image word
+// Three-image word
 
 `include "vt_assert.svh"
 
-module vt_menu_word
+module vt_img_word
   import vt_pkg::*;
 #(
     parameter int unsigned Width = DataWidth,

@@ -19,6 +19,7 @@ module vt_acd
   localparam int unsigned NumGroups = (NumTiles + GroupWidth - 1) / GroupWidth;
   localparam int unsigned GroupCountWidth = $clog2(GroupWidth + 1);
   localparam int unsigned PadStages = PrimOutTick - InOutTick - 3;
+  localparam int unsigned NumImages = 3;
   localparam acd_ctrl_t ResetCtrl = acd_ctrl_t'(DefaultAcdCtrl);
 
   typedef logic [NumGroups-1:0][GroupCountWidth-1:0] group_count_t;
@@ -48,12 +49,12 @@ module vt_acd
   endfunction
 
   // Control images
-  acd_ctrl_t staging_d, staging_q;
-  acd_ctrl_t active_d, active_q;
-  acd_ctrl_t last_good_d, last_good_q;
+  logic      [NumImages-1:0] image_hit;
+  logic      [NumImages-1:0] ctrl_image_write;
+  acd_ctrl_t [NumImages-1:0] ctrl_image;
 
   // Bus read pipeline
-  code_t map_read_word;
+  code_t                     map_read_word;
   code_t read_word_d, read_word_q;
   code_t                                         cfg_rdata_q;
 
@@ -82,46 +83,31 @@ module vt_acd
   assign ctrl_write = cfg_i.wr && ctrl_own;
 
   always_comb begin
+    for (int unsigned img = 0; img < NumImages; img++) begin
+      image_hit[img] = cfg_i.img == img_sel_e'(img);
+    end
+  end
+
+  assign ctrl_image_write = ctrl_write ? image_hit : '0;
+
+  always_comb begin
     ctrl_word = acd_ctrl_t'(cfg_i.wdata[DataWidth-1:0]);
     ctrl_word.reserved = '0;
   end
 
-  // Write, commit and restore the control word
-  always_comb begin
-    staging_d   = staging_q;
-    active_d    = active_q;
-    last_good_d = last_good_q;
-
-    if (ctrl_write && cfg_i.img == ImgStaging) begin
-      staging_d = ctrl_word;
-    end
-
-    if (cfg_i.commit) begin
-      last_good_d = active_q;
-      active_d    = staging_q;
-    end else if (cfg_i.restore) begin
-      active_d = last_good_q;
-    end else begin
-      if (ctrl_write && cfg_i.img == ImgActive) begin
-        active_d = ctrl_word;
-      end
-      if (ctrl_write && cfg_i.img == ImgLastGood) begin
-        last_good_d = ctrl_word;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      staging_q   <= ResetCtrl;
-      active_q    <= ResetCtrl;
-      last_good_q <= ResetCtrl;
-    end else begin
-      staging_q   <= staging_d;
-      active_q    <= active_d;
-      last_good_q <= last_good_d;
-    end
-  end
+  // Hold the control images
+  vt_img_word #(
+      .Width     ($bits(acd_ctrl_t)),
+      .ResetValue(ResetCtrl)
+  ) u_ctrl (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .write_i  (ctrl_image_write),
+      .wdata_i  (ctrl_word),
+      .commit_i (cfg_i.commit),
+      .restore_i(cfg_i.restore),
+      .image_o  (ctrl_image)
+  );
 
   // Map images and decoders
   vt_acd_map u_map (
@@ -138,9 +124,9 @@ module vt_acd
     read_word_d = map_read_word;
     if (cfg_i.rd && ctrl_own) begin
       unique case (cfg_i.img)
-        ImgStaging:  read_word_d[DataWidth-1:0] = staging_q;
-        ImgActive:   read_word_d[DataWidth-1:0] = active_q;
-        ImgLastGood: read_word_d[DataWidth-1:0] = last_good_q;
+        ImgStaging:  read_word_d[DataWidth-1:0] = ctrl_image[ImgStaging];
+        ImgActive:   read_word_d[DataWidth-1:0] = ctrl_image[ImgActive];
+        ImgLastGood: read_word_d[DataWidth-1:0] = ctrl_image[ImgLastGood];
         default:     read_word_d = '0;
       endcase
     end
@@ -170,8 +156,8 @@ module vt_acd
   // Apply the map and compare the high tiles
   always_comb begin
     prim_s9_d.tile_lo = tile_lo_s8_q;
-    prim_s9_d.mult    = mult_s8_q;
-    prim_s9_d.cno     = (active_q.cno_min != '0) && (hi_count_s8_q >= active_q.cno_min);
+    prim_s9_d.mult = mult_s8_q;
+    prim_s9_d.cno     = (ctrl_image[ImgActive].cno_min != '0) && (hi_count_s8_q >= ctrl_image[ImgActive].cno_min);
     prim_s9_d.ecc_err = map_derr_s8_q;
     for (int unsigned tower = 0; tower < NumTowers; tower++) begin
       prim_s9_d.shadow[tower] = |(map_s8_q[tower] & tile_lo_s8_q);

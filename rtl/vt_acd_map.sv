@@ -13,6 +13,7 @@ module vt_acd_map
     output logic     [NumMapWords-1:0]                double_o
 );
 
+  localparam int unsigned NumImages = 3;
   localparam int unsigned WordIdxWidth = (NumMapWords > 1) ? $clog2(NumMapWords) : 1;
 
   // Encode a constant word for the reset image
@@ -29,14 +30,14 @@ module vt_acd_map
 
   localparam code_t ResetCode = encode(DefaultMapWord);
 
-  code_t [NumMapWords-1:0] staging_d, staging_q;
-  code_t [NumMapWords-1:0] active_d, active_q;
-  code_t [NumMapWords-1:0] last_good_d, last_good_q;
-
-  img_addr_t                    cfg_offset;
-  logic      [WordIdxWidth-1:0] cfg_index;
-  logic                         cfg_own;
-  logic                         cfg_write;
+  img_addr_t                                   cfg_offset;
+  logic      [WordIdxWidth-1:0]                cfg_index;
+  logic                                        cfg_own;
+  logic                                        cfg_write;
+  logic      [   NumImages-1:0]                image_hit;
+  logic      [ NumMapWords-1:0][NumImages-1:0] map_image_write;
+  code_t     [ NumMapWords-1:0][NumImages-1:0] map_image;
+  code_t     [ NumMapWords-1:0]                map_active;
 
   // Decode the bus address
   assign cfg_offset = cfg_i.addr - ImgMapBase;
@@ -44,41 +45,30 @@ module vt_acd_map
   assign cfg_own = img_in_range(cfg_i.addr, ImgMapBase, NumMapWords);
   assign cfg_write = cfg_i.wr && cfg_own;
 
-  // Write raw codes, copy data and check bits together
   always_comb begin
-    staging_d   = staging_q;
-    active_d    = active_q;
-    last_good_d = last_good_q;
-
-    if (cfg_write && cfg_i.img == ImgStaging) begin
-      staging_d[cfg_index] = cfg_i.wdata;
-    end
-
-    if (cfg_i.commit) begin
-      last_good_d = active_q;
-      active_d    = staging_q;
-    end else if (cfg_i.restore) begin
-      active_d = last_good_q;
-    end else begin
-      if (cfg_write && cfg_i.img == ImgActive) begin
-        active_d[cfg_index] = cfg_i.wdata;
-      end
-      if (cfg_write && cfg_i.img == ImgLastGood) begin
-        last_good_d[cfg_index] = cfg_i.wdata;
-      end
+    for (int unsigned img = 0; img < NumImages; img++) begin
+      image_hit[img] = cfg_i.img == img_sel_e'(img);
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      staging_q   <= {NumMapWords{ResetCode}};
-      active_q    <= {NumMapWords{ResetCode}};
-      last_good_q <= {NumMapWords{ResetCode}};
-    end else begin
-      staging_q   <= staging_d;
-      active_q    <= active_d;
-      last_good_q <= last_good_d;
-    end
+  // Write raw codes, copy data and check bits together
+  for (genvar word = 0; word < NumMapWords; word++) begin : gen_word
+    assign map_image_write[word] = (cfg_write && cfg_index == WordIdxWidth'(word)) ? image_hit : '0;
+
+    vt_img_word #(
+        .Width     (CodeWidth),
+        .ResetValue(ResetCode)
+    ) u_word (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .write_i  (map_image_write[word]),
+        .wdata_i  (cfg_i.wdata),
+        .commit_i (cfg_i.commit),
+        .restore_i(cfg_i.restore),
+        .image_o  (map_image[word])
+    );
+
+    assign map_active[word] = map_image[word][ImgActive];
   end
 
   // Select the raw word for a bus read
@@ -87,9 +77,9 @@ module vt_acd_map
     for (int unsigned word = 0; word < NumMapWords; word++) begin
       if (cfg_i.rd && cfg_own && cfg_index == WordIdxWidth'(word)) begin
         unique case (cfg_i.img)
-          ImgStaging:  read_word_o = staging_q[word];
-          ImgActive:   read_word_o = active_q[word];
-          ImgLastGood: read_word_o = last_good_q[word];
+          ImgStaging:  read_word_o = map_image[word][ImgStaging];
+          ImgActive:   read_word_o = map_image[word][ImgActive];
+          ImgLastGood: read_word_o = map_image[word][ImgLastGood];
           default:     read_word_o = '0;
         endcase
       end
@@ -101,7 +91,7 @@ module vt_acd_map
     logic single;
 
     vt_secded_dec u_dec (
-        .code_i  (active_q[word]),
+        .code_i  (map_active[word]),
         .data_o  (map_o[word]),
         .single_o(single),
         .double_o(double_o[word])
@@ -118,6 +108,6 @@ module vt_acd_map
   `VT_ASSERT(NoWriteOnSwitch, (cfg_i.commit || cfg_i.restore) |-> !cfg_write)
 
   // Check the active image is always known
-  `VT_ASSERT(ActiveKnown, !$isunknown(active_q))
+  `VT_ASSERT(ActiveKnown, !$isunknown(map_active))
 
 endmodule

@@ -23,12 +23,13 @@ module vt_pu
   localparam int unsigned EdgeRegStages = EdgeToAccept - EdgeRingDepth;
   localparam int unsigned EdgePtrWidth = $clog2(EdgeRingDepth);
   localparam logic [EdgePtrWidth-1:0] EdgePtrPrimed = EdgePtrWidth'(EdgeRingDepth - 2);
+  localparam int unsigned NumImages = 3;
   localparam pu_ctrl_t ResetCtrl = pu_ctrl_t'(DefaultPuCtrl);
 
   // Control images
-  pu_ctrl_t staging_d, staging_q;
-  pu_ctrl_t active_d, active_q;
-  pu_ctrl_t last_good_d, last_good_q;
+  logic     [NumImages-1:0] image_hit;
+  logic     [NumImages-1:0] ctrl_image_write;
+  pu_ctrl_t [NumImages-1:0] ctrl_image;
 
   // Bus read pipeline
   logic [DataWidth-1:0] read_word_d, read_word_q;
@@ -64,46 +65,31 @@ module vt_pu
   assign ctrl_write = cfg_i.wr && ctrl_own;
 
   always_comb begin
+    for (int unsigned img = 0; img < NumImages; img++) begin
+      image_hit[img] = cfg_i.img == img_sel_e'(img);
+    end
+  end
+
+  assign ctrl_image_write = ctrl_write ? image_hit : '0;
+
+  always_comb begin
     ctrl_word = pu_ctrl_t'(cfg_i.wdata[DataWidth-1:0]);
     ctrl_word.reserved = '0;
   end
 
-  // Write, commit and restore the control word
-  always_comb begin
-    staging_d   = staging_q;
-    active_d    = active_q;
-    last_good_d = last_good_q;
-
-    if (ctrl_write && cfg_i.img == ImgStaging) begin
-      staging_d = ctrl_word;
-    end
-
-    if (cfg_i.commit) begin
-      last_good_d = active_q;
-      active_d    = staging_q;
-    end else if (cfg_i.restore) begin
-      active_d = last_good_q;
-    end else begin
-      if (ctrl_write && cfg_i.img == ImgActive) begin
-        active_d = ctrl_word;
-      end
-      if (ctrl_write && cfg_i.img == ImgLastGood) begin
-        last_good_d = ctrl_word;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      staging_q   <= ResetCtrl;
-      active_q    <= ResetCtrl;
-      last_good_q <= ResetCtrl;
-    end else begin
-      staging_q   <= staging_d;
-      active_q    <= active_d;
-      last_good_q <= last_good_d;
-    end
-  end
+  // Hold the control images
+  vt_img_word #(
+      .Width     ($bits(pu_ctrl_t)),
+      .ResetValue(ResetCtrl)
+  ) u_ctrl (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .write_i  (ctrl_image_write),
+      .wdata_i  (ctrl_word),
+      .commit_i (cfg_i.commit),
+      .restore_i(cfg_i.restore),
+      .image_o  (ctrl_image)
+  );
 
   // Read the word held on the read tick
   always_comb begin
@@ -111,9 +97,9 @@ module vt_pu
     read_word_d = '0;
     if (read_own_d) begin
       unique case (cfg_i.img)
-        ImgStaging:  read_word_d = staging_q;
-        ImgActive:   read_word_d = active_q;
-        ImgLastGood: read_word_d = last_good_q;
+        ImgStaging:  read_word_d = ctrl_image[ImgStaging];
+        ImgActive:   read_word_d = ctrl_image[ImgActive];
+        ImgLastGood: read_word_d = ctrl_image[ImgLastGood];
         default:     read_word_d = '0;
       endcase
     end
@@ -197,7 +183,7 @@ module vt_pu
     if (accept_i) begin
       open_d       = 1'b1;
       remaining_d  = window_len_i - WindowWidth'(2);
-      pre_flag_d   = gap_q <= GapWidth'(active_q.pre_window);
+      pre_flag_d   = gap_q <= GapWidth'(ctrl_image[ImgActive].pre_window);
       in_flag_d    = 1'b0;
       in_count_d   = '0;
       late_tiles_d = '0;

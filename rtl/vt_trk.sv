@@ -18,14 +18,15 @@ module vt_trk
   localparam int unsigned RunLenMin = 2;
   localparam int unsigned RunLenMax = 4;
   localparam int unsigned PadStages = PrimOutTick - InOutTick - 2;
+  localparam int unsigned NumImages = 3;
   localparam trk_ctrl_t ResetWord = trk_ctrl_t'(DefaultTrkCtrl);
 
   typedef logic [NumTowers-1:0][NumPairs-1:0] pair_vec_t;
 
-  // Image registers
-  trk_ctrl_t [NumTowers-1:0] staging_d, staging_q;
-  trk_ctrl_t [NumTowers-1:0] active_d, active_q;
-  trk_ctrl_t [NumTowers-1:0] last_good_d, last_good_q;
+  // Tower images
+  logic      [NumTowers-1:0][NumImages-1:0] tower_image_write;
+  trk_ctrl_t [NumTowers-1:0][NumImages-1:0] tower_image;
+  trk_ctrl_t [NumTowers-1:0]                tower_ctrl;
 
   // Bus read pipeline
   logic [DataWidth-1:0] read_word_d, read_word_q;
@@ -46,6 +47,7 @@ module vt_trk
   logic      [TowerIdxWidth-1:0] cfg_index;
   logic                          cfg_own;
   logic                          cfg_write;
+  logic      [    NumImages-1:0] image_hit;
   trk_ctrl_t                     cfg_word;
 
   assign cfg_offset = cfg_i.addr - ImgTrkBase;
@@ -53,47 +55,37 @@ module vt_trk
   assign cfg_own = img_in_range(cfg_i.addr, ImgTrkBase, NumTowers);
   assign cfg_write = cfg_i.wr && cfg_own;
 
+  always_comb begin
+    for (int unsigned img = 0; img < NumImages; img++) begin
+      image_hit[img] = cfg_i.img == img_sel_e'(img);
+    end
+  end
+
   // Keep the defined fields only
   always_comb begin
     cfg_word = trk_ctrl_t'(cfg_i.wdata[DataWidth-1:0]);
     cfg_word.reserved = '0;
   end
 
-  // Write, commit and restore
-  always_comb begin
-    staging_d   = staging_q;
-    active_d    = active_q;
-    last_good_d = last_good_q;
+  // Hold the images of every tower
+  for (genvar tower = 0; tower < NumTowers; tower++) begin : gen_tower
+    assign tower_image_write[tower] =
+        (cfg_write && cfg_index == TowerIdxWidth'(tower)) ? image_hit : '0;
 
-    if (cfg_write && cfg_i.img == ImgStaging) begin
-      staging_d[cfg_index] = cfg_word;
-    end
+    vt_img_word #(
+        .Width     ($bits(trk_ctrl_t)),
+        .ResetValue(ResetWord)
+    ) u_word (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .write_i  (tower_image_write[tower]),
+        .wdata_i  (cfg_word),
+        .commit_i (cfg_i.commit),
+        .restore_i(cfg_i.restore),
+        .image_o  (tower_image[tower])
+    );
 
-    if (cfg_i.commit) begin
-      last_good_d = active_q;
-      active_d    = staging_q;
-    end else if (cfg_i.restore) begin
-      active_d = last_good_q;
-    end else begin
-      if (cfg_write && cfg_i.img == ImgActive) begin
-        active_d[cfg_index] = cfg_word;
-      end
-      if (cfg_write && cfg_i.img == ImgLastGood) begin
-        last_good_d[cfg_index] = cfg_word;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      staging_q   <= {NumTowers{ResetWord}};
-      active_q    <= {NumTowers{ResetWord}};
-      last_good_q <= {NumTowers{ResetWord}};
-    end else begin
-      staging_q   <= staging_d;
-      active_q    <= active_d;
-      last_good_q <= last_good_d;
-    end
+    assign tower_ctrl[tower] = tower_image[tower][ImgActive];
   end
 
   // Read the word held on the read tick
@@ -102,9 +94,9 @@ module vt_trk
     read_word_d = '0;
     if (read_own_d) begin
       unique case (cfg_i.img)
-        ImgStaging:  read_word_d = staging_q[cfg_index];
-        ImgActive:   read_word_d = active_q[cfg_index];
-        ImgLastGood: read_word_d = last_good_q[cfg_index];
+        ImgStaging:  read_word_d = tower_image[cfg_index][ImgStaging];
+        ImgActive:   read_word_d = tower_image[cfg_index][ImgActive];
+        ImgLastGood: read_word_d = tower_image[cfg_index][ImgLastGood];
         default:     read_word_d = '0;
       endcase
     end
@@ -138,8 +130,8 @@ module vt_trk
         logic x_line, y_line;
         x_line = line_i[trk_channel(tower, pair, 0)];
         y_line = line_i[trk_channel(tower, pair, 1)];
-        pair_hit[tower][pair] = !active_q[tower].layer_mask[pair] &&
-            (active_q[tower].or_mode ? (x_line || y_line) : (x_line && y_line));
+        pair_hit[tower][pair] = !tower_ctrl[tower].layer_mask[pair] &&
+            (tower_ctrl[tower].or_mode ? (x_line || y_line) : (x_line && y_line));
         stale_pair_d[tower][pair] = stale_i[trk_channel(tower, pair, 0)] ||
             stale_i[trk_channel(tower, pair, 1)];
       end
@@ -150,7 +142,7 @@ module vt_trk
   always_comb begin
     for (int unsigned tower = 0; tower < NumTowers; tower++) begin
       int unsigned run_length;
-      run_length = int'(active_q[tower].run_len);
+      run_length = int'(tower_ctrl[tower].run_len);
       if (run_length < RunLenMin) run_length = RunLenMin;
       if (run_length > RunLenMax) run_length = RunLenMax;
 

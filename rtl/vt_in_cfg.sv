@@ -25,27 +25,44 @@ module vt_in_cfg
   typedef logic [AgeWidth-1:0] threshold_t;
   typedef logic [DataWidth-1:0] word_t;
 
-  // Stored fields of the three images
-  logic       [    NumImages-1:0][    NumLines-1:0] mask_q;
-  logic       [    NumImages-1:0][    NumLines-1:0] mask_d;
-  delay_t     [    NumImages-1:0][    NumLines-1:0] delay_q;
-  delay_t     [    NumImages-1:0][    NumLines-1:0] delay_d;
-  stretch_t   [    NumImages-1:0][NumInClasses-1:0] stretch_q;
-  stretch_t   [    NumImages-1:0][NumInClasses-1:0] stretch_d;
-  filter_t    [    NumImages-1:0][NumInClasses-1:0] filter_q;
-  filter_t    [    NumImages-1:0][NumInClasses-1:0] filter_d;
-  threshold_t [    NumImages-1:0][NumInClasses-1:0] threshold_q;
-  threshold_t [    NumImages-1:0][NumInClasses-1:0] threshold_d;
+  localparam int unsigned ClassBits = AgeWidth + FilterWidth + TrkStretchWidth;
+  localparam logic [ClassBits-1:0] DefaultClassBits = {
+    DefaultClass.stale_threshold, DefaultClass.filter_len, DefaultClass.stretch
+  };
+
+  localparam int unsigned NumLineWords = NumMaskWords + NumDelayWords;
+
+  typedef logic [ClassBits-1:0] class_bits_t;
+
+  // Count the bits that a mask or delay word stores
+  function automatic int unsigned line_word_bits(int unsigned word);
+    if (word == NumMaskWords - 1) return NumLines - word * DataWidth;
+    if (word == NumLineWords - 1) return NumLines * DelayWidth - (word - NumMaskWords) * DataWidth;
+    return DataWidth;
+  endfunction
+
+  // Image words and fields
+  word_t       [    NumImages-1:0][ NumLineWords-1:0] line_word;
+  word_t       [    NumImages-1:0][ NumMaskWords-1:0] mask_word;
+  word_t       [    NumImages-1:0][NumDelayWords-1:0] delay_word;
+  word_t       [    NumImages-1:0][ NumInClasses-1:0] class_word;
+  delay_t      [    NumImages-1:0][     NumLines-1:0] delay_image;
+  class_bits_t [ NumInClasses-1:0][    NumImages-1:0] class_image;
+  class_bits_t [ NumInClasses-1:0]                    class_next;
 
   // Decode the bus address
-  logic       [    NumImages-1:0]                   image_hit;
-  logic       [ NumMaskWords-1:0]                   mask_word_hit;
-  logic       [NumDelayWords-1:0]                   delay_word_hit;
-  logic       [ NumInClasses-1:0]                   class_word_hit;
-  word_t                                            wdata;
+  logic        [    NumImages-1:0]                    image_hit;
+  logic        [ NumLineWords-1:0][    NumImages-1:0] line_write;
+  logic        [ NumInClasses-1:0][    NumImages-1:0] class_write;
+  logic        [ NumMaskWords-1:0]                    mask_word_hit;
+  logic        [NumDelayWords-1:0]                    delay_word_hit;
+  logic        [ NumLineWords-1:0]                    line_word_hit;
+  logic        [ NumInClasses-1:0]                    class_word_hit;
+  word_t                                              wdata;
+  class_bits_t                                        class_wdata;
   // Reserved bits of a class word are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  in_class_t                                        wclass;
+  in_class_t                                          wclass;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -63,129 +80,109 @@ module vt_in_cfg
     end
   end
 
-  assign wdata  = cfg_i.wdata[DataWidth-1:0];
+  assign line_word_hit = {delay_word_hit, mask_word_hit};
+  assign wdata = cfg_i.wdata[DataWidth-1:0];
   assign wclass = in_class_t'(wdata);
+  assign class_wdata = {wclass.stale_threshold, wclass.filter_len, wclass.stretch};
 
-  // Apply writes, then the switch copy
-  // A switch takes precedence over a write into the image it overwrites.
-  localparam int unsigned MaskBits = NumMaskWords * DataWidth;
-  localparam int unsigned DelayBits = NumDelayWords * DataWidth;
+  // Hold the mask words, then the delay words
+  // The last word of each region stores only the lines it holds, and its padding reads back
+  // as zeros.
+  for (genvar w = 0; w < NumLineWords; w++) begin : gen_line
+    localparam int unsigned Bits = line_word_bits(w);
 
-  always_comb begin
-    // Padding above the last line is written and dropped
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [ MaskBits-1:0] mask_flat;
-    logic [DelayBits-1:0] delay_flat;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic [NumImages-1:0][Bits-1:0] image;
 
-    mask_d = mask_q;
-    delay_d = delay_q;
-    stretch_d = stretch_q;
-    filter_d = filter_q;
-    threshold_d = threshold_q;
+    assign line_write[w] = (cfg_i.wr && line_word_hit[w]) ? image_hit : '0;
 
-    for (int unsigned img = 0; img < NumImages; img++) begin
-      mask_flat  = MaskBits'(mask_q[img]);
-      delay_flat = DelayBits'(delay_q[img]);
-      if (cfg_i.wr && image_hit[img]) begin
-        for (int unsigned w = 0; w < NumMaskWords; w++) begin
-          if (mask_word_hit[w]) mask_flat[w*DataWidth+:DataWidth] = wdata;
-        end
-        for (int unsigned w = 0; w < NumDelayWords; w++) begin
-          if (delay_word_hit[w]) delay_flat[w*DataWidth+:DataWidth] = wdata;
-        end
-        mask_d[img]  = mask_flat[NumLines-1:0];
-        delay_d[img] = delay_flat[NumLines*DelayWidth-1:0];
-        for (int unsigned k = 0; k < NumInClasses; k++) begin
-          if (class_word_hit[k]) begin
-            stretch_d[img][k] = wclass.stretch;
-            filter_d[img][k] = wclass.filter_len;
-            threshold_d[img][k] = wclass.stale_threshold;
-          end
-        end
-      end
-    end
+    vt_img_word #(
+        .Width     (Bits),
+        .ResetValue('0)
+    ) u_word (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .write_i  (line_write[w]),
+        .wdata_i  (wdata[Bits-1:0]),
+        .commit_i (cfg_i.commit),
+        .restore_i(cfg_i.restore),
+        .image_o  (image)
+    );
 
-    if (cfg_i.commit) begin
-      mask_d[ImgActive] = mask_q[ImgStaging];
-      delay_d[ImgActive] = delay_q[ImgStaging];
-      stretch_d[ImgActive] = stretch_q[ImgStaging];
-      filter_d[ImgActive] = filter_q[ImgStaging];
-      threshold_d[ImgActive] = threshold_q[ImgStaging];
-      mask_d[ImgLastGood] = mask_q[ImgActive];
-      delay_d[ImgLastGood] = delay_q[ImgActive];
-      stretch_d[ImgLastGood] = stretch_q[ImgActive];
-      filter_d[ImgLastGood] = filter_q[ImgActive];
-      threshold_d[ImgLastGood] = threshold_q[ImgActive];
-    end else if (cfg_i.restore) begin
-      mask_d[ImgActive] = mask_q[ImgLastGood];
-      delay_d[ImgActive] = delay_q[ImgLastGood];
-      stretch_d[ImgActive] = stretch_q[ImgLastGood];
-      filter_d[ImgActive] = filter_q[ImgLastGood];
-      threshold_d[ImgActive] = threshold_q[ImgLastGood];
+    for (genvar img = 0; img < NumImages; img++) begin : gen_image
+      assign line_word[img][w] = word_t'(image[img]);
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mask_q  <= '0;
-      delay_q <= '0;
-      for (int unsigned img = 0; img < NumImages; img++) begin
-        for (int unsigned k = 0; k < NumInClasses; k++) begin
-          stretch_q[img][k] <= DefaultClass.stretch;
-          filter_q[img][k] <= DefaultClass.filter_len;
-          threshold_q[img][k] <= DefaultClass.stale_threshold;
-        end
-      end
-    end else begin
-      mask_q <= mask_d;
-      delay_q <= delay_d;
-      stretch_q <= stretch_d;
-      filter_q <= filter_d;
-      threshold_q <= threshold_d;
+  // Split the regions, and the delays by line
+  for (genvar img = 0; img < NumImages; img++) begin : gen_region
+    assign mask_word[img]   = line_word[img][NumMaskWords-1:0];
+    assign delay_word[img]  = line_word[img][NumLineWords-1:NumMaskWords];
+    assign delay_image[img] = (NumLines * DelayWidth)'(delay_word[img]);
+  end
+
+  // Hold the class words
+  for (genvar k = 0; k < NumInClasses; k++) begin : gen_class
+    assign class_write[k] = (cfg_i.wr && class_word_hit[k]) ? image_hit : '0;
+
+    vt_img_word #(
+        .Width     (ClassBits),
+        .ResetValue(DefaultClassBits)
+    ) u_word (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .write_i  (class_write[k]),
+        .wdata_i  (class_wdata),
+        .commit_i (cfg_i.commit),
+        .restore_i(cfg_i.restore),
+        .image_o  (class_image[k])
+    );
+
+    for (genvar img = 0; img < NumImages; img++) begin : gen_image
+      threshold_t threshold;
+      filter_t    filter;
+      stretch_t   stretch;
+
+      assign {threshold, filter, stretch} = class_image[k][img];
+      assign class_word[img][k] = {11'd0, threshold, 1'b0, filter, stretch};
     end
   end
 
   // Restart channels whose delay the switch changes
   always_comb begin
     for (int unsigned c = 0; c < NumLines; c++) begin
-      restart_o[c] = (cfg_i.commit && delay_q[ImgStaging][c] != delay_q[ImgActive][c]) ||
+      restart_o[c] = (cfg_i.commit && delay_image[ImgStaging][c] != delay_image[ImgActive][c]) ||
                      (!cfg_i.commit && cfg_i.restore &&
-                      delay_q[ImgLastGood][c] != delay_q[ImgActive][c]);
+                      delay_image[ImgLastGood][c] != delay_image[ImgActive][c]);
+    end
+  end
+
+  // Form the active class words of the next tick
+  always_comb begin
+    for (int unsigned k = 0; k < NumInClasses; k++) begin
+      if (cfg_i.commit) begin
+        class_next[k] = class_image[k][ImgStaging];
+      end else if (cfg_i.restore) begin
+        class_next[k] = class_image[k][ImgLastGood];
+      end else if (class_write[k][ImgActive]) begin
+        class_next[k] = class_wdata;
+      end else begin
+        class_next[k] = class_image[k][ImgActive];
+      end
     end
   end
 
   // Drive the datapath from the active image, and its next state for the limits
-  assign mask_o  = mask_q[ImgActive];
-  assign delay_o = delay_q[ImgActive];
+  assign mask_o  = NumLines'(mask_word[ImgActive]);
+  assign delay_o = delay_image[ImgActive];
 
   always_comb begin
     for (int unsigned k = 0; k < NumInClasses; k++) begin
       class_o[k] = '0;
-      class_o[k].stretch = stretch_q[ImgActive][k];
-      class_o[k].filter_len = filter_q[ImgActive][k];
-      class_o[k].stale_threshold = threshold_q[ImgActive][k];
+      {class_o[k].stale_threshold, class_o[k].filter_len, class_o[k].stretch} =
+          class_image[k][ImgActive];
       class_next_o[k] = '0;
-      class_next_o[k].stretch = stretch_d[ImgActive][k];
-      class_next_o[k].filter_len = filter_d[ImgActive][k];
-      class_next_o[k].stale_threshold = threshold_d[ImgActive][k];
-    end
-  end
-
-  // Assemble every word as it reads back
-  word_t [NumImages-1:0][ NumMaskWords-1:0] mask_word;
-  word_t [NumImages-1:0][NumDelayWords-1:0] delay_word;
-  word_t [NumImages-1:0][ NumInClasses-1:0] class_word;
-
-  always_comb begin
-    for (int unsigned img = 0; img < NumImages; img++) begin
-      mask_word[img]  = MaskBits'(mask_q[img]);
-      delay_word[img] = DelayBits'(delay_q[img]);
-      for (int unsigned k = 0; k < NumInClasses; k++) begin
-        class_word[img][k] = {
-          11'd0, threshold_q[img][k], 1'b0, filter_q[img][k], stretch_q[img][k]
-        };
-      end
+      {class_next_o[k].stale_threshold, class_next_o[k].filter_len, class_next_o[k].stretch} =
+          class_next[k];
     end
   end
 
@@ -233,6 +230,6 @@ module vt_in_cfg
   `VT_ASSERT(OneOperation, !(cfg_i.rd && cfg_i.wr))
   `VT_ASSERT(ReadWithoutCheckBits, cfg_rdata_o[CodeWidth-1:DataWidth] == '0)
   `VT_ASSERT(QuietWithoutRead, !$past(cfg_i.rd, CfgReadLatency) |-> cfg_rdata_o == '0)
-  `VT_ASSERT(ImageStaysDefined, !$isunknown({mask_q, delay_q, stretch_q, filter_q, threshold_q}))
+  `VT_ASSERT(ImageStaysDefined, !$isunknown({line_word, class_image}))
 
 endmodule

@@ -387,11 +387,17 @@ class vt_monitor_test extends vt_base_test;
       bit slverr;
       env.wr(env.c("MON_THRESHOLD") + 4 * cls, 40, slverr);
     end
+    // The detector runs at once on the last interval, and again after the next strobe. Its
+    // writes are spread over up to a thousand ticks, so proposals and staging are compared only
+    // after each run has had that long.
     env.reg_wr("MON_CTRL", env.c("MON_DETECT_ENABLE"));
+    env.wait_ticks(1000);
+    env.reg_rd("MON_PROPOSALS", v);
+    env.note($sformatf("%0d mask proposals on the last interval", v));
     env.pps_at(env.tick + 10, 3);
     env.wait_ticks(30);
     read_interval();
-    env.wait_ticks(400);
+    env.wait_ticks(1000);
     env.reg_rd("MON_PROPOSALS", v);
     env.note($sformatf("%0d mask proposals", v));
     env.reg_wr("MON_CTRL", 0);

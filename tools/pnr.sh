@@ -151,12 +151,15 @@ block() {
   local dir=$out/$1 name=$2 top=$3 list=$4 sdc=$5
   if ! synthesize "$dir/synth" "$top" "$list" "$sdc"; then
     result "$name synthesis" fail "see $dir/synth/synth.log"
+    result "$name layout" fail "no netlist"
+    result "$name equivalence" fail "no netlist"
     return 1
   fi
   result "$name synthesis" pass
 
   if ! layout "$dir/flow" "$name" "$top" "$dir/synth/$top.v" "$sdc"; then
     result "$name layout" fail "see $dir/flow/flow.log"
+    result "$name equivalence" fail "no routed netlist"
     return 1
   fi
   local reports=$dir/flow/reports/asap7/$name/base

@@ -240,21 +240,46 @@ The image is an array of 32-bit words at word addresses 0x000 to 0x1FF. Every se
 
 The table and the map are ECC words. They carry seven check bits, which are computed when a word is written into staging and travel with the word when an image is copied.
 
-=============  ====================  ====================================================================
-Word address   Count                 Fields
-=============  ====================  ====================================================================
-0x000          1                     readout: [15:0] window length ``L``, [19:16] busy enables
-0x001          1                     pile-up: [9:0] pre-window ``P``
-0x002          1                     shield: [6:0] CNO threshold
-0x003          1                     menu: [7:0] request mask, [11:8] spare enables of lines 4 to 7
-0x010          4                     class 0 tracker, 1 shield low, 2 shield high, 3 external: [8:0] stretch ``S`` (bits [8:7] are stored but ignored for classes 1 to 3), [10:9] filter length ``F``, [20:12] stale threshold ``H``
-0x020          towers                tower ``t``: [15:0] layer mask (1 masks the pair), [16] OR mode, [19:17] run length ``n``
-0x030          16                    engine ``e``: [15:0] prescale ``N``, [19:16] readout mode, [20] inhibit
-0x040          ceil(lines / 32)      channel ``c`` masked when bit ``c % 32`` of word ``0x040 + c / 32`` is set
-0x080          ceil(lines / 8)       delay of channel ``c`` in bits ``4(c % 8) + 3 : 4(c % 8)`` of word ``0x080 + c / 8``
-0x100          128                   table entry ``w`` in word ``0x100 + w / 2``, bits [15:0] for even ``w`` and [31:16] for odd ``w`` (ECC)
-0x180          towers x ceil(tiles / 32)  tower ``t``, tile ``i`` in bit ``i % 32`` of word ``0x180 + t * ceil(tiles / 32) + i / 32`` (ECC)
-=============  ====================  ====================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Word address
+     - Count
+     - Fields
+   * - 0x000
+     - 1
+     - readout: [15:0] window length ``L``, [19:16] busy enables
+   * - 0x001
+     - 1
+     - pile-up: [9:0] pre-window ``P``
+   * - 0x002
+     - 1
+     - shield: [6:0] CNO threshold
+   * - 0x003
+     - 1
+     - menu: [7:0] request mask, [11:8] spare enables of lines 4 to 7
+   * - 0x010
+     - 4
+     - class 0 tracker, 1 shield low, 2 shield high, 3 external: [8:0] stretch ``S`` (bits [8:7] are stored but ignored for classes 1 to 3), [10:9] filter length ``F``, [20:12] stale threshold ``H``
+   * - 0x020
+     - towers
+     - tower ``t``: [15:0] layer mask (1 masks the pair), [16] OR mode, [19:17] run length ``n``
+   * - 0x030
+     - 16
+     - engine ``e``: [15:0] prescale ``N``, [19:16] readout mode, [20] inhibit
+   * - 0x040
+     - ceil(lines / 32)
+     - channel ``c`` masked when bit ``c % 32`` of word ``0x040 + c / 32`` is set
+   * - 0x080
+     - ceil(lines / 8)
+     - delay of channel ``c`` in bits ``4(c % 8) + 3 : 4(c % 8)`` of word ``0x080 + c / 8``
+   * - 0x100
+     - 128
+     - table entry ``w`` in word ``0x100 + w / 2``, bits [15:0] for even ``w`` and [31:16] for odd ``w`` (ECC)
+   * - 0x180
+     - towers x ceil(tiles / 32)
+     - tower ``t``, tile ``i`` in bit ``i % 32`` of word ``0x180 + t * ceil(tiles / 32) + i / 32`` (ECC)
 
 The mask words span 0x040 to 0x052 and the delay words 0x080 to 0x0C8 in the large build, and 0x040 to 0x044 and 0x080 to 0x090 in the small build. The map spans 0x180 to 0x1AF in the large build and 0x180 to 0x183 in the small build. In all, the image has 308 words in the large build and 182 in the small build, of which 176 and 132 are ECC words.
 
@@ -380,7 +405,7 @@ Offset   Name             Access  Reset         Fields
 0x0F0    IRQ_STATUS       W1C     0             one bit per source, see below
 0x0F4    IRQ_ENABLE       RW      0
 0x100    MON_CTRL         RW      0             [0] noisy-channel detector enable
-0x104    MON_PROPOSALS    RO      0             mask bits set by the detector, saturating
+0x104    MON_PROPOSALS    RO      0             channels proposed by the detector, saturating
 0x110    MON_THRESHOLD    RW      0             four words: tracker, shield low, shield high, external
 0x1000   IMG_STAGING      RW                    512 words, staging image word ``(offset - 0x1000) / 4``
 0x1800   IMG_ACTIVE       RO                    512 words, active image
@@ -447,5 +472,5 @@ A leading edge on aligned tick ``a`` counts in the interval of the first strobe 
 
 You read the last completed interval in the ``MON_LAST`` window and the one before in ``MON_PREV``. Word ``i`` of a window holds channel ``i`` for ``i`` below the number of channels, followed by the 16 engine selection counts and the 16 engine accept counts. Other words read as zero. A read whose access starts after the strobe tick sees the new interval. A channel word read while two strobes fall within two ticks of the read (one strobe for ``MON_PREV``) can return zero, so check ``SNAP_COUNT`` around a set of reads, as for the snapshot registers.
 
-The noisy-channel detector runs once when ``MON_CTRL`` enables it and once after every strobe while it stays enabled, and turning it off stops a run in progress. A run writes one mask bit about every 6 ticks, so it can take up to about a thousand ticks, and a strobe that comes during a run ends it and starts a new one on the new interval. It compares each channel's count in the last completed interval with the threshold of its class, and for every channel above it sets that channel's mask bit in the staging image, in ascending channel order. A threshold of 0 turns the detector off for its class. It never writes the active image, and it waits while staging is locked. Its writes change the staging CRC, so turn it off, or read staging back, before you compute the CRC of an image you are about to arm. ``MON_PROPOSALS`` counts the mask bits it has set.
+The noisy-channel detector runs once when ``MON_CTRL`` enables it and once after every strobe while it stays enabled, and turning it off stops a run in progress. A run writes one mask bit about every 6 ticks, so it can take up to about a thousand ticks, and a strobe that comes during a run ends it and starts a new one on the new interval. It compares each channel's count in the last completed interval with the threshold of its class, and for every channel above it sets that channel's mask bit in the staging image, in ascending channel order. A threshold of 0 turns the detector off for its class. It never writes the active image, and it waits while staging is locked. Its writes change the staging CRC, so turn it off, or read staging back, before you compute the CRC of an image you are about to arm. ``MON_PROPOSALS`` counts the channels it has proposed, including any whose bit was already set.
 

@@ -10,6 +10,8 @@ class vt_base_test extends vt_test;
 
   function int arg(string name, int fallback);
     int v;
+    // Plusarg patterns leave out the leading plus
+    if (name.len() > 0 && name[0] == "+") name = name.substr(1, name.len() - 1);
     if ($value$plusargs({name, "=%d"}, v)) return v;
     return fallback;
   endfunction

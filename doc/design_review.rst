@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second reading of the plan against the requirements added the cases S1 to S5, and writing the specification added F1. Each row gives the failing case, its severity, the fix (or the reason for none) and the test or run that covers it. Test names are those of ``dv/tests.list``. A finding whose test has not landed is marked open.
+The architecture was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second reading of the plan against the requirements added the cases S1 to S5, and writing the specification added F1. Each row gives the failing case, its severity, the fix (or the reason for none) and the test or run that covers it. Test names are those of ``dv/tests.list`` and the proofs those of ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -16,79 +16,79 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A collection window of W ticks let a later primitive (CAL_LO 5 ticks after TKR) complete the condition, so the accept left fewer than 40 ticks after that condition first held.
      - medium
      - No collection window. A request is formed on every tick on which an enabled condition bit rises, and that tick's word is judged. Coincidence comes from alignment delays and stretches.
-     - open
+     - ``tb_latency_large``, ``tb_latency_small``
    * - R2
      - The quiet test required no leading edge between the inputs and request formation, so a channel chattering every few ticks could hold off a switch forever, even under hold.
      - high
      - The quiet test reads only requests in flight and the readout window. After every switch, request ticks D to D+8 are blocked and counted as Config dead time.
-     - open
+     - ``tb_held_commit_large``, formal ``vt_cfg bound``
    * - R3
      - On a natural quiet tick an old-map ROI level still in the shield stages met a new menu setting that made EXTERNAL rise, forming a request that neither image alone would form.
      - medium
      - The post-switch block of 9 request ticks, so the first request after a switch compares two condition words computed wholly under the new image.
-     - open
+     - ``tb_stale_switch_large``, formal ``vt_cfg quiet``
    * - R4
      - Staging could be written by APB or by a monitor proposal while a commit was pending behind a long window, so an image that never passed the CRC was applied.
      - high
      - Staging is locked from arm until the arm fails, a disarm cancels it or the switch is applied. Locked writes complete with ``pslverr``. Only one switch can be pending.
-     - open
+     - ``tb_locked_staging_large``, ``vt_cfg``
    * - R5
      - A scrubber read-modify-write spanning a switch wrote a corrected old word into the new image, and a double error read before a switch could force a fallback over a good image.
      - high
      - A switch drops any scrubber transaction in flight and any result of a read issued before it.
-     - open
+     - ``vt_cfg`` (scrub read 1 to 5 ticks before a switch), ``tb_scrub_large``
    * - R6
      - A double error that stays in active with last-good invalid cancelled every recovery commit, and a commit from a corrupt active could make it last-good.
      - high
      - Sticky double-error flag for active and a valid bit for last-good. Pending switches are cancelled only when the flag is first set and last-good is valid. A commit from a flagged active marks last-good invalid.
-     - open
+     - ``tb_double_error_large``, ``vt_cfg``
    * - R7
      - Restarting every changed channel at a switch erased samples already inside it and counted the blind ticks as live, while counting them would break the 44-tick commit cost.
      - medium
      - Only a delay change restarts a channel, by reading its earlier samples as high, so it reports no edge until its delayed input is seen low. The blind span is treated like a mask and is not dead time.
-     - open
+     - ``tb_delay_change_large``, ``vt_in``
    * - R8
      - Small local rate counters swept through a one-port RAM wrap above about 26 MHz on the noisy channels they must measure.
      - medium
-     - One one-read one-write RAM per bank and local counters that cannot wrap between sweeper visits. The rate monitor is not built yet.
-     - open (monitor not built)
+     - One one-read one-write RAM per bank, eight channels a word, and local counters of 6 bits (4 in the small build) that cannot wrap between sweeper visits every 73 ticks (17 small).
+     - ``vt_mon``, ``vt_mon_small``
    * - R9
      - With a request possible on every tick, 28 requests can be in flight, and a smaller context ring gives a record another request's context.
      - medium
      - A 32-entry context ring behind the one-read one-write RAM wrapper, indexed by request tick.
-     - open
+     - ``tb_consecutive_large``
    * - R10
      - The record-port budget was wrong and not computed for the target case.
      - low
      - Corrected to 0.37% of the port in the target case and 16.7% of ready cycles at the 64-tick window.
-     - open
+     - ``tb_throughput_large``, ``tb_throughput_small`` (port occupancy printed)
    * - S1
      - A tracker stretch of 511 loaded before a switch to a stretch of 20 kept the pair active 200 ticks later, so three-in-a-row held under the new epoch where the new image would not trigger.
      - medium
      - Each line is driven by comparing the age since its last leading edge with the active image's stretch on every tick, so a switch re-evaluates running stretches at once.
-     - open
+     - ``tb_stretch_shrink_large``
    * - S2
      - A rollback restored a last-good word with an undetected double error, in-line decoding flagged it, and a fallback copied the same word again, every few ticks, so triggering stopped.
      - high
      - Every last-good ECC word is read and checked before a rollback or fallback is made pending. An uncorrectable word marks last-good invalid and cancels it, as does last-good turning invalid while the switch is pending.
-     - open
+     - ``vt_cfg`` (rollback over an uncorrectable last-good word)
    * - S3
      - A hold during a 60,000-tick window stopped request formation, so a second particle inside the window was never flagged as pile-up.
      - medium
      - During a hold rises still form pile-up requests, and only their decisions are blocked. The post-switch block forms neither.
-     - open
+     - ``tb_hold_pileup_large``
    * - S4
      - A tile unmasked by a commit had its hit cleared by the old input mask two ticks before the switch, so a proton arriving after the block was accepted under an image that would have vetoed it. A line high when unmasked gave a false edge.
      - medium
      - The mask acts only at the channel's outputs (line, edge and stale), so the stored history never depends on it.
-     - open
+     - ``tb_unmask_veto_large``
    * - S5
      - A PPS 50 ticks after a flywheel strobe overwrote a full second of captured counters before software could read it.
      - medium
-     - Two snapshot sets, last and previous. The third monitor bank is part of the rate monitor, which is not built yet.
-     - open
+     - Two snapshot sets, last and previous, and three rate monitor banks, so the earlier interval stays readable.
+     - ``tb_pps_flywheel_large``, ``vt_mon``
    * - F1
      - The plan filtered each line before its alignment delay. With a delay of 15, a one-tick glitch passed by an old filter length of 1 sat in the delay line and came out as an edge 12 ticks after a switch to a filter length of 3, after the post-switch block.
      - medium
      - The alignment delay comes before the filter, and the filter keeps no state beyond its three samples, so every edge after the block is decided under the new image.
-     - open
+     - ``vt_in`` (filter and delay changes at commits), ``tb_delay_change_large``

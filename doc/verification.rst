@@ -1,0 +1,103 @@
+Verification
+============
+
+The block is checked by a top-level testbench against a transaction-level reference model, by unit testbenches for the wrappers and the three hardest units, by formal proofs of the switch timing and the event streams, and by a table of deliberate one-line RTL faults. The model and the tests were written from ``doc/interface.rst`` and the top-level ports, not from the RTL. Where the two disagreed, the specification decided which side was changed.
+
+Reference model
+---------------
+
+The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing).
+
+Where the specification gives a bound instead of a tick (an injection, the start of a fallback, the scrubber's schedule, the spread of the noisy-channel detector's writes), the model picks a tick inside the bound and the tests keep their checks out of that span. The testbench writes down each comparison it skips.
+
+Top-level testbench
+-------------------
+
+The testbench (``dv/tb``) is class-based. It has seeded generators for straight proton tracks that cross shadowing tiles, gamma-like tracks that start mid-tower, calorimeter backsplash arriving late in the shield, heavy ions, noisy channels and Poisson trigger traffic, an APB driver, PPS and busy drivers, and two stream sinks with a random ``tready``. Inputs change on the falling edge, so every capture tick is exact. Every tick it checks that sequence numbers are contiguous with one message and one record per accept, that no accept falls inside a readout window, the AXI4-Stream and APB rules, and at every snapshot that live plus dead time equals the elapsed ticks. A cycle watchdog ends a hung run. Verilator runs it from a random initial state.
+
+=========================  =====  ==================================================================================
+Test                       Build  What it shows
+=========================  =====  ==================================================================================
+latency                    both   Every accept leaves exactly 40 ticks after the aligned tick of its condition, over random legal settings, every filter length and delay, and across commits (R1)
+throughput                 both   250 kHz Poisson requests, a 960-tick window and a record sink ready on 75% of ticks lose and duplicate nothing, and the port occupancy is reported (R10)
+commits                    both   Random commits under 100 kHz traffic each cost at most 44 Config ticks, and every record matches the image its epoch names (``+COMMITS=1000`` for the full count)
+reset                      both   Reset in mid-traffic and mid-commit, with an APB access and a stream transfer in the first tick after reset
+accounting                 small  Live plus dead equals elapsed at every PPS and flywheel strobe
+backpressure               small  Both streams stalled until the queues fill: accepts stop with Fifo dead time and nothing is dropped
+monitor                    small  Rate counters after every strobe and the noisy-channel detector's staging writes
+corner_commit_accept       large  A commit on the tick of an accept waits for the window
+corner_map_pipeline        large  A tower's map entry changed while its coincidence is in the pipeline
+corner_prescale            large  A prescale count restarts at every switch
+corner_window_edge         large  An accept tick on A + L - 1 is lost and one on A + L is accepted
+corner_stale_switch        large  Levels stretched across a natural switch form no request that neither image would form (R3)
+corner_delay_change        large  A delay change loses exactly the predicted edges while an unchanged channel stays live (R7, F1)
+corner_consecutive         large  Requests on 28 consecutive ticks, and the accepted record carries its own context (R9)
+corner_held_commit         large  Bound 0 with a channel chattering every 2 ticks: the held switch costs at most 44 Config ticks (R2)
+corner_locked_staging      large  Staging writes behind a 65,535-tick window get ``pslverr`` and the applied image is the checked one (R4)
+corner_active_dbe          large  A double-bit upset in the active map during a window falls back to last-good
+corner_double_error        large  A double error in last-good and then in active: rollback refused, records flagged, a commit recovers (R6)
+corner_scrub               large  A single-bit error is scrubbed and counted (R5)
+corner_stretch_shrink      large  A stretch started under the old image ends at the new, shorter length (S1)
+corner_hold_pileup         large  A hold inside a long window still flags in-window pile-up (S3)
+corner_unmask_veto         large  A tile unmasked by the new image vetoes a track right after the block (S4)
+corner_pps_flywheel        large  A PPS just after a flywheel strobe keeps both intervals (S5)
+corner_commands            large  Refused commands leave their error codes, and a rollback then goes through
+=========================  =====  ==================================================================================
+
+Unit testbenches
+----------------
+
+===========================  ==============================================================================================
+Testbench                    What it shows
+===========================  ==============================================================================================
+``dv/unit/wrappers``         FIFO full, empty and back-pressure, the SEC-DED code on every single and double error, both RAMs
+``dv/unit/vt_in``            Random pulses against an independent channel model for every filter, delay and stretch, masks, and delay changes at commits and restores (R7, F1)
+``dv/unit/vt_cfg``           Every command in every state, the races of the specification, bound 0 and the largest bound, reset in every state, the lock, scrubbing across a switch (R5), rollback over a bad last-good word (S2), mask proposals and the monitor registers
+``dv/unit/vt_mon``           Exact counts at the maximum edge rate across strobes a few ticks apart (R8, S5), saturation and the detector
+===========================  ==============================================================================================
+
+Formal proofs
+-------------
+
+``make formal`` proves, with SymbiYosys, what simulation reaches least easily. A proof that fails, is undecided or takes longer than 5 minutes fails the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 62 12 12
+
+   * - Proof
+     - Property
+     - Engine
+     - Depth
+   * - vt_cfg quiet
+     - A commit or restore comes only on a tick with the menu and window busy flags low, and the post-switch block covers that tick and the 8 after it
+     - PDR
+     - unbounded
+   * - vt_cfg bound
+     - A pending switch is made no later than B + 29 + W ticks after it starts, where W is the longest window run since then
+     - k-induction
+     - unbounded
+   * - vt_evt prove
+     - The k-th message and the k-th record carry sequence number k, ``tlast`` marks the last beat, neither queue overflows, and a held entry completes within 2 or 8 ready ticks (small build)
+     - k-induction
+     - unbounded
+   * - vt_evt large
+     - The same on the large build
+     - k-induction
+     - unbounded
+   * - vt_evt cover
+     - A record is delivered, the queues fill and an accept meets a done strobe
+     - BMC
+     - 16
+
+The vt_cfg proofs assume that the menu's busy flag falls once formation has been stopped for 28 ticks, and that a window opens only if formation was stopped for fewer than 29 ticks before. They take bounds up to 3 and windows up to 63 ticks, and leave every other input free, mask proposals included. The SEC-DED decoder inside vt_cfg is cut out and its outputs left free. The vt_evt proofs assume that accepts come only while ``fifo_full_o`` is low and never inside a window. ``formal/run --slow`` also shows that the bound is tight: a switch at B + 29 + W is found. The same properties are written as concurrent assertions in ``formal/*_check.sv``, which ``formal/sva.f`` binds into a simulation.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn with ``shuf`` across the units by ``dv/mutants/mutants draw``, half of them in control logic. These are deliberate test bugs. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill.
+
+Coverage
+--------
+
+``make coverage`` builds every test with Verilator's line and user coverage, merges the runs and reports the lines and branches of every RTL file and the cover points (covergroups of the testbench and ``VT_COVER`` properties of the RTL). The target is 90% of lines and branches and every cover point. Exclusions need a line with its reason in ``dv/coverage_waivers.txt``, which is empty.

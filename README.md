@@ -1,0 +1,59 @@
+# Vulpecula-TRG
+
+Vulpecula-TRG is the first-level trigger block of a pair-conversion gamma-ray telescope. It samples 584 discriminator lines (16 tracker towers of 12 layer pairs, a 96-tile anticoincidence shield and 8 external lines), forms a three-in-a-row tracker coincidence in every tower, applies a region-of-interest veto through a reloadable tile geometry map, and decides through a menu of 16 engines whether to accept. Every accept leaves on `trig_accept_o` exactly 40 ticks (at 480 MHz) after the tick on which its condition first held. Each accept produces an accept message at once and, when its readout window closes, an eight-beat summary record, both on 64-bit AXI4-Stream ports. Configuration is written through APB4 into a staging image, checked by CRC-32 and switched in only on a quiet tick, so every event is judged by one image and the record's epoch names it.
+
+A small build (4 towers of 8 layer pairs, 32 tiles, 136 lines) comes from the same RTL, selected by `rtl/vt_small.f`.
+
+```
+ trk_i ─┐                    ┌─> vt_trk ── towers, first pairs ──┐
+ acd_*  ┼─> vt_in ── lines ──┼─> vt_acd ── shadow, tiles, CNO ───┼─> vt_menu ── decision ──> vt_ro ──> trig_accept_o
+ ext_i ─┘   edges, stale  │  └── external lines ─────────────────┘   requests,     │          │ dead-time counters
+                          │                                           table,        │          v
+                          └─> vt_mon (rates, noisy channels)         engines       │   vt_pu ──> vt_evt ──> acc_*, rec_*
+ pps_i ───> vt_time (tick counter, PPS capture, strobe) ──> vt_ro, vt_mon           │
+ fe_busy_i ─────────────────────────────────────────────────────────────────────────┘
+ APB ─────> vt_regs <──> vt_cfg ══ config bus: staging, active, last-good images ══ vt_in, vt_trk, vt_acd, vt_menu, vt_ro, vt_pu
+```
+
+## Features
+
+- Channel conditioning: two-flop synchronizers, alignment delay of 0 to 15 ticks, a glitch filter of 1 to 3 ticks with fixed latency, output mask, leading edges, stretch by age comparison (tracker up to 511 ticks, shield and external up to 127) and stale flags.
+- Tracker n-in-a-row (n from 2 to 4) with an AND or OR pair condition and per-layer masks, and the first triggering pair of every tower.
+- Shield geometry map with SEC-DED on every word, decoded in line every tick, ROI veto, CNO tag and multiplicity.
+- A 256-entry engine table with SEC-DED, 16 engines with prescaler, readout mode and inhibit, and fixed priority.
+- An accept stage with five tick classes (window, busy, FIFO, config, live), a readout window of 64 to 65,535 ticks, and exact live and dead-time accounting in two snapshot sets.
+- Pile-up flags: pre-window, in-window with a count, late tiles and stale layers.
+- Accept messages and records with contiguous sequence numbers and queue space reserved at the accept.
+- Safe reconfiguration: CRC-checked staging, arm, keyed commit, rollback over a checked last-good image, a quiet-tick switch with bound and hold, epoch, scrubber, double-error fallback and error injection.
+- A rate monitor with per-channel and per-engine counters in three banks, and a noisy-channel detector that writes mask bits into staging only.
+- An APB4 register block with interrupts, and the C register header `sw/vt_regs.h`.
+
+The ports, the image layout, the registers and every rule that the tests check are specified in `doc/interface.rst`. The review findings and the tests that cover them are in `doc/design_review.rst`, and the testbench, proofs and mutants are described in `doc/verification.rst`.
+
+## Running
+
+```
+make lint test elab mutants
+```
+
+This is the command that CI runs through `.ci/run`, together with `make formal` and `make coverage`. Set `JOBS` to run tests and mutants side by side. `make synth` synthesizes the large build at the slow corner, and `make pnr` takes the small build and the largest units of the large build through place and route. The tools that run each step, and their versions, are listed in `tools/README.rst`.
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | the RTL, one module per file, and the file lists of both builds |
+| `rtl/asap7/` | simulation models of the ASAP7 register-file macros that the RAM wrapper uses |
+| `sw/` | the register header |
+| `dv/` | the reference model, the top-level and unit testbenches, the test list and the mutant table |
+| `formal/` | the SymbiYosys proofs and their simulation checkers |
+| `syn/` | timing constraints and layout settings |
+| `doc/` | the specification, the design review and the verification notes |
+| `tools/` | the make include and scripts that call the team's tools |
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+
+## Known issues
+
+- The top-level `reset` test fails under the team's simulator (`make test SIM=poppy`) on the RTL assertion `LocalWithoutWait` in `vt_regs`, after the block answers an access whose setup phase fell in reset. It passes under Verilator. The cause is not found yet.

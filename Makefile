@@ -9,6 +9,7 @@ BUILDS := large small
 SIM ?= verilator
 TEST_OPT ?= -O2
 JOBS ?= 2
+PNR_UNITS ?= vt_in vt_menu vt_acd vt_mon vt_evt
 SYNTH_TOP ?= vt_top
 MACRO_MODELS := $(sort $(wildcard rtl/asap7/*.sv))
 
@@ -23,7 +24,7 @@ TOPS_OF_LIST = if grep -qx 'rtl/vt_top.sv' "$$list"; then tops=vt_top; else \
 VERILATOR_LINT = verilator --lint-only -Wall lint/verilator.vlt
 SLANG_LINT = slang -q -Wextra -Werror -f lint/slang.f
 
-.PHONY: help lint test elab synth mutants formal coverage clean
+.PHONY: help lint test elab synth mutants formal coverage pnr clean
 
 help:
 	@echo "make lint      Verilator -Wall and slang on both builds"
@@ -33,6 +34,7 @@ help:
 	@echo "make mutants   run the mutant table against its tests"
 	@echo "make formal    proofs of the switch timing and the event streams"
 	@echo "make coverage  RTL line, branch and cover point coverage of every test (90%)"
+	@echo "make pnr       layout, equivalence and netlist runs (small build whole, large build by unit)"
 
 lint:
 	@mkdir -p $(BUILD_DIR)/lint
@@ -86,6 +88,12 @@ formal:
 coverage:
 	@dv/coverage --opt=$(TEST_OPT) --jobs $(JOBS) --work $(BUILD_DIR)/coverage
 
+pnr:
+	@status=0; \
+	$(PNR_CMD) $(BUILD_DIR)/pnr small || status=1; \
+	$(PNR_CMD) $(BUILD_DIR)/pnr large $(PNR_UNITS) || status=1; \
+	exit $$status
+
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/test-* $(BUILD_DIR)/elab \
-	  $(BUILD_DIR)/synth $(BUILD_DIR)/mutants $(BUILD_DIR)/formal $(BUILD_DIR)/coverage
+	  $(BUILD_DIR)/synth $(BUILD_DIR)/mutants $(BUILD_DIR)/formal $(BUILD_DIR)/coverage $(BUILD_DIR)/pnr

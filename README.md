@@ -53,7 +53,25 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
+| Latency from the aligned tick of the condition to `trig_accept_o` | exactly 40 ticks in both builds | 40 ticks on every accept, both builds, over random legal settings and across commits | `make test` (`tb_latency_large`, `tb_latency_small`) |
+| Throughput at 250 kHz Poisson, 2 µs window, record sink ready 75% | no record lost or duplicated | none lost or duplicated; the record port carries beats on 0.3% of ticks | `make test` (`tb_throughput_large`, `tb_throughput_small`) |
+| Commit cost | at most 44 dead ticks per commit | at most 44 Config ticks on each of 1,000 random commits under 100 kHz traffic in the small build and 10 in the large build; 37 for a commit held behind a chattering channel | `make test` (`tb_commits1000_small`, `tb_commits_large`, `tb_held_commit_large`) |
+| Records judged by the image their epoch names | every record over 1,000 commits | every record of the 1,000-commit run matches the model's prediction from that image | `make test` (`tb_commits1000_small`) |
+| Accounting | live plus dead equals elapsed at every PPS | exact at every snapshot that the tests read | `make test` (`tb_accounting_small` and every snapshot check) |
+| Clock of the large build, slow corner | 480 MHz (2,083 ps) | +365 ps setup without wires, +14 ps in synthesis's estimate with wires; hold -13 ps before clock-tree synthesis | `make synth` |
+| Size of the large build | | 327,110 cells, 80,386 of them registers, 59,368 µm² | `make synth` |
+| Small build, place and route whole | routed, no router DRC, no negative slack at WC and BC | 242,810 cells, all 243,871 nets routed, 0 DRC, WC setup +296 ps, BC hold +15 ps, routed netlist equivalent to the RTL, netlist leaves reset with every control output known and passes `latency` | `make pnr` |
+| Large build, units placed from one config | the same per unit | vt_in, vt_menu, vt_acd and vt_evt routed with 0 DRC and positive slack at both corners and proved equivalent; vt_mon not routed (see known issues) | `make pnr` |
+| Proofs | proved | 5 of 5: switch only on a quiet tick, switch within its bound, no record or message lost or duplicated (small and large), with a cover trace | `make formal` |
+| Mutants | every row killed, at most 2 waived | 28 killed, 2 waived with their reasons | `make mutants` |
 
 ## Known issues
 
-- The top-level `reset` test fails under the team's simulator (`make test SIM=poppy`) on the RTL assertion `LocalWithoutWait` in `vt_regs`, after the block answers an access whose setup phase fell in reset. It passes under Verilator. The cause is not found yet.
+- The rate monitor (vt_mon) does not route in the large build's unit layout: the router leaves 1,864 violations around its 12 register-file macros, which the automatic placer packs into the top rows. It needs a floorplan (macro placement, utilization or halo), which has not been tried.
+- The large build's units were placed from RTL a few commits older than main (before the shared image word), and the layout of every unit has to be run again on the current RTL. `make pnr` as a whole has not yet run end to end in one go.
+- Hold repair after layout adds many buffers, because the constraints apply the 50 ps clock uncertainty to hold as well as setup.
+- The CRC update in vt_cfg is the critical path of the large build and meets the clock by only 14 ps in synthesis's estimate with wires. A pipeline stage there would add one tick to the arm walk and change its specified timing.
+- The top-level `reset` test fails under the team's simulator (`make test SIM=poppy`) on the RTL assertion `LocalWithoutWait` in `vt_regs` when reset is asserted in mid-transfer. It passes under Verilator. The cause is not found yet.
+- `irq_o` is checked only for being low in reset. The interrupt sources are checked through `IRQ_STATUS` reads against the model, not tick by tick at the pin.
+- Where the specification bounds a time instead of fixing it (the end of an injection, the start of a fallback, the scrubber's schedule, the spread of the noisy-channel detector's writes), the tests do not compare register reads inside that span.
+- CI takes longer than its half-hour aim on a two-core machine, because most of its time goes into building the simulation models. It uses every core it finds.

@@ -71,7 +71,6 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 - The large build's units were placed from RTL a few commits older than main (before the shared image word), and the layout of every unit has to be run again on the current RTL. `make pnr` as a whole has not yet run end to end in one go.
 - Hold repair after layout adds many buffers, because the constraints apply the 50 ps clock uncertainty to hold as well as setup.
 - The CRC update in vt_cfg is the critical path of the large build and meets the clock by only 14 ps in synthesis's estimate with wires. A pipeline stage there would add one tick to the arm walk and change its specified timing.
-- The top-level `reset` test fails under the team's simulator (`make test SIM=poppy`) on the RTL assertion `LocalWithoutWait` in `vt_regs` when reset is asserted in mid-transfer. It passes under Verilator. The cause is not found yet.
 - `irq_o` is checked only for being low in reset. The interrupt sources are checked through `IRQ_STATUS` reads against the model, not tick by tick at the pin.
 - Where the specification bounds a time instead of fixing it (the end of an injection, the start of a fallback, the scrubber's schedule, the spread of the noisy-channel detector's writes), the tests do not compare register reads inside that span.
 - CI takes longer than its half-hour aim on a two-core machine, because most of its time goes into building the simulation models. It uses every core it finds.

@@ -64,9 +64,12 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 | Large build, units placed from one config | the same per unit | vt_in, vt_menu, vt_acd and vt_evt routed with 0 DRC and positive slack at both corners and proved equivalent; vt_mon not routed (see known issues) | `make pnr` |
 | Proofs | proved | 5 of 5: switch only on a quiet tick, switch within its bound, no record or message lost or duplicated (small and large), with a cover trace | `make formal` |
 | Mutants | every row killed, at most 2 waived | 28 killed, 2 waived with their reasons | `make mutants` |
+| Coverage of the RTL | 90% of lines and branches, every cover point | 98.2% of lines (1,826 of 1,860), 97.5% of branches (474 of 486), 116 of 121 cover points, no exclusions | `make coverage` |
+| CI | | 79 checks passed in 39 minutes on this 8-core machine | `.ci/run` |
 
 ## Known issues
 
+- Five cover points are not reached, so `make coverage` fails its target and CI reports it without failing: a single-bit and a double-bit error in a looked-up table word, an injection restarted by a switch between its read and its write, the carry into the high half of the tick counter (2^32 ticks, about 9 s), and the cross of TKR low with ROI high in the accept messages.
 - The rate monitor (vt_mon) does not route in the large build's unit layout: the router leaves 1,864 violations around its 12 register-file macros, which the automatic placer packs into the top rows. It needs a floorplan (macro placement, utilization or halo), which has not been tried.
 - The large build's units were placed from RTL a few commits older than main (before the shared image word), and the layout of every unit has to be run again on the current RTL. `make pnr` as a whole has not yet run end to end in one go.
 - Hold repair after layout adds many buffers, because the constraints apply the 50 ps clock uncertainty to hold as well as setup.

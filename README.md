@@ -69,7 +69,7 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Known issues
 
-- Five cover points are not reached, so `make coverage` fails its target and CI reports it without failing: a single-bit and a double-bit error in a looked-up table word, an injection restarted by a switch between its read and its write, the carry into the high half of the tick counter (2^32 ticks, about 9 s), and the cross of TKR low with ROI high in the accept messages.
+- Five cover points are not reached, so `make coverage` fails its target and CI reports it without failing: a single-bit and a double-bit error in a looked-up table word, an injection restarted by a switch between its read and its write, the carry into the high half of the tick counter (2^32 ticks, about 9 s), and the cross of TKR low with ROI high in the accept messages, which cannot occur because ROI needs a triggering tower, and which the covergroup should leave out.
 - The rate monitor (vt_mon) does not route in the large build's unit layout: the router leaves 1,864 violations around its 12 register-file macros, which the automatic placer packs into the top rows. It needs a floorplan (macro placement, utilization or halo), which has not been tried.
 - The large build's units were placed from RTL a few commits older than main (before the shared image word), and the layout of every unit has to be run again on the current RTL. `make pnr` as a whole has not yet run end to end in one go.
 - Hold repair after layout adds many buffers, because the constraints apply the 50 ps clock uncertainty to hold as well as setup.

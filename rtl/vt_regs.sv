@@ -490,7 +490,8 @@ module vt_regs
   `VT_ASSERT(ReadyOnlyInAccess, pready_o |-> access)
   // Take the setup from a tick out of reset only. The disable condition reads the reset as it is
   // after the releasing edge, so a setup seen in the last reset tick would otherwise be checked.
-  `VT_ASSERT(LocalWithoutWait, (rst_ni && setup && (is_local || !(is_window || is_monitor))) |=> pready_o)
+  `VT_ASSERT(LocalWithoutWait,
+             (rst_ni && setup && (is_local || !(is_window || is_monitor))) |=> pready_o)
   `VT_ASSERT(MonitorAfterFiveWaits, mon_rd_req_o |-> ##5 (mon_rd_ready_i && pready_o))
   `VT_ASSERT(MonitorRequestWaits, mon_rd_req_o |-> mon_wait_q)
   `VT_ASSERT(MonitorOneAtATime, (mon_wait_q && !mon_rd_ready_i) |=> !mon_rd_req_o)

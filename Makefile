@@ -23,11 +23,12 @@ TOPS_OF_LIST = if grep -qx 'rtl/vt_top.sv' "$$list"; then tops=vt_top; else \
 
 VERILATOR_LINT = verilator --lint-only -Wall lint/verilator.vlt
 SLANG_LINT = slang -q -Wextra -Werror -f lint/slang.f
+FORMAT_CHECK = verible-verilog-format --verify --inplace
 
 .PHONY: help lint test elab synth mutants formal coverage pnr clean
 
 help:
-	@echo "make lint      Verilator -Wall and slang on both builds"
+	@echo "make lint      format check, Verilator -Wall and slang on both builds"
 	@echo "make test      run dv/tests.list (SIM=verilator, or the team simulator by name)"
 	@echo "make elab      design rule check of both builds at elaboration"
 	@echo "make synth     synthesis of the large build at the slow corner"
@@ -39,6 +40,12 @@ help:
 lint:
 	@mkdir -p $(BUILD_DIR)/lint
 	@passed=0; failed=0; \
+	if $(FORMAT_CHECK) rtl/*.sv rtl/asap7/*.sv > $(BUILD_DIR)/lint/format.log 2>&1; then \
+	  echo "format: clean"; passed=$$((passed + 1)); \
+	else \
+	  echo "format: FAILED, these files need verible-verilog-format"; cat $(BUILD_DIR)/lint/format.log; \
+	  failed=$$((failed + 1)); \
+	fi; \
 	for build in $(BUILDS); do \
 	  list=rtl/vt_$$build.f; $(call TOPS_OF_LIST); \
 	  for top in $$tops; do \

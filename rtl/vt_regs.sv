@@ -71,6 +71,7 @@ module vt_regs
 );
 
   localparam logic [DataWidth-1:0] IdValue = 32'h5654_4731;
+  localparam logic [DataWidth-1:0] VersionValue = {16'h0000, 8'd1, 8'd0};
   localparam logic [DataWidth-1:0] BuildValue = {
     8'(NumExt), 8'(NumTiles), 8'(NumPairs), 8'(NumTowers)
   };
@@ -88,6 +89,7 @@ module vt_regs
   typedef enum logic [WordWidth-1:0] {
     RegId           = 7'h00,
     RegBuild        = 7'h01,
+    RegVersion      = 7'h02,
     RegCfgCmd       = 7'h04,
     RegCfgKey       = 7'h05,
     RegCfgCrc       = 7'h06,
@@ -231,6 +233,10 @@ module vt_regs
         RegBuild: begin
           read_only  = 1'b1;
           read_value = BuildValue;
+        end
+        RegVersion: begin
+          read_only  = 1'b1;
+          read_value = VersionValue;
         end
         RegCfgCmd, RegCfgKey: begin
           write_only = 1'b1;

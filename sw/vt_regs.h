@@ -29,6 +29,7 @@
 /* Local registers, byte offsets */
 #define VT_REG_ID 0x000u
 #define VT_REG_BUILD 0x004u
+#define VT_REG_VERSION 0x008u
 #define VT_REG_CFG_CMD 0x010u
 #define VT_REG_CFG_KEY 0x014u
 #define VT_REG_CFG_CRC 0x018u
@@ -72,10 +73,16 @@
 
 /* Reset values */
 #define VT_ID_VALUE 0x56544731u
+#define VT_VERSION_VALUE 0x00000100u
 #define VT_CFG_BOUND_RESET 0x400u
 #define VT_CFG_STATUS_RESET 0x10u
 #define VT_SCRUB_CTRL_RESET 0x1u
 #define VT_FLY_PERIOD_RESET 480000480u
+
+/* VERSION, release 1.0 */
+#define VT_VERSION_MINOR_SHIFT 0u
+#define VT_VERSION_MAJOR_SHIFT 8u
+#define VT_VERSION_FIELD_MASK 0xFFu
 
 /* BUILD */
 #define VT_BUILD_TOWERS_SHIFT 0u

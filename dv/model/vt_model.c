@@ -1332,6 +1332,7 @@ static int local_value(unsigned addr, uint32_t *data)
     switch (addr) {
     case VT_REG_ID: *data = VT_ID_VALUE; break;
     case VT_REG_BUILD: *data = m.b.build_register; break;
+    case VT_REG_VERSION: *data = VT_VERSION_VALUE; break;
     case VT_REG_CFG_CMD: break;
     case VT_REG_CFG_KEY: break;
     case VT_REG_CFG_CRC: *data = m.cfg_crc; break;

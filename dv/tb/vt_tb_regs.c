@@ -19,6 +19,7 @@ static const struct vt_tb_named vt_tb_table[] = {
     /* local registers */
     {"ID", VT_REG_ID},
     {"BUILD", VT_REG_BUILD},
+    {"VERSION", VT_REG_VERSION},
     {"CFG_CMD", VT_REG_CFG_CMD},
     {"CFG_KEY", VT_REG_CFG_KEY},
     {"CFG_CRC", VT_REG_CFG_CRC},

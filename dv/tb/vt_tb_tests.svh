@@ -272,6 +272,10 @@ class vt_reset_test extends vt_base_test;
     while (!t.done) @(env.tick_ev);
     // the setup phase fell in reset, so the access is answered on tick 1
     if (t.tick != 1) env.err($sformatf("first access landed on tick %0d", t.tick));
+
+    // Read the release number
+    t = env.post(0, env.c("VERSION"), 0);
+    while (!t.done) @(env.tick_ev);
   endtask
 
   task run();

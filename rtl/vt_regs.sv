@@ -443,6 +443,21 @@ module vt_regs
     end
   end
 
+  // Delay the strobe events
+  // The configuration unit's events arrive one tick after their own tick, so the strobes are
+  // held one tick too and every source sets its status bit two ticks after its event.
+  logic strobe_event_q, flywheel_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobe_event_q   <= 1'b0;
+      flywheel_event_q <= 1'b0;
+    end else begin
+      strobe_event_q   <= strobe_i;
+      flywheel_event_q <= flywheel_strobe_i;
+    end
+  end
+
   // Interrupt status
   // A new event wins over a clear on the same tick.
   logic [NumIrq-1:0] irq_set, irq_clear;
@@ -450,8 +465,8 @@ module vt_regs
   always_comb begin
     irq_set = '0;
     irq_set[NumCfgIrq-1:0] = cfg_irq_i;
-    irq_set[IrqStrobe] = strobe_i;
-    irq_set[IrqFlywheel] = flywheel_strobe_i;
+    irq_set[IrqStrobe] = strobe_event_q;
+    irq_set[IrqFlywheel] = flywheel_event_q;
     irq_clear = (write_now && local_word_q == RegIrqStatus) ? pwdata_i[NumIrq-1:0] : '0;
     irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
   end

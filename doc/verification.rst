@@ -42,6 +42,8 @@ corner_hold_pileup         large  A hold inside a long window still flags in-win
 corner_unmask_veto         large  A tile unmasked by the new image vetoes a track right after the block (S4)
 corner_pps_flywheel        large  A PPS just after a flywheel strobe keeps both intervals (S5)
 corner_commands            large  Refused commands leave their error codes, and a rollback then goes through
+corner_table_single        both   A single-bit error in the table word of a request is corrected in line, stays while the scrubber is off, and is then scrubbed and counted once
+corner_table_double        both   A double-bit error in the table word of a request: the stored entry selects the engine, the record is flagged, and the fallback lands when the window closes
 =========================  =====  ==================================================================================
 
 Unit testbenches

@@ -439,6 +439,8 @@ class vt_corner_test extends vt_base_test;
       "corner_unmask_veto": unmask_veto();
       "corner_pps_flywheel": pps_after_flywheel();
       "corner_commands": refused_commands();
+      "corner_table_single": table_single();
+      "corner_table_double": table_double();
       default: env.err({"no corner named ", name});
     endcase
     env.drain();
@@ -928,6 +930,132 @@ class vt_corner_test extends vt_base_test;
     env.loose = 0;
     read_status_expect("rollback over an upset last-good word", "CFG_STATUS_ERROR", 8);
     read_status_expect("rollback over an upset last-good word", "CFG_STATUS_LG_VALID", 0);
+  endtask
+
+  // Table image for the TKR word: entry 1 holds engines 0 and 2, each engine with its own mode
+  function vt_image table_image(int window, int mode_base);
+    vt_image img = plain_image(window, 8'h01);
+    img.set_entry(1 << CondTkr, 16'h0005);
+    for (int e = 0; e < 3; e++) img.set_engine(e, 0, mode_base + 3 * e, 0);
+    return img;
+  endfunction
+
+  // Engine, mode, epoch and ECC flag of the record of the last accept
+  function void expect_record(string what, int engine, int mode, int epoch, bit ecc);
+    bit [63:0] head = env.last_rec[64+:64];
+    if (env.rec.items != env.accepts) env.err($sformatf("%s: %0d records for %0d accepts", what, env.rec.items, env.accepts));
+    if (head[31:0] != 32'(env.accepts - 1) || head[51:48] != 4'(engine) || head[55:52] != 4'(mode) ||
+        head[47:32] != 16'(epoch) || env.last_rec[128+25] != ecc)
+      env.err($sformatf("%s: record %0d engine %0d mode %0d epoch %0d ECC %b, expected engine %0d mode %0d epoch %0d ECC %b",
+                        what, head[31:0], head[51:48], head[55:52], head[47:32], env.last_rec[128+25], engine, mode,
+                        epoch, ecc));
+  endfunction
+
+  task expect_irq(string what, string name, bit value);
+    bit [31:0] v;
+    env.reg_rd("IRQ_STATUS", v);
+    if (((v & env.c(name)) != 0) != value) env.err($sformatf("%s: %s is %b, expected %b", what, name, !value, value));
+  endtask
+
+  // Single-bit error in the table word of a TKR request: corrected in line, then scrubbed once
+  task table_single();
+    vt_image img = table_image(200, 1);
+    int table_word = 'h100 + (1 << CondTkr) / 2;
+    bit [31:0] upset = 32'h0001_0000;
+    bit [31:0] v;
+    longint a;
+    int e0;
+    env.configure(img);
+    env.epoch(e0);
+
+    // Turn the scrubber off, so the error stays until the request reads it
+    env.reg_wr("SCRUB_CTRL", 0);
+    env.reg_wr("IRQ_STATUS", env.c("IRQ_ALL"));
+    env.note("single-bit error in the TKR entry, engine 0 cleared in the stored word");
+    inject(env.c("IMAGE_ACTIVE"), table_word, upset, 7'h0);
+    env.wait_ticks(20);
+    env.rd(env.c("IMG_ACTIVE") + 4 * table_word, v);
+    if (v != (img.word[table_word] ^ upset)) env.err($sformatf("upset table word reads %h", v));
+
+    // Request on the upset word: engine 0 from the corrected entry, no flag
+    env.strict_accepts = 1;
+    a = env.probe_tower(0, env.tick + 10);
+    env.wait_tick(a + img.window() + 20);
+    expect_record("request on a single-bit error", 0, 1, e0, 0);
+    read_status_expect("request on a single-bit error", "CFG_STATUS_ACTIVE_DBE", 0);
+    expect_irq("request on a single-bit error", "IRQ_ACTIVE_ECC", 0);
+    env.reg_rd("SCRUB_STATUS", v);
+    env.rd(env.c("IMG_ACTIVE") + 4 * table_word, v);
+    if (v != (img.word[table_word] ^ upset)) env.err("table word changed with the scrubber off");
+
+    // Turn the scrubber on: the word is written back corrected and counted once
+    env.note("scrubber on");
+    env.reg_wr("SCRUB_CTRL", 1);
+    env.wait_ticks(2000);
+    env.reg_rd("SCRUB_STATUS", v);
+    if ((v & env.c("SCRUB_FIXED")) != 1 || (v & env.c("SCRUB_FAILED")) != 0)
+      env.err($sformatf("SCRUB_STATUS %h after one single-bit error", v));
+    expect_irq("scrubbed table word", "IRQ_SCRUB_FIX", 1);
+    env.rd(env.c("IMG_ACTIVE") + 4 * table_word, v);
+    if (v != img.word[table_word]) env.err($sformatf("scrubbed table word reads %h, written %h", v, img.word[table_word]));
+
+    a = env.probe_tower(Towers - 1, env.tick + 10);
+    env.wait_tick(a + img.window() + 20);
+    expect_record("request after the scrub", 0, 1, e0, 0);
+  endtask
+
+  // Double-bit error in the table word of a TKR request: data as stored, flag, fallback
+  task table_double();
+    vt_image good = table_image(400, 2);
+    vt_image img = table_image(400, 1);
+    int table_word = 'h100 + (1 << CondTkr) / 2;
+    bit [31:0] upset = 32'h0003_0000;
+    bit [31:0] v;
+    longint a;
+    int e0;
+    env.configure(good);
+    env.configure(img);
+    env.epoch(e0);
+    read_status_expect("two commits", "CFG_STATUS_LG_VALID", 1);
+
+    // Turn the scrubber off, so the request is the first to read the error
+    env.reg_wr("SCRUB_CTRL", 0);
+    env.reg_wr("IRQ_STATUS", env.c("IRQ_ALL"));
+    env.note("double-bit error in the TKR entry, engines 0 and 2 become 1 and 2");
+    inject(env.c("IMAGE_ACTIVE"), table_word, upset, 7'h0);
+    env.wait_ticks(20);
+    read_status_expect("double-bit error before a request", "CFG_STATUS_ACTIVE_DBE", 0);
+
+    // Request on the upset word: engine 1 from the stored entry, flagged
+    env.strict_accepts = 1;
+    a = env.probe_tower(0, env.tick + 10);
+
+    // The fallback is checked and pending inside the window, so the switch lands on A + L
+    env.wait_tick(a + 30);
+    read_status_expect("request on a double-bit error", "CFG_STATUS_ACTIVE_DBE", 1);
+    read_status_expect("request on a double-bit error", "CFG_STATUS_VERIFYING", 1);
+    expect_irq("request on a double-bit error", "IRQ_ACTIVE_ECC", 1);
+    env.wait_tick(a + img.window() - 150);
+    read_status_expect("fallback behind the window", "CFG_STATUS_PENDING", 1);
+    env.wait_switch(e0);
+    env.take(env.lastgood);
+    env.note($sformatf("fallback to epoch %0d", env.epoch_seen));
+    if (env.epoch_seen != e0 + 1) env.err($sformatf("epoch %0d after the fallback, expected %0d", env.epoch_seen, e0 + 1));
+    read_status_expect("after the fallback", "CFG_STATUS_ACTIVE_DBE", 0);
+    read_status_expect("after the fallback", "CFG_STATUS_LG_VALID", 1);
+    expect_irq("after the fallback", "IRQ_FALLBACK", 1);
+    expect_irq("after the fallback", "IRQ_SWITCH", 1);
+    env.reg_rd("SCRUB_STATUS", v);
+    env.wait_tick(a + img.window() + 20);
+    expect_record("request on a double-bit error", 1, 4, e0, 1);
+    env.rd(env.c("IMG_ACTIVE") + 4 * table_word, v);
+    if (v != good.word[table_word]) env.err($sformatf("table word after the fallback reads %h", v));
+
+    // Request under the restored image: engine 0, no flag
+    env.wait_ticks(50);
+    a = env.probe_tower(Towers - 1, env.tick + 10);
+    env.wait_tick(a + good.window() + 20);
+    expect_record("request after the fallback", 0, 2, e0 + 1, 0);
   endtask
 
   // A PPS right after a flywheel strobe keeps both intervals

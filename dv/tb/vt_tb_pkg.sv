@@ -465,7 +465,12 @@ package vt_tb_pkg;
       cp_external: coverpoint cov_cond[CondExternal];
       cp_engine: coverpoint cov_engine;
       cp_mode: coverpoint cov_mode;
-      x_tkr_roi: cross cp_tkr, cp_roi;
+      // ROI needs a triggering tower, so ROI without TKR has no bin
+      cp_tkr_roi: coverpoint cov_cond[CondRoi:CondTkr] {
+        bins neither = {2'b00};
+        bins tkr = {2'b01};
+        bins tkr_roi = {2'b11};
+      }
     endgroup
 
     covergroup cg_cmd;

@@ -41,7 +41,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A double error that stays in active with last-good invalid cancelled every recovery commit, and a commit from a corrupt active could make it last-good.
      - high
      - Sticky double-error flag for active and a valid bit for last-good. Pending switches are cancelled only when the flag is first set and last-good is valid. A commit from a flagged active marks last-good invalid.
-     - ``tb_double_error_large``, ``vt_cfg``
+     - ``tb_double_error_large``, ``tb_table_double_large``, ``vt_cfg``
    * - R7
      - Restarting every changed channel at a switch erased samples already inside it and counted the blind ticks as live, while counting them would break the 44-tick commit cost.
      - medium

@@ -932,7 +932,7 @@ class vt_corner_test extends vt_base_test;
     read_status_expect("rollback over an upset last-good word", "CFG_STATUS_LG_VALID", 0);
   endtask
 
-  // Table image for the TKR word: entry 1 holds engines 0 and 2, each engine with its own mode
+  // Build a TKR-only image whose entry 1 holds engines 0 and 2, each engine with a mode of its own
   function vt_image table_image(int window, int mode_base);
     vt_image img = plain_image(window, 8'h01);
     img.set_entry(1 << CondTkr, 16'h0005);
@@ -940,15 +940,16 @@ class vt_corner_test extends vt_base_test;
     return img;
   endfunction
 
-  // Engine, mode, epoch and ECC flag of the record of the last accept
+  // Check the engine, mode, epoch and ECC flag in the record of the last accept
   function void expect_record(string what, int engine, int mode, int epoch, bit ecc);
     bit [63:0] head = env.last_rec[64+:64];
-    if (env.rec.items != env.accepts) env.err($sformatf("%s: %0d records for %0d accepts", what, env.rec.items, env.accepts));
+    if (env.rec.items != env.accepts)
+      env.err($sformatf("%s: %0d records for %0d accepts", what, env.rec.items, env.accepts));
     if (head[31:0] != 32'(env.accepts - 1) || head[51:48] != 4'(engine) || head[55:52] != 4'(mode) ||
         head[47:32] != 16'(epoch) || env.last_rec[128+25] != ecc)
-      env.err($sformatf("%s: record %0d engine %0d mode %0d epoch %0d ECC %b, expected engine %0d mode %0d epoch %0d ECC %b",
-                        what, head[31:0], head[51:48], head[55:52], head[47:32], env.last_rec[128+25], engine, mode,
-                        epoch, ecc));
+      env.err($sformatf("%s: record %0d engine %0d mode %0d epoch %0d ECC %b, expected %0d %0d %0d %b", what,
+                        head[31:0], head[51:48], head[55:52], head[47:32], env.last_rec[128+25], engine, mode, epoch,
+                        ecc));
   endfunction
 
   task expect_irq(string what, string name, bit value);
@@ -957,7 +958,7 @@ class vt_corner_test extends vt_base_test;
     if (((v & env.c(name)) != 0) != value) env.err($sformatf("%s: %s is %b, expected %b", what, name, !value, value));
   endtask
 
-  // Single-bit error in the table word of a TKR request: corrected in line, then scrubbed once
+  // A single-bit error in the TKR table word is corrected in line, then scrubbed once
   task table_single();
     vt_image img = table_image(200, 1);
     int table_word = 'h100 + (1 << CondTkr) / 2;
@@ -977,7 +978,7 @@ class vt_corner_test extends vt_base_test;
     env.rd(env.c("IMG_ACTIVE") + 4 * table_word, v);
     if (v != (img.word[table_word] ^ upset)) env.err($sformatf("upset table word reads %h", v));
 
-    // Request on the upset word: engine 0 from the corrected entry, no flag
+    // Send a request, which takes engine 0 from the corrected entry and is not flagged
     env.strict_accepts = 1;
     a = env.probe_tower(0, env.tick + 10);
     env.wait_tick(a + img.window() + 20);
@@ -988,7 +989,8 @@ class vt_corner_test extends vt_base_test;
     env.rd(env.c("IMG_ACTIVE") + 4 * table_word, v);
     if (v != (img.word[table_word] ^ upset)) env.err("table word changed with the scrubber off");
 
-    // Turn the scrubber on: the word is written back corrected and counted once
+    // Turn the scrubber on to write the word back corrected and count it. Its schedule is bounded, not
+    // exact, so the count is read only after 2000 ticks, many passes over both images.
     env.note("scrubber on");
     env.reg_wr("SCRUB_CTRL", 1);
     env.wait_ticks(2000);
@@ -997,14 +999,16 @@ class vt_corner_test extends vt_base_test;
       env.err($sformatf("SCRUB_STATUS %h after one single-bit error", v));
     expect_irq("scrubbed table word", "IRQ_SCRUB_FIX", 1);
     env.rd(env.c("IMG_ACTIVE") + 4 * table_word, v);
-    if (v != img.word[table_word]) env.err($sformatf("scrubbed table word reads %h, written %h", v, img.word[table_word]));
+    if (v != img.word[table_word])
+      env.err($sformatf("scrubbed table word reads %h, written %h", v, img.word[table_word]));
 
+    // Send a request on the repaired word
     a = env.probe_tower(Towers - 1, env.tick + 10);
     env.wait_tick(a + img.window() + 20);
     expect_record("request after the scrub", 0, 1, e0, 0);
   endtask
 
-  // Double-bit error in the table word of a TKR request: data as stored, flag, fallback
+  // A double-bit error in the TKR table word decides as stored, flags the record and falls back
   task table_double();
     vt_image good = table_image(400, 2);
     vt_image img = table_image(400, 1);
@@ -1026,11 +1030,12 @@ class vt_corner_test extends vt_base_test;
     env.wait_ticks(20);
     read_status_expect("double-bit error before a request", "CFG_STATUS_ACTIVE_DBE", 0);
 
-    // Request on the upset word: engine 1 from the stored entry, flagged
+    // Send a request, which takes engine 1 from the stored entry and is flagged
     env.strict_accepts = 1;
     a = env.probe_tower(0, env.tick + 10);
 
-    // The fallback is checked and pending inside the window, so the switch lands on A + L
+    // Check the fallback while it waits behind the window. It is pending long before the window
+    // closes, so the switch lands exactly on A + L.
     env.wait_tick(a + 30);
     read_status_expect("request on a double-bit error", "CFG_STATUS_ACTIVE_DBE", 1);
     read_status_expect("request on a double-bit error", "CFG_STATUS_VERIFYING", 1);
@@ -1040,7 +1045,8 @@ class vt_corner_test extends vt_base_test;
     env.wait_switch(e0);
     env.take(env.lastgood);
     env.note($sformatf("fallback to epoch %0d", env.epoch_seen));
-    if (env.epoch_seen != e0 + 1) env.err($sformatf("epoch %0d after the fallback, expected %0d", env.epoch_seen, e0 + 1));
+    if (env.epoch_seen != e0 + 1)
+      env.err($sformatf("epoch %0d after the fallback, expected %0d", env.epoch_seen, e0 + 1));
     read_status_expect("after the fallback", "CFG_STATUS_ACTIVE_DBE", 0);
     read_status_expect("after the fallback", "CFG_STATUS_LG_VALID", 1);
     expect_irq("after the fallback", "IRQ_FALLBACK", 1);
@@ -1051,7 +1057,7 @@ class vt_corner_test extends vt_base_test;
     env.rd(env.c("IMG_ACTIVE") + 4 * table_word, v);
     if (v != good.word[table_word]) env.err($sformatf("table word after the fallback reads %h", v));
 
-    // Request under the restored image: engine 0, no flag
+    // Send a request under the restored image
     env.wait_ticks(50);
     a = env.probe_tower(Towers - 1, env.tick + 10);
     env.wait_tick(a + good.window() + 20);

@@ -1,3 +1,4 @@
 formal/vt_cfg_check.sv
 formal/vt_evt_check.sv
+formal/vt_time_check.sv
 formal/vt_bind.sv

@@ -13,3 +13,8 @@ bind vt_evt vt_evt_check u_evt_check (
     .msg_queue_full_i(u_msg.queue_full),
     .rec_queue_full_i(u_rec.queue_full)
 );
+
+bind vt_time vt_time_check u_time_check (
+    .*,
+    .carry_i(wrap_q)
+);

@@ -89,8 +89,20 @@ Formal proofs
      - A record is delivered, the queues fill and an accept meets a done strobe
      - BMC
      - 16
+   * - vt_time time
+     - The tick count reads 0 on the first tick after reset and on every later tick one more than on the tick before, modulo 2^64, through the carry into the high half
+     - k-induction
+     - unbounded
+   * - vt_time cover
+     - The count steps from a full low half into the high half, and from all ones to 0
+     - BMC
+     - 8
 
-The vt_cfg proofs assume that the menu's busy flag falls once formation has been stopped for 28 ticks, and that a window opens only if formation was stopped for fewer than 29 ticks before. They take bounds up to 3 and windows up to 63 ticks, and leave every other input free, mask proposals included. The SEC-DED decoder inside vt_cfg is cut out and its outputs left free. The vt_evt proofs assume that accepts come only while ``fifo_full_o`` is low and never inside a window. ``formal/run --slow`` also shows that the bound is tight: a switch at B + 29 + W is found. The same properties are written as concurrent assertions in ``formal/*_check.sv``, which ``formal/sva.f`` binds into a simulation.
+The vt_cfg proofs assume that the menu's busy flag falls once formation has been stopped for 28 ticks, and that a window opens only if formation was stopped for fewer than 29 ticks before. They take bounds up to 3 and windows up to 63 ticks, and leave every other input free, mask proposals included. The SEC-DED decoder inside vt_cfg is cut out and its outputs left free. The vt_evt proofs assume that accepts come only while ``fifo_full_o`` is low and never inside a window. ``formal/run --slow`` also shows that the bound is tight: a switch at B + 29 + W is found.
+
+The vt_time proof also shows that the registered carry is set exactly on the ticks whose low half reads all ones, which the induction needs. A carry from reset takes 2^32 ticks, so the cover task starts four ticks before one, with the high half free, from the counter and checker state that the proof shows on such a tick. Simulation never reaches the carry, and its cover point in vt_time is waived with a reference to this proof.
+
+The same properties are written as concurrent assertions in ``formal/*_check.sv``, and ``formal/vt_bind.sv`` binds them into vt_cfg, vt_evt and vt_time. The top-level testbench's file list takes in ``formal/sva.f``, so every top-level test runs them in both builds, in Verilator and in the simulator. The checkers state the general case. Only the proof harnesses (``formal/*_formal.sv``) limit the bound and the window length or pin the reset, and in simulation the checkers' own assumptions are checked like assertions.
 
 Mutants
 -------

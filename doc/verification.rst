@@ -104,6 +104,58 @@ The vt_time proof also shows that the registered carry is set exactly on the tic
 
 The same properties are written as concurrent assertions in ``formal/*_check.sv``, and ``formal/vt_bind.sv`` binds them into vt_cfg, vt_evt and vt_time. The top-level testbench's file list takes in ``formal/sva.f``, so every top-level test runs them in both builds, in Verilator and in the simulator. The checkers state the general case. Only the proof harnesses (``formal/*_formal.sv``) limit the bound and the window length or pin the reset, and in simulation the checkers' own assumptions are checked like assertions.
 
+Simulator run
+-------------
+
+The tests also run in the simulator, which is four-state, so every register starts at X instead of the random value that Verilator gives it. You run the whole list with ``make test`` and ``SIM`` set to the simulator's name, as given in ``tools/README.rst``. The simulator takes one job. To run a subset, you call ``dv/run_tests --only`` with the command template of ``tools/tools.mk``, as the Makefile does.
+
+Every test of ``dv/tests.list`` passed in the simulator, with the property checkers bound into the top-level tests. The unit tests do not take the checkers. Times are wall-clock seconds per test, elaboration included, on a shared 8-core machine.
+
+=======================  =====  =======  ========
+Test                     Build  Outcome  Time (s)
+=======================  =====  =======  ========
+wrap_sync                large  passed        0.1
+wrap_ram                 large  passed        0.3
+wrap_fifo                large  passed        0.3
+wrap_fifo_small          small  passed        0.3
+wrap_secded              large  passed        0.2
+vt_in                    large  passed        4.2
+vt_in_small              small  passed        0.9
+vt_cfg                   large  passed        3.2
+vt_cfg_small             small  passed        2.1
+vt_mon                   large  passed        7.8
+vt_mon_small             small  passed        3.5
+tb_latency_large         large  passed       15.6
+tb_throughput_large      large  passed       12.9
+tb_commits_large         large  passed       10.8
+tb_reset_large           large  passed       11.2
+tb_commit_accept_large   large  passed        5.8
+tb_map_pipeline_large    large  passed        8.2
+tb_prescale_large        large  passed        6.1
+tb_window_edge_large     large  passed        6.4
+tb_stale_switch_large    large  passed        5.8
+tb_delay_change_large    large  passed        5.1
+tb_consecutive_large     large  passed        5.3
+tb_held_commit_large     large  passed        8.4
+tb_locked_staging_large  large  passed       13.5
+tb_active_dbe_large      large  passed        8.5
+tb_double_error_large    large  passed        8.9
+tb_scrub_large           large  passed        8.7
+tb_stretch_shrink_large  large  passed        6.9
+tb_hold_pileup_large     large  passed        8.1
+tb_unmask_veto_large     large  passed        6.8
+tb_pps_flywheel_large    large  passed        9.5
+tb_commands_large        large  passed        7.7
+tb_latency_small         small  passed        6.0
+tb_throughput_small      small  passed        8.2
+tb_commits_small         small  passed        5.6
+tb_commits1000_small     small  passed       25.8
+tb_accounting_small      small  passed        7.2
+tb_reset_small           small  passed        7.0
+tb_backpressure_small    small  passed        6.9
+tb_monitor_small         small  passed        4.7
+=======================  =====  =======  ========
+
 Mutants
 -------
 

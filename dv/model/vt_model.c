@@ -34,6 +34,14 @@ enum {
     SELECT_COUNT_LAG = 27
 };
 
+/* Bounds where the specification gives no exact tick */
+enum {
+    INJECT_BOUND = 8,
+    FALLBACK_BOUND = 16,
+    SCRUB_LAG = 8,
+    DETECT_TICKS = 1000
+};
+
 enum {
     RAW_DEPTH = 32,
     ALIGNED_DEPTH = 64,
@@ -55,6 +63,13 @@ enum { WALK_NONE, WALK_ARM, WALK_ROLLBACK, WALK_FALLBACK };
 enum { SWITCH_NONE, SWITCH_COMMIT, SWITCH_ROLLBACK, SWITCH_FALLBACK };
 enum { STROBE_NONE, STROBE_PPS, STROBE_FLYWHEEL };
 enum { COMMAND_NONE, COMMAND_CMD, COMMAND_KEY };
+
+enum { SPAN_MAX = 256, IRQ_SPANS = 10, ERROR_QUEUE = 16, SLOTS = 8, MASK_WORDS_MAX = 19 };
+enum { SPAN_SET, SPAN_XOR, SPAN_ADD };
+enum { CLOSE_FIXED, CLOSE_PARENT, CLOSE_IDLE, CLOSE_NOMINAL, CLOSE_QUIET };
+
+/* Model events that name the tick of a span, as key = event * 4096 + image * 512 + address */
+enum { EVENT_LAND = 1, EVENT_SCRUB_FIX, EVENT_ACTIVE_FLAG, EVENT_LASTGOOD_LOST, EVENT_WALK_END, EVENT_SWITCH };
 
 #ifndef VT_REG_MON_CTRL
 #define VT_REG_MON_CTRL 0x100u
@@ -108,6 +123,29 @@ struct request {
 };
 
 struct message { uint64_t beat[2]; long long due; };
+
+/* One register field whose change is bounded in time */
+struct span {
+    const char *what;
+    unsigned addr;
+    uint32_t mask, old_value, new_value;
+    int kind, close, parent, source, offset, key, done;
+    long long lo, hi, dlo, dhi, idle_left, nominal, pin_lo, pin_hi;
+};
+
+struct detect_run {
+    int open, stopped, count, written_lo, proposed_lo;
+    long long start, end;
+    uint16_t channel[MAX_LINES];
+    uint32_t old_word[MASK_WORDS_MAX];
+    uint32_t old_proposals;
+};
+
+/* An uncorrectable ECC word that the scrubber counts on every pass */
+struct slot {
+    int used, live, image, address, switches, nominal;
+    long long delay, ticks_min, ticks_max;
+};
 struct record { uint64_t beat[8]; long long due; };
 
 static struct model {
@@ -183,7 +221,10 @@ static struct model {
     /* registers */
     uint32_t cfg_crc, cfg_bound, scrub_ctrl, scrub_corrected, scrub_uncorrectable;
     uint32_t inj_data, inj_check, inj_ctrl, fly_period;
-    uint32_t irq_status, irq_enable, irq_clear, irq_pending[4];
+    uint32_t irq_status, irq_enable, irq_enable_next, irq_clear, irq_pending[4];
+    uint32_t irq_status_before, irq_enable_before;
+    int irq_must, irq_may, irq_count, irq_list[IRQ_SPANS];
+    long long irq_tick;
     uint32_t held[LOCAL_WORDS];
     long long held_tick;
 
@@ -195,11 +236,24 @@ static struct model {
     uint8_t mon_selection[32];
     uint32_t mon_ctrl, mon_threshold[4], mon_proposals;
 
+    /* bounded events and check messages */
+    struct span span[SPAN_MAX];
+    int spans;
+    struct detect_run run;
+    struct slot slot[SLOTS];
+    char allowed[512];
+    uint32_t last_read;
+    int allowed_range, bounded_reads;
+    char error[ERROR_QUEUE][200];
+    int error_head, error_count;
+
     /* output queues */
     struct message msg[QUEUE_DEPTH];
     struct record rec[QUEUE_DEPTH];
     unsigned msg_head, msg_tail, rec_head, rec_tail;
 } m;
+
+static unsigned window_base(int image);
 
 /* Print model events when VT_MODEL_TRACE is set in the environment */
 static int trace_on;
@@ -472,6 +526,705 @@ static void config_decode(void)
     m.cfg_dirty = 0;
 }
 
+/* Bounded events */
+
+/*
+ * Where the specification bounds a tick instead of fixing it, the model
+ * keeps its own pick and a span per register field: before lo the field
+ * holds its old value, from hi its new one, and in between either. Reads
+ * and irq_o pin a span when they show which side it is on, so a field that
+ * moves back or moves late still fails. Ticks here are the ticks on which
+ * a register holds the value (the setup tick of a local read, the access
+ * tick of a window read).
+ */
+#define NEVER (1LL << 60)
+
+/* Bounds from the specification alone, before any pin */
+static long long span_bound_lo(int i)
+{
+    const struct span *s = &m.span[i];
+    long long lo = s->lo;
+
+    if (s->parent >= 0 && span_bound_lo(s->parent) + s->dlo > lo)
+        lo = span_bound_lo(s->parent) + s->dlo;
+    return lo;
+}
+
+static long long span_bound_hi(int i)
+{
+    const struct span *s = &m.span[i];
+    long long hi = s->hi;
+
+    if (s->parent >= 0) {
+        long long parent = span_bound_hi(s->parent);
+        if (parent < NEVER && parent + s->dhi < hi)
+            hi = parent + s->dhi;
+        if (parent >= NEVER && s->close == CLOSE_PARENT)
+            hi = NEVER;
+    }
+    return hi;
+}
+
+static long long span_lo(int i)
+{
+    long long lo = span_bound_lo(i);
+
+    return m.span[i].pin_lo > lo ? m.span[i].pin_lo : lo;
+}
+
+static long long span_hi(int i)
+{
+    long long hi = span_bound_hi(i);
+
+    return m.span[i].pin_hi < hi ? m.span[i].pin_hi : hi;
+}
+
+static void model_error(const char *format, ...)
+{
+    va_list args;
+    char text[sizeof m.error[0]];
+
+    va_start(args, format);
+    vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    trace("check error: %s", text);
+    if (m.error_count < ERROR_QUEUE)
+        snprintf(m.error[(m.error_head + m.error_count++) % ERROR_QUEUE], sizeof m.error[0], "%s", text);
+}
+
+static int span_new(const char *what, unsigned addr, uint32_t mask, uint32_t old_value, uint32_t new_value,
+                    long long lo, long long hi)
+{
+    struct span *s;
+
+    if (m.spans == SPAN_MAX) {
+        model_error("more than %d bounded events in one run", SPAN_MAX);
+        return SPAN_MAX - 1;
+    }
+    s = &m.span[m.spans];
+    memset(s, 0, sizeof *s);
+    s->what = what;
+    s->addr = addr;
+    s->mask = mask;
+    s->old_value = old_value & mask;
+    s->new_value = new_value & mask;
+    s->kind = SPAN_SET;
+    s->lo = lo;
+    s->hi = hi;
+    s->parent = -1;
+    s->close = CLOSE_FIXED;
+    s->nominal = -1;
+    s->key = -1;
+    s->source = -1;
+    s->pin_lo = -NEVER;
+    s->pin_hi = NEVER;
+    trace("span %d: %s, 0x%04x mask 0x%08x from %lld to %lld", m.spans, what, addr, mask, lo, hi);
+    return m.spans++;
+}
+
+/* A span whose bounds follow another's, shifted by dlo and dhi */
+static int span_child(int parent, const char *what, unsigned addr, uint32_t mask, uint32_t old_value,
+                      uint32_t new_value, long long dlo, long long dhi)
+{
+    int i = span_new(what, addr, mask, old_value, new_value, -NEVER, NEVER);
+
+    m.span[i].parent = parent;
+    m.span[i].dlo = dlo;
+    m.span[i].dhi = dhi;
+    m.span[i].close = CLOSE_PARENT;
+    return i;
+}
+
+/* Interrupt bits are set spans: the model's own tick is found by reading the bit */
+static int span_irq(int parent, const char *what, uint32_t bit, long long dlo, long long dhi)
+{
+    return span_child(parent, what, VT_REG_IRQ_STATUS, bit, 0, bit, dlo, dhi);
+}
+
+/* Other fields toggle or count, and the model names its own tick through the key */
+static int span_change(int parent, const char *what, unsigned addr, uint32_t mask, uint32_t delta, int kind,
+                       int key, long long dlo, long long dhi)
+{
+    int i = span_child(parent, what, addr, mask, 0, delta, dlo, dhi);
+
+    m.span[i].kind = kind;
+    m.span[i].new_value = delta;
+    m.span[i].key = key;
+    return i;
+}
+
+static int span_open(int i, long long t)
+{
+    return !m.span[i].done && t >= span_lo(i) && t < span_hi(i);
+}
+
+/* A value under one choice (1 new, 0 old) of span i, read on tick t */
+static uint32_t span_apply(int i, uint32_t value, int choice, long long t)
+{
+    const struct span *s = &m.span[i];
+    int nominal = s->nominal >= 0 && t >= s->nominal;
+    uint32_t field = value & s->mask;
+
+    if (s->kind == SPAN_SET)
+        return (value & ~s->mask) | (choice ? s->new_value : s->old_value);
+    if (choice == nominal)
+        return value;
+    if (s->kind == SPAN_XOR)
+        return value ^ s->new_value;
+    field = choice ? field + s->new_value : field - s->new_value;
+    return (value & ~s->mask) | (field & s->mask);
+}
+
+/*
+ * Check a value read on tick t against every choice of the spans on its
+ * address, and pin each span that all matching choices agree on. Returns
+ * 1 when the value is allowed. The allowed values go into m.allowed.
+ */
+static int spans_check(unsigned addr, long long t, uint32_t nominal, uint32_t seen, uint32_t ignore)
+{
+    int list[12], choices[12], count = 0, matched = 0;
+    int agree_new[12], agree_old[12];
+    size_t used = 0;
+
+    for (int i = 0; i < m.spans; i++) {
+        if (m.span[i].done || m.span[i].addr != addr)
+            continue;
+        if (count == 12) {
+            model_error("more than 12 bounded events on register 0x%04x", addr);
+            return 1;
+        }
+        list[count] = i;
+        choices[count] = t < span_lo(i) ? 1 : t >= span_hi(i) ? 2 : 3;
+        agree_new[count] = agree_old[count] = 0;
+        count++;
+    }
+
+    m.allowed[0] = 0;
+    for (unsigned combo = 0; combo < (1u << count); combo++) {
+        uint32_t value = nominal;
+        int legal = 1;
+
+        for (int k = 0; k < count; k++) {
+            int choice = (combo >> k) & 1;
+            if (!((choices[k] >> choice) & 1))
+                legal = 0;
+        }
+        if (!legal)
+            continue;
+        for (int k = 0; k < count; k++)
+            value = span_apply(list[k], value, (combo >> k) & 1, t);
+        if (used + 12 < sizeof m.allowed && !strstr(m.allowed, "...")) {
+            char item[16];
+            snprintf(item, sizeof item, "%08x", value);
+            if (!strstr(m.allowed, item))
+                used += (size_t)snprintf(m.allowed + used, sizeof m.allowed - used, "%s%s", used ? " " : "", item);
+        }
+        if (((value ^ seen) & ~ignore) != 0)
+            continue;
+        matched = 1;
+        for (int k = 0; k < count; k++) {
+            if ((combo >> k) & 1)
+                agree_new[k] = 1;
+            else
+                agree_old[k] = 1;
+        }
+    }
+    if (!matched)
+        return 0;
+
+    for (int k = 0; k < count; k++) {
+        struct span *s = &m.span[list[k]];
+        if (choices[k] != 3)
+            continue;
+        if (agree_new[k] && !agree_old[k] && t < s->pin_hi) {
+            trace("span %d pinned: new by %lld", list[k], t);
+            s->pin_hi = t;
+        } else if (agree_old[k] && !agree_new[k] && t + 1 > s->pin_lo) {
+            trace("span %d pinned: old on %lld", list[k], t);
+            s->pin_lo = t + 1;
+        }
+    }
+    return 1;
+}
+
+/*
+ * Note the tick on which the model's own trajectory shows each set span,
+ * and retire a span once both the bound and the model's own tick are past.
+ * A span pinned early by the RTL stays open until the model catches up.
+ */
+static void spans_follow(long long t)
+{
+    for (int i = 0; i < m.spans; i++) {
+        struct span *s = &m.span[i];
+        long long hi = span_hi(i), bound = span_bound_hi(i);
+        int lag = s->addr < 4 * LOCAL_WORDS ? 0 : 1;
+
+        if (s->done)
+            continue;
+        if (s->kind == SPAN_SET && s->nominal < 0 && s->addr < 4 * LOCAL_WORDS &&
+            (m.held[s->addr >> 2] & s->mask) == s->new_value) {
+            s->nominal = t;
+            if (s->close == CLOSE_NOMINAL)
+                s->hi = t;
+        }
+        if (hi >= NEVER || t < hi + lag)
+            continue;
+        if (s->nominal >= 0 && t >= s->nominal + lag)
+            s->done = 1;
+        else if (bound < NEVER && t >= bound + lag + 1) {
+            model_error("the model's own %s comes after its bound, tick %lld", s->what, bound);
+            s->done = 1;
+        }
+    }
+}
+
+/*
+ * A switch that waits for a quiet tick after a bounded pending tick: its
+ * first possible tick is the first quiet tick from the earliest pending
+ * tick, and its last the first quiet tick from the latest.
+ */
+static void spans_quiet(long long t, int quiet)
+{
+    for (int i = 0; i < m.spans; i++) {
+        struct span *s = &m.span[i];
+        if (s->done || s->close != CLOSE_QUIET || !quiet)
+            continue;
+        if (s->lo >= NEVER && t >= span_lo(s->source))
+            s->lo = t + s->offset;
+        if (s->hi >= NEVER && span_hi(s->source) < NEVER && t >= span_hi(s->source)) {
+            s->hi = t + s->offset;
+            s->close = CLOSE_FIXED;
+        }
+    }
+}
+
+/* A request formed while a switch tick is still open cannot be judged */
+static void spans_request(long long t)
+{
+    for (int i = 0; i < m.spans; i++) {
+        const struct span *s = &m.span[i];
+        if (s->done || s->source < 0 || s->lo >= NEVER || s->lo == s->hi)
+            continue;
+        if (s->hi >= NEVER || t <= s->hi - s->offset + BLOCK_TICKS - 1) {
+            model_error("request formed on tick %lld while the %s is bounded, not fixed", t, s->what);
+            return;
+        }
+    }
+}
+
+static int span_quiet(int source, const char *what, unsigned addr, uint32_t mask, uint32_t delta, int kind,
+                      int key, int offset)
+{
+    int i = span_new(what, addr, mask, 0, delta, NEVER, NEVER);
+
+    m.span[i].kind = kind;
+    m.span[i].new_value = delta;
+    m.span[i].key = key;
+    m.span[i].close = CLOSE_QUIET;
+    m.span[i].source = source;
+    m.span[i].offset = offset;
+    return i;
+}
+
+/* Close spans that end after a number of idle scrubber ticks */
+static void spans_scrub_idle(long long t)
+{
+    for (int i = 0; i < m.spans; i++) {
+        struct span *s = &m.span[i];
+        if (!s->done && s->close == CLOSE_IDLE && --s->idle_left <= 0) {
+            s->hi = t + s->offset;
+            s->close = CLOSE_FIXED;
+        }
+    }
+}
+
+/* Note the model's own tick of the spans that a model event names by key */
+static void spans_key(int key, long long t)
+{
+    for (int i = 0; i < m.spans; i++)
+        if (!m.span[i].done && m.span[i].key == key && m.span[i].nominal < 0) {
+            m.span[i].nominal = t;
+            if (m.span[i].close == CLOSE_NOMINAL)
+                m.span[i].hi = t;
+        }
+}
+
+/* irq_o of tick t from IRQ_STATUS and IRQ_ENABLE of tick t - 1, over the choices of open spans */
+static void irq_expect(long long previous)
+{
+    int count = 0;
+
+    m.irq_must = 1;
+    m.irq_may = 0;
+    m.irq_tick = previous;
+    for (int i = 0; i < m.spans && count < IRQ_SPANS; i++)
+        if (!m.span[i].done && m.span[i].addr == VT_REG_IRQ_STATUS && (m.span[i].mask & m.irq_enable))
+            m.irq_list[count++] = i;
+    m.irq_count = count;
+    for (unsigned combo = 0; combo < (1u << count); combo++) {
+        uint32_t value = m.irq_status;
+        int legal = 1;
+
+        for (int k = 0; k < count; k++) {
+            int i = m.irq_list[k], choice = (combo >> k) & 1;
+            if ((choice && previous < span_lo(i)) || (!choice && previous >= span_hi(i)))
+                legal = 0;
+            value = span_apply(i, value, choice, previous);
+        }
+        if (!legal)
+            continue;
+        m.irq_must &= (value & m.irq_enable) != 0;
+        m.irq_may |= (value & m.irq_enable) != 0;
+    }
+}
+
+/* Check the level seen on irq_o and pin the spans it decides */
+static int irq_check(int level)
+{
+    int agree_new = 0, agree_old = 0;
+    long long previous = m.irq_tick;
+
+    if (level ? !m.irq_may : m.irq_must)
+        return 0;
+    for (unsigned combo = 0; combo < (1u << m.irq_count); combo++) {
+        uint32_t value = m.irq_status_before;
+        int legal = 1;
+
+        for (int k = 0; k < m.irq_count; k++) {
+            int i = m.irq_list[k], choice = (combo >> k) & 1;
+            if ((choice && previous < span_lo(i)) || (!choice && previous >= span_hi(i)))
+                legal = 0;
+            value = span_apply(i, value, choice, previous);
+        }
+        if (!legal || ((value & m.irq_enable_before) != 0) != level)
+            continue;
+        agree_new |= (int)combo;
+        agree_old |= (int)~combo;
+    }
+    for (int k = 0; k < m.irq_count; k++) {
+        struct span *s = &m.span[m.irq_list[k]];
+        int seen_new = (agree_new >> k) & 1, seen_old = (agree_old >> k) & 1;
+
+        if (seen_new && !seen_old && previous < s->pin_hi) {
+            trace("span %d pinned by irq_o: set by %lld", m.irq_list[k], previous);
+            s->pin_hi = previous;
+        } else if (seen_old && !seen_new && previous + 1 > s->pin_lo) {
+            s->pin_lo = previous + 1;
+        }
+    }
+    return 1;
+}
+
+/*
+ * Noisy-channel detector runs. A run adds its proposed bits to staging in
+ * ascending channel order, so a staging read returns the old word with a
+ * prefix of the proposals, and the prefix never shrinks. It is complete
+ * DETECT_TICKS after it starts, plus the ticks it waits on the lock.
+ */
+static void detect_start(long long t, const uint16_t *channels, int count)
+{
+    struct detect_run *r = &m.run;
+
+    if (r->open && r->end > t && (r->written_lo < r->count || r->proposed_lo < r->count))
+        model_error("detector run started on tick %lld while the run of tick %lld may still be writing", t,
+                    r->start);
+    r->open = 1;
+    r->stopped = 0;
+    r->start = t;
+    r->end = t + DETECT_TICKS;
+    r->count = count;
+    memcpy(r->channel, channels, sizeof r->channel[0] * (size_t)count);
+    for (int j = 0; j < m.b.mask_words; j++)
+        r->old_word[j] = m.data[STAGING][VT_IMG_MASK_BASE + j];
+    r->old_proposals = m.mon_proposals;
+    r->written_lo = 0;
+    r->proposed_lo = 0;
+    trace("detector run of %d proposals, complete by %lld", count, r->end);
+}
+
+static int detect_open(long long t)
+{
+    return m.run.open && t >= m.run.start && (m.run.stopped || t < m.run.end);
+}
+
+static uint32_t detect_word(int word, int written)
+{
+    uint32_t value = m.run.old_word[word];
+
+    for (int k = 0; k < written; k++)
+        if (m.run.channel[k] / 32 == word)
+            value |= 1u << (m.run.channel[k] % 32);
+    return value;
+}
+
+/* Staging mask word read during a run */
+static int detect_check_word(int word, uint32_t seen)
+{
+    struct detect_run *r = &m.run;
+    size_t used = 0;
+
+    m.allowed[0] = 0;
+    for (int k = r->written_lo; k <= r->count; k++) {
+        uint32_t value = detect_word(word, k);
+        if (used + 12 < sizeof m.allowed && (k == r->written_lo || value != detect_word(word, k - 1)))
+            used += (size_t)snprintf(m.allowed + used, sizeof m.allowed - used, "%s%08x", used ? " " : "", value);
+        if (value == seen) {
+            r->written_lo = k;
+            return 1;
+        }
+    }
+    return 0;
+}
+
+static int detect_check_proposals(uint32_t seen)
+{
+    struct detect_run *r = &m.run;
+
+    snprintf(m.allowed, sizeof m.allowed, "%u..%u", r->old_proposals + (unsigned)r->proposed_lo,
+             r->old_proposals + (unsigned)r->count);
+    m.allowed_range = r->proposed_lo < r->count;
+    if (seen < r->old_proposals + (unsigned)r->proposed_lo || seen > r->old_proposals + (unsigned)r->count)
+        return 0;
+    r->proposed_lo = (int)(seen - r->old_proposals);
+    return 1;
+}
+
+/*
+ * Uncorrectable words seen by the scrubber. Each is read once in every
+ * 2E scrubber ticks, so after n such ticks it has been counted between
+ * (n - SCRUB_LAG) / 2E and n / 2E + 1 times, less one for every switch
+ * that may have dropped a read in flight.
+ */
+static void slot_add(int image, int address, long long start_delay)
+{
+    for (int i = 0; i < SLOTS; i++)
+        if (!m.slot[i].used) {
+            memset(&m.slot[i], 0, sizeof m.slot[i]);
+            m.slot[i].used = 1;
+            m.slot[i].live = 1;
+            m.slot[i].image = image;
+            m.slot[i].address = address;
+            m.slot[i].delay = start_delay;
+            return;
+        }
+    model_error("more than %d uncorrectable words to follow", SLOTS);
+}
+
+static void slots_scrub_tick(void)
+{
+    for (int i = 0; i < SLOTS; i++) {
+        struct slot *s = &m.slot[i];
+        if (!s->used || !s->live)
+            continue;
+        s->ticks_max++;
+        if (s->delay > 0)
+            s->delay--;
+        else
+            s->ticks_min++;
+    }
+}
+
+static void slots_nominal_read(int image, int address)
+{
+    for (int i = 0; i < SLOTS; i++)
+        if (m.slot[i].used && m.slot[i].live && m.slot[i].image == image && m.slot[i].address == address)
+            m.slot[i].nominal++;
+}
+
+/* A switch copies images: follow the bad words into the image they are copied to */
+static void slots_switch(int kind)
+{
+    int moved[SLOTS], count = 0;
+    int to = kind == SWITCH_COMMIT ? LASTGOOD : ACTIVE;
+
+    for (int i = 0; i < SLOTS; i++) {
+        struct slot *s = &m.slot[i];
+        if (!s->used || !s->live)
+            continue;
+        s->switches++;
+        if (s->image == to)
+            s->live = 0;
+        else if (s->image == (kind == SWITCH_COMMIT ? ACTIVE : LASTGOOD)) {
+            moved[count++] = s->address;
+            if (kind == SWITCH_COMMIT)
+                s->live = 0;
+        }
+    }
+    for (int k = 0; k < count; k++)
+        slot_add(to, moved[k], 0);
+}
+
+static void slots_range(long long *low, long long *high)
+{
+    long long period = 2LL * m.b.ecc_words;
+
+    *low = *high = 0;
+    for (int i = 0; i < SLOTS; i++) {
+        const struct slot *s = &m.slot[i];
+        long long least, most;
+        if (!s->used)
+            continue;
+        least = s->ticks_min > SCRUB_LAG ? (s->ticks_min - SCRUB_LAG) / period - s->switches : 0;
+        most = s->ticks_max / period + 1;
+        *low += (least < 0 ? 0 : least) - s->nominal;
+        *high += most - s->nominal;
+    }
+}
+
+static int injection_open(void)
+{
+    for (int i = 0; i < m.spans; i++)
+        if (!m.span[i].done && m.span[i].addr == VT_REG_INJ_CTRL && m.tick < span_hi(i))
+            return 1;
+    return 0;
+}
+
+/* Let a span end once the scrubber has had every word of both images, plus its result lag */
+static int span_scrubbed(int i, int offset)
+{
+    m.span[i].close = CLOSE_IDLE;
+    m.span[i].dhi = NEVER;
+    m.span[i].idle_left = 2LL * m.b.ecc_words + INJECT_BOUND + SCRUB_LAG;
+    m.span[i].offset = offset;
+    return i;
+}
+
+static int irq_free(uint32_t bit)
+{
+    uint32_t pending = m.irq_pending[0] | m.irq_pending[1] | m.irq_pending[2] | m.irq_pending[3];
+
+    return !((m.irq_status | pending) & bit);
+}
+
+/*
+ * Spans of a fallback caused by an active word found uncorrectable within
+ * flag: the walk over last-good ends E + 4 or E + 5 ticks after the flag
+ * shows, and the switch comes on the first quiet tick after that.
+ */
+static void fallback_spans(int flag)
+{
+    int walk_end;
+    long long e = m.b.ecc_words;
+
+    span_change(flag, "fallback walk start", VT_REG_CFG_STATUS, VT_STATUS_VERIFYING, VT_STATUS_VERIFYING, SPAN_XOR,
+                EVENT_ACTIVE_FLAG * 4096, 0, 0);
+    walk_end = span_change(flag, "fallback walk end", VT_REG_CFG_STATUS, VT_STATUS_VERIFYING, VT_STATUS_VERIFYING,
+                           SPAN_XOR, EVENT_WALK_END * 4096 + 1, e + 4, e + 5);
+    span_change(flag, "fallback pending", VT_REG_CFG_STATUS, VT_STATUS_PENDING, VT_STATUS_PENDING, SPAN_XOR,
+                EVENT_WALK_END * 4096 + 1, e + 4, e + 5);
+    span_quiet(walk_end, "fallback switch", VT_REG_CFG_STATUS, VT_STATUS_PENDING | VT_STATUS_ACTIVE_DERR,
+               VT_STATUS_PENDING | VT_STATUS_ACTIVE_DERR, SPAN_XOR, EVENT_SWITCH * 4096, 1);
+    span_quiet(walk_end, "fallback epoch", VT_REG_CFG_STATUS, VT_STATUS_EPOCH_MASK, 1u << VT_STATUS_EPOCH_SHIFT,
+               SPAN_ADD, EVENT_SWITCH * 4096, 1);
+    if (irq_free(VT_IRQ_SWITCH))
+        span_quiet(walk_end, "switch interrupt", VT_REG_IRQ_STATUS, VT_IRQ_SWITCH, VT_IRQ_SWITCH, SPAN_SET, -1, 2);
+    if (irq_free(VT_IRQ_FALLBACK))
+        span_quiet(walk_end, "fallback interrupt", VT_REG_IRQ_STATUS, VT_IRQ_FALLBACK, VT_IRQ_FALLBACK, SPAN_SET, -1, 2);
+}
+
+/*
+ * Spans of an injection started on access tick w: the injection is done
+ * within INJECT_BOUND ticks, an active map word it spoils is found within
+ * FALLBACK_BOUND ticks of that, and any other error waits for the scrubber.
+ */
+static void inject_spans(long long w)
+{
+    int image = (int)((m.inj_ctrl & VT_INJ_IMAGE_MASK) >> VT_INJ_IMAGE_SHIFT);
+    int address = (int)((m.inj_ctrl & VT_INJ_ADDR_MASK) >> VT_INJ_ADDR_SHIFT);
+    int key = image * 512 + address, done, flag, before, after;
+    int scrubbing = (m.scrub_ctrl & VT_SCRUB_ENABLE) != 0;
+    uint32_t mask, data, check, corrected;
+    unsigned window;
+
+    done = span_new("injection", VT_REG_INJ_CTRL, VT_INJ_START, VT_INJ_START, 0, w + 1, w + INJECT_BOUND);
+    if (image > LASTGOOD || m.kind[address] == HOLE)
+        return;
+    mask = m.field_mask[address];
+    window = window_base(image) + 4u * (unsigned)address;
+    if (m.inj_data & mask)
+        span_change(done, "injected word", window, mask, m.inj_data & mask, SPAN_XOR, EVENT_LAND * 4096 + key, 0, 0);
+    if (image == STAGING || m.kind[address] != ECC)
+        return;
+
+    /* predict what the scrubber and the datapath will find */
+    data = m.data[image][address] ^ (m.inj_data & mask);
+    check = (m.check[image][address] ^ m.inj_check) & VT_INJ_CHECK_MASK;
+    before = vt_model_secded_decode(m.data[image][address], m.check[image][address], &corrected);
+    after = vt_model_secded_decode(data, check, &corrected);
+    if (before != 0 || after == 0)
+        return;
+    if (after == 1) {
+        if (!scrubbing)
+            return;
+        if (irq_free(VT_IRQ_SCRUB_FIX))
+            span_scrubbed(span_irq(done, "scrub-fix interrupt", VT_IRQ_SCRUB_FIX, 2, NEVER), 2);
+        span_scrubbed(span_change(done, "corrected count", VT_REG_SCRUB_STATUS, VT_SCRUB_FIXED_MASK, 1, SPAN_ADD,
+                                  EVENT_SCRUB_FIX * 4096 + key, 1, NEVER), 1);
+        if (m.inj_data & mask)
+            span_scrubbed(span_change(done, "scrubbed word", window, mask, m.inj_data & mask, SPAN_XOR,
+                                      EVENT_SCRUB_FIX * 4096 + key, 1, NEVER), 1);
+        return;
+    }
+
+    slot_add(image, address, INJECT_BOUND);
+    if (image == LASTGOOD) {
+        if (!m.lastgood_valid || !scrubbing)
+            return;
+        span_scrubbed(span_change(done, "last-good invalid", VT_REG_CFG_STATUS, VT_STATUS_LASTGOOD_VALID,
+                                  VT_STATUS_LASTGOOD_VALID, SPAN_XOR, EVENT_LASTGOOD_LOST * 4096, 1, NEVER), 1);
+        if (irq_free(VT_IRQ_LASTGOOD_ECC))
+            span_scrubbed(span_irq(done, "last-good-ECC interrupt", VT_IRQ_LASTGOOD_ECC, 2, NEVER), 2);
+        return;
+    }
+    if (m.active_flag)
+        return;
+
+    /* every map word is decoded on every tick, other words wait for the scrubber */
+    if (address >= (int)VT_IMG_MAP_BASE) {
+        flag = span_change(done, "active double-error flag", VT_REG_CFG_STATUS, VT_STATUS_ACTIVE_DERR,
+                           VT_STATUS_ACTIVE_DERR, SPAN_XOR, EVENT_ACTIVE_FLAG * 4096, 0, FALLBACK_BOUND);
+        if (irq_free(VT_IRQ_ACTIVE_ECC))
+            span_irq(done, "active-ECC interrupt", VT_IRQ_ACTIVE_ECC, 2, FALLBACK_BOUND + 2);
+    } else {
+        if (!scrubbing)
+            return;
+        flag = span_scrubbed(span_change(done, "active double-error flag", VT_REG_CFG_STATUS, VT_STATUS_ACTIVE_DERR,
+                                         VT_STATUS_ACTIVE_DERR, SPAN_XOR, EVENT_ACTIVE_FLAG * 4096, 0, NEVER), 1);
+        if (irq_free(VT_IRQ_ACTIVE_ECC))
+            span_scrubbed(span_irq(done, "active-ECC interrupt", VT_IRQ_ACTIVE_ECC, 2, NEVER), 2);
+    }
+    if (m.lastgood_valid)
+        fallback_spans(flag);
+}
+
+/*
+ * A rollback over an uncorrectable last-good word: the check may end as
+ * soon as it has read the word, or run to the end of the walk as a clean
+ * one does.
+ */
+static void rollback_spans(long long command_tick)
+{
+    int first = -1, status, error;
+
+    for (int i = 0; i < m.b.ecc_words && first < 0; i++) {
+        image_read(LASTGOOD, m.ecc_order[i], &status);
+        if (status == 2)
+            first = i;
+    }
+    if (first < 0)
+        return;
+    error = span_new("rollback check error", VT_REG_CFG_STATUS, VT_STATUS_ERROR_MASK,
+                     (uint32_t)m.last_error << VT_STATUS_ERROR_SHIFT, (uint32_t)VT_ERR_LASTGOOD_ECC << VT_STATUS_ERROR_SHIFT,
+                     command_tick + 2 + first, NEVER);
+    m.span[error].close = CLOSE_NOMINAL;
+    span_change(error, "rollback check end", VT_REG_CFG_STATUS, VT_STATUS_VERIFYING, VT_STATUS_VERIFYING, SPAN_XOR,
+                EVENT_WALK_END * 4096, 0, 0);
+    span_change(error, "last-good invalid", VT_REG_CFG_STATUS, VT_STATUS_LASTGOOD_VALID, VT_STATUS_LASTGOOD_VALID,
+                SPAN_XOR, EVENT_LASTGOOD_LOST * 4096, 0, 0);
+    if (irq_free(VT_IRQ_LASTGOOD_ECC))
+        span_irq(error, "last-good-ECC interrupt", VT_IRQ_LASTGOOD_ECC, 1, 1);
+}
+
 /* Configuration control */
 
 /* Set interrupt bits two ticks after their event */
@@ -518,6 +1271,7 @@ static void lastgood_lost(long long event)
         return;
     trace("last-good invalid");
     m.lastgood_valid = 0;
+    spans_key(EVENT_LASTGOOD_LOST * 4096, m.tick);
     raise(VT_IRQ_LASTGOOD_ECC, event);
     if (m.walk == WALK_ROLLBACK || m.walk == WALK_FALLBACK)
         m.walk = WALK_NONE;
@@ -536,6 +1290,7 @@ static void active_error(long long t)
         return;
     trace("active double-error flag set");
     m.active_flag = 1;
+    spans_key(EVENT_ACTIVE_FLAG * 4096, m.tick);
     raise(VT_IRQ_ACTIVE_ECC, t);
     if (!m.lastgood_valid)
         return;
@@ -602,8 +1357,10 @@ static void command_execute(long long t)
             refuse(VT_ERR_NO_LASTGOOD);
         else if (busy)
             refuse(VT_ERR_BUSY);
-        else
+        else {
             walk_begin(WALK_ROLLBACK, t);
+            rollback_spans(t);
+        }
         break;
 
     default:
@@ -616,6 +1373,8 @@ static void command_execute(long long t)
 static void walk_finish(long long t)
 {
     trace("walk %d done", m.walk);
+    spans_key(EVENT_WALK_END * 4096, m.tick);
+    spans_key(EVENT_WALK_END * 4096 + 1, m.tick);
     if (m.walk == WALK_ARM) {
         int bad = image_uncorrectable(STAGING);
 
@@ -632,6 +1391,7 @@ static void walk_finish(long long t)
         if (m.walk == WALK_ROLLBACK)
             m.last_error = VT_ERR_LASTGOOD_ECC;
         m.lastgood_valid = 0;
+        spans_key(EVENT_LASTGOOD_LOST * 4096, m.tick);
         raise(VT_IRQ_LASTGOOD_ECC, t - 1);
     } else {
         m.pending = m.walk == WALK_ROLLBACK ? SWITCH_ROLLBACK : SWITCH_FALLBACK;
@@ -649,12 +1409,26 @@ static int bus_injecting(long long tick)
     return m.inject_due >= 0 && tick >= m.inject_due - 2 && tick < m.inject_due;
 }
 
+/* Move the end of a fallback walk by every tick the walk is delayed */
+static void walk_delayed(void)
+{
+    for (int i = 0; i < m.spans; i++)
+        if (!m.span[i].done && m.span[i].key == EVENT_WALK_END * 4096 + 1) {
+            m.span[i].dlo++;
+            m.span[i].dhi++;
+        }
+}
+
 /* Read one walk word on every tick without an APB image access or injection */
 static void walk_advance(long long previous)
 {
     if (m.walk == WALK_NONE || m.walk_result >= 0)
         return;
-    if (previous < m.walk_start || m.image_access == previous || bus_injecting(previous))
+    if (previous >= m.walk_start && (m.image_access == previous || bus_injecting(previous))) {
+        walk_delayed();
+        return;
+    }
+    if (previous < m.walk_start)
         return;
     if (--m.walk_remaining == 0)
         m.walk_result = previous + (m.walk == WALK_ARM ? ARM_RESULT_LAG : CHECK_RESULT_LAG);
@@ -679,6 +1453,8 @@ static void switch_apply(long long t)
             raise(VT_IRQ_FALLBACK, t - 1);
     }
     raise(VT_IRQ_SWITCH, t - 1);
+    spans_key(EVENT_SWITCH * 4096, m.tick);
+    slots_switch(kind);
     m.pending = SWITCH_NONE;
     m.active_flag = 0;
     m.epoch = (m.epoch + 1) & 0xFFFF;
@@ -701,6 +1477,7 @@ static void inject_apply(void)
 
     m.inj_ctrl &= ~VT_INJ_START;
     m.inject_due = -1;
+    spans_key(EVENT_LAND * 4096 + image * 512 + address, m.tick);
     if (image > LASTGOOD || m.kind[address] == HOLE)
         return;
     m.data[image][address] ^= m.inj_data & m.field_mask[address];
@@ -722,6 +1499,8 @@ static void scrub_advance(long long previous)
 
     if (!(m.scrub_ctrl & VT_SCRUB_ENABLE) || m.walk != WALK_NONE || bus_injecting(previous) || m.image_access == previous)
         return;
+    spans_scrub_idle(previous);
+    slots_scrub_tick();
 
     image = m.scrub_lastgood ? LASTGOOD : ACTIVE;
     address = m.ecc_order[m.scrub_position];
@@ -736,9 +1515,11 @@ static void scrub_advance(long long previous)
         if (m.scrub_corrected < 0xFFFF)
             m.scrub_corrected++;
         raise(VT_IRQ_SCRUB_FIX, previous);
+        spans_key(EVENT_SCRUB_FIX * 4096 + image * 512 + address, m.tick);
         if (image == ACTIVE)
             m.cfg_dirty = 1;
     } else if (status == 2) {
+        slots_nominal_read(image, address);
         if (m.scrub_uncorrectable < 0xFFFF)
             m.scrub_uncorrectable++;
         if (image == ACTIVE)
@@ -849,6 +1630,11 @@ static void monitor_step(long long t)
  */
 static void monitor_detect(void)
 {
+    uint16_t channels[MAX_LINES];
+    int count = 0;
+
+    if (m.run.open && !m.run.stopped && m.tick < m.run.end && m.locked)
+        m.run.end++;
     if (!m.detect_pending || m.locked)
         return;
     m.detect_pending = 0;
@@ -857,7 +1643,11 @@ static void monitor_detect(void)
 
         if (threshold == 0 || m.mon_bank[0][c] <= threshold)
             continue;
-        m.data[STAGING][VT_IMG_MASK_BASE + c / 32] |= 1u << (c % 32);
+        channels[count++] = (uint16_t)c;
+    }
+    detect_start(m.tick, channels, count);
+    for (int k = 0; k < count; k++) {
+        m.data[STAGING][VT_IMG_MASK_BASE + channels[k] / 32] |= 1u << (channels[k] % 32);
         m.mon_proposals = saturate_add32(m.mon_proposals);
     }
 }
@@ -1035,6 +1825,7 @@ static void request_form(long long t)
     if (m.hold)
         return;
     m.last_formed = t;
+    spans_request(t);
 
     /* select engine and prescale */
     int table_error = c->table_error[now->word / 2];
@@ -1185,8 +1976,12 @@ static void edge_update(long long t)
 {
     long long previous = t - 1;
 
+    for (int i = 0; i < m.spans; i++)
+        if (m.span[i].addr == VT_REG_IRQ_STATUS && (m.span[i].mask & m.irq_clear) && span_open(i, t))
+            model_error("IRQ_STATUS cleared while its %s is bounded, not fixed", m.span[i].what);
     m.irq_status &= ~m.irq_clear;
     m.irq_clear = 0;
+    m.irq_enable = m.irq_enable_next;
     m.irq_status |= m.irq_pending[t & 3];
     m.irq_pending[t & 3] = 0;
 
@@ -1242,6 +2037,10 @@ static void edge_update(long long t)
 int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_hs, int rec_last_hs)
 {
     registers_hold();
+    spans_follow(m.tick);
+    m.irq_status_before = m.irq_status;
+    m.irq_enable_before = m.irq_enable;
+    irq_expect(m.tick);
 
     long long t = ++m.tick;
     uint8_t *raw = m.raw[t & (RAW_DEPTH - 1)];
@@ -1255,6 +2054,7 @@ int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_h
 
     strobe_decide(t, pps & 1);
     switch_decide(t);
+    spans_quiet(t, quiet_at(t));
     channel_chain(t);
     request_form(t);
 
@@ -1398,6 +2198,8 @@ static int apb_read(int address, unsigned *data)
     *data = 0;
     if (image >= 0) {
         int word = (int)((addr - window_base(image)) >> 2);
+        if (injection_open())
+            model_error("image read during an injection, whose end is then not bounded");
         m.image_access = m.tick;
         *data = m.kind[word] == HOLE ? 0 : m.data[image][word];
         return 0;
@@ -1424,6 +2226,8 @@ static int staging_write(int word, uint32_t value)
 {
     if (m.kind[word] == HOLE || m.locked)
         return 1;
+    if (injection_open())
+        model_error("staging write during an injection, whose end is then not bounded");
     m.image_access = m.tick;
     m.data[STAGING][word] = value & m.field_mask[word];
     m.check[STAGING][word] = m.kind[word] == ECC ? (uint8_t)vt_model_secded_check(value) : 0;
@@ -1465,17 +2269,21 @@ static int apb_write(int address, unsigned data, int strb)
         if (data & VT_INJ_START) {
             m.inj_ctrl |= VT_INJ_START;
             m.inject_due = m.tick + INJECT_TICKS;
+            inject_spans(m.tick);
         }
         break;
     case VT_REG_FLY_PERIOD: m.fly_period = data; break;
     case VT_REG_IRQ_STATUS: m.irq_clear |= data & VT_IRQ_ALL; break;
-    case VT_REG_IRQ_ENABLE: m.irq_enable = data & VT_IRQ_ALL; break;
+    case VT_REG_IRQ_ENABLE: m.irq_enable_next = data & VT_IRQ_ALL; break;
     case VT_REG_MON_CTRL:
         /* switching the detector on runs it once on the last completed interval */
         if ((data & 1) && !(m.mon_ctrl & 1))
             m.detect_pending = 1;
-        if (!(data & 1))
+        if (!(data & 1)) {
             m.detect_pending = 0;
+            if (detect_open(m.tick + 1))
+                m.run.stopped = 1;
+        }
         m.mon_ctrl = data & 1;
         break;
     case VT_REG_MON_THRESHOLD:
@@ -1491,6 +2299,7 @@ int vt_model_apb_read(int address, unsigned *data)
 {
     int error = apb_read(address, data);
 
+    m.last_read = *data;
     trace("read 0x%04x -> 0x%08x%s", (unsigned)address & 0xFFFF, *data, error ? " error" : "");
     return error;
 }
@@ -1549,6 +2358,79 @@ int vt_model_pop_rec(svBitVecVal *record)
         put64(record, b, rec->beat[b]);
     m.rec_head++;
     return 1;
+}
+
+/* Checks of values whose tick is bounded */
+
+int vt_model_irq(void) { return m.irq_must | m.irq_may << 1; }
+
+int vt_model_irq_check(int level) { return irq_check(level != 0); }
+
+/*
+ * Check the data of the last read against every value the specification
+ * allows on its tick. Local registers are read on the setup tick, windows
+ * on the access tick.
+ */
+static int read_check(int address, unsigned seen);
+
+/* Count the reads that had more than one allowed value */
+int vt_model_read_check(int address, unsigned seen)
+{
+    int ok = read_check(address, seen);
+
+    if (m.allowed_range || strchr(m.allowed, ' '))
+        m.bounded_reads++;
+    m.allowed_range = 0;
+    return ok;
+}
+
+int vt_model_bounded_reads(void) { return m.bounded_reads; }
+
+static int read_check(int address, unsigned seen)
+{
+    unsigned addr = (unsigned)address & 0xFFFC;
+    int image = image_window(addr);
+    long long t = image >= 0 ? m.tick : m.held_tick;
+    uint32_t ignore = 0;
+    int ok = 1;
+
+    snprintf(m.allowed, sizeof m.allowed, "%08x", m.last_read);
+    if (image == STAGING && detect_open(t)) {
+        int word = (int)((addr - VT_IMG_STAGING) >> 2) - VT_IMG_MASK_BASE;
+        if (word >= 0 && word < m.b.mask_words)
+            return detect_check_word(word, seen);
+    }
+    if (addr == VT_REG_MON_PROPOSALS && detect_open(t))
+        return detect_check_proposals(seen);
+    if (addr == VT_REG_SCRUB_STATUS && m.slot[0].used) {
+        long long low, high, failed = (m.last_read & VT_SCRUB_FAILED_MASK) >> VT_SCRUB_FAILED_SHIFT;
+        long long got = (seen & VT_SCRUB_FAILED_MASK) >> VT_SCRUB_FAILED_SHIFT;
+        slots_range(&low, &high);
+        ignore = VT_SCRUB_FAILED_MASK;
+        ok = got >= failed + low && got <= failed + high;
+        m.allowed_range = low < high;
+        if (!spans_check(addr, t, m.last_read, seen, ignore))
+            ok = 0;
+        snprintf(m.allowed + strlen(m.allowed), sizeof m.allowed - strlen(m.allowed),
+                 ",[31:16]=%lld..%lld", failed + low, failed + high);
+        return ok;
+    }
+    return spans_check(addr, t, m.last_read, seen, ignore);
+}
+
+const char *vt_model_allowed(void) { return m.allowed; }
+
+/* Oldest check message of the model, or an empty string */
+const char *vt_model_error(void)
+{
+    static char text[sizeof m.error[0]];
+
+    if (m.error_count == 0)
+        return "";
+    snprintf(text, sizeof text, "%s", m.error[m.error_head]);
+    m.error_head = (m.error_head + 1) % ERROR_QUEUE;
+    m.error_count--;
+    return text;
 }
 
 unsigned long long vt_model_tick(void) { return (unsigned long long)m.tick; }

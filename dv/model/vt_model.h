@@ -34,6 +34,14 @@ int vt_model_apb_read(int addr, unsigned *data);
 int vt_model_pop_msg(svBitVecVal *beat0, svBitVecVal *beat1);
 int vt_model_pop_rec(svBitVecVal *record);
 
+/* Checks of values whose tick is bounded: irq_o (bit 0 must, bit 1 may), the last read, model messages */
+int vt_model_irq(void);
+int vt_model_irq_check(int level);
+int vt_model_read_check(int address, unsigned seen);
+int vt_model_bounded_reads(void);
+const char *vt_model_allowed(void);
+const char *vt_model_error(void);
+
 /* Introspection */
 unsigned long long vt_model_tick(void);
 int vt_model_epoch(void);

@@ -551,6 +551,70 @@ static void test_monitor(void)
           "selection on request tick 32 counts on strobe 59, the accept on 60 does not");
 }
 
+static void test_interrupts(void)
+{
+    unsigned value;
+    long long w = 50;
+
+    printf("Interrupts\n");
+    scenario(0);
+    advance(10);
+    vt_model_apb_write(0x0F4, 0x3FF, 0xF);
+    advance(20);
+    vt_model_apb_write(0x010, 7, 0xF);
+    advance(23);
+    check(vt_model_irq() == 0 && !(reg(0x0F0) & 0x08), "bad command on tick 21: status clear on 22, irq_o low on 23");
+    advance(24);
+    check(vt_model_irq() == 3 && (reg(0x0F0) & 0x08), "status set on 23, irq_o high on 24");
+    vt_model_apb_write(0x0F0, 0x08, 0xF);
+    advance(25);
+    check(vt_model_irq() == 3, "W1C on access tick 24: irq_o still high on 25");
+    advance(26);
+    check(vt_model_irq() == 0, "irq_o low on 26");
+
+    advance(40);
+    vt_model_apb_write(0x010, 7, 0xF);
+    advance(42);
+    vt_model_apb_write(0x0F0, 0x08, 0xF);
+    advance(46);
+    check(vt_model_irq() == 3 && (reg(0x0F0) & 0x08), "a set on the tick of the clear wins");
+
+    scenario(0);
+    advance(w);
+    vt_model_apb_write(0x038, 0x80000000u | 1u << 12 | 0x101, 0xF);
+    advance(w + 2);
+    vt_model_apb_read(0x038, &value);
+    check(vt_model_read_check(0x038, 0x00001101) == 1, "INJ_CTRL[31] may read 0 on w + 1");
+    advance(w + 4);
+    vt_model_apb_read(0x038, &value);
+    check(vt_model_read_check(0x038, 0x80001101) == 0, "but never 1 again once it read 0");
+
+    scenario(0);
+    advance(w);
+    vt_model_apb_write(0x038, 0x80000000u | 1u << 12 | 0x101, 0xF);
+    advance(w + 8);
+    vt_model_apb_read(0x038, &value);
+    check(vt_model_read_check(0x038, 0x80001101) == 1, "INJ_CTRL[31] may read 1 on w + 7");
+    advance(w + 9);
+    vt_model_apb_read(0x038, &value);
+    check(vt_model_read_check(0x038, 0x80001101) == 0 && vt_model_read_check(0x038, 0x00001101) == 1,
+          "and reads 0 from w + 8");
+
+    /* single-bit error in an active table word, found by the scrubber */
+    scenario(0);
+    advance(10);
+    vt_model_apb_write(0x0F4, 0x3FF, 0xF);
+    vt_model_apb_write(0x030, 1u << 16, 0xF);
+    advance(w);
+    vt_model_apb_write(0x038, 0x80000000u | 1u << 12 | 0x101, 0xF);
+    advance(w + 3);
+    check(vt_model_irq() == 0, "scrub-fix interrupt not before the injection can be done");
+    advance(w + 4);
+    check(vt_model_irq() == 2, "then irq_o may rise");
+    advance(w + 2 * 176 + 40);
+    check(vt_model_irq() == 3, "and must have risen once the scrubber passed both images");
+}
+
 static void test_speed(void)
 {
     clock_t start;
@@ -586,6 +650,7 @@ int main(void)
     test_hold();
     test_rollback();
     test_monitor();
+    test_interrupts();
     test_speed();
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;

@@ -24,6 +24,12 @@ package vt_tb_pkg;
   import "DPI-C" function int vt_model_window_open();
   import "DPI-C" function int vt_model_lock_refusal(input int addr, input int strb);
   import "DPI-C" function int unsigned vt_model_counter(input int set, input int index);
+  import "DPI-C" function int vt_model_irq();
+  import "DPI-C" function int vt_model_irq_check(input int level);
+  import "DPI-C" function int vt_model_read_check(input int addr, input int unsigned seen);
+  import "DPI-C" function string vt_model_allowed();
+  import "DPI-C" function int vt_model_bounded_reads();
+  import "DPI-C" function string vt_model_error();
 
   // constants of the software register header
   import "DPI-C" function int vt_tb_const(input string name);
@@ -440,7 +446,8 @@ package vt_tb_pkg;
     int window_floor;
     bit trace;
     bit injecting;
-    bit loose;  // read data inside a span whose timing is bounded, not exact, goes unchecked
+    longint irq_rises;
+    bit irq_prev;
     item_t last_msg;
     item_t last_rec;
 
@@ -726,6 +733,9 @@ package vt_tb_pkg;
                  cap_lines[ChanExt+:ExtLines], cap_pps, cap_busy, vt_model_epoch(), vt_model_window_open(),
                  vif.trig_accept, exp_accept);
 
+      // interrupt line, within the span of every bounded event
+      check_irq();
+
       // accept line
       if (vif.trig_accept !== 1'(exp_accept))
         err($sformatf("trig_accept_o %b, model %0d", vif.trig_accept, exp_accept));
@@ -783,6 +793,21 @@ package vt_tb_pkg;
         err($sformatf("record due on tick %0d not presented by A+L+4", exp_rec_due[0]));
     endfunction
 
+    function void check_irq();
+      int expected = vt_model_irq();
+      string message;
+      string level = expected == 0 ? "0" : (expected == 3 ? "1" : "0 or 1");
+      if (vif.irq !== 1'b0 && vif.irq !== 1'b1) err("irq_o unknown");
+      else if (vt_model_irq_check(int'(vif.irq)) == 0) err($sformatf("irq_o %b, model %s", vif.irq, level));
+      if (vif.irq === 1'b1 && !irq_prev) irq_rises++;
+      irq_prev = vif.irq === 1'b1;
+      message = vt_model_error();
+      while (message != "") begin
+        err({"model: ", message});
+        message = vt_model_error();
+      end
+    endfunction
+
     function void compare_msg(item_t got);
       item_t want;
       if (exp_msg.size() == 0) begin
@@ -829,8 +854,11 @@ package vt_tb_pkg;
       if (vif.pslverr !== 1'(merr))
         err($sformatf("APB %s 0x%04h pslverr %b, model %0d", apb_cur.write ? "write" : "read",
                       apb_cur.addr, vif.pslverr, merr));
-      if (!apb_cur.write && apb_cur.check && !loose && vif.prdata !== mdata)
-        err($sformatf("APB read 0x%04h prdata %h, model %h", apb_cur.addr, vif.prdata, mdata));
+      if (!apb_cur.write && apb_cur.check) begin
+        if ($isunknown(vif.prdata)) err($sformatf("APB read 0x%04h prdata %h", apb_cur.addr, vif.prdata));
+        else if (vt_model_read_check(apb_cur.addr, vif.prdata) == 0)
+          err($sformatf("APB read 0x%04h prdata %h, model %s", apb_cur.addr, vif.prdata, vt_model_allowed()));
+      end
       check_waits(merr != 0);
       if (trace)
         $display("[tick %0d] APB %s 0x%04h data %h err %b waits %0d, model %h err %0d", tick,
@@ -898,6 +926,7 @@ package vt_tb_pkg;
       lastgood.set_default();
       epoch_seen = 0;
       window_floor = 64;
+      irq_prev = 0;
       repeat (cycles) @(tick_ev);
       vif.rst_n = 1;
     endtask
@@ -1225,8 +1254,8 @@ package vt_tb_pkg;
     endtask
 
     function void report(string name);
-      $display("%s: %0d ticks, %0d accepts, %0d messages, %0d records, %0d errors", name, tick, accepts,
-               acc.items, rec.items, errors);
+      $display("%s: %0d ticks, %0d accepts, %0d messages, %0d records, %0d irq_o rises, %0d reads in bounded spans, %0d errors",
+               name, tick, accepts, acc.items, rec.items, irq_rises, vt_model_bounded_reads(), errors);
       if (errors == 0) $display("TEST PASSED");
       else begin
         $display("TEST FAILED");

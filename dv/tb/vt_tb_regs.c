@@ -91,6 +91,8 @@ static const struct vt_tb_named vt_tb_table[] = {
     {"IRQ_LASTGOOD_ECC", VT_IRQ_LASTGOOD_ECC},
     {"IRQ_FALLBACK", VT_IRQ_FALLBACK},
     {"IRQ_SCRUB_FIX", VT_IRQ_SCRUB_FIX},
+    {"IRQ_STROBE", VT_IRQ_STROBE},
+    {"IRQ_FLYWHEEL", VT_IRQ_FLYWHEEL},
     {"IRQ_ALL", VT_IRQ_ALL},
 
 #ifdef VT_REG_MON_CTRL

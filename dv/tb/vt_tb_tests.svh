@@ -68,6 +68,13 @@ class vt_base_test extends vt_test;
     env.wait_ticks(ticks);
   endtask
 
+  // Read IRQ_STATUS and clear the bits it shows
+  task irq_clear();
+    bit [31:0] v;
+    env.reg_rd("IRQ_STATUS", v);
+    if (v != 0) env.reg_wr("IRQ_STATUS", v);
+  endtask
+
   task strobe_and_check();
     env.pps_at(env.tick + 4);
     env.wait_ticks(12);
@@ -192,6 +199,8 @@ class vt_commits_test extends vt_base_test;
 
     env.acc.ready_prob = 0.8;
     env.rec.ready_prob = 0.8;
+    // the strobe sources are enabled in the accounting and flywheel tests
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_ALL") & ~(env.c("IRQ_STROBE") | env.c("IRQ_FLYWHEEL")));
     fork
       env.traffic(4800.0, 64'h7FFF_FFFF_FFFF);
     join_none
@@ -211,6 +220,7 @@ class vt_commits_test extends vt_base_test;
       strobe_and_check();
       for (int k = 0; k < 10; k++) env.rd(env.c("SNAP_LAST") + 4 * k, last[k]);
       if (last[env.c("SNAP_DEAD_CONFIG") / 4] > 44) env.err($sformatf("commit %0d cost %0d Config ticks", i, last[env.c("SNAP_DEAD_CONFIG") / 4]));
+      irq_clear();
       if (i % 10 == 0) env.note($sformatf("commit %0d of %0d, epoch %0d", i, commits, e0 + 1));
     end
     disable fork;
@@ -232,6 +242,7 @@ class vt_accounting_test extends vt_base_test;
     img.set_busy_enables(4'hF);
     env.configure(img);
     env.reg_wr("FLY_PERIOD", 4000);
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_ALL"));
     env.acc.ready_prob = 0.3;
     env.rec.ready_prob = 0.3;
     fork
@@ -251,6 +262,7 @@ class vt_accounting_test extends vt_base_test;
       env.reg_rd("TIME_STATUS", v);
       env.reg_rd("TIME_LO", v);
       env.reg_rd("TIME_HI", v);
+      irq_clear();
     end
     disable fork;
     env.drain();
@@ -279,6 +291,8 @@ class vt_reset_test extends vt_base_test;
     bit ok;
     img.randomize_legal(env.rng, 64, 300, 0.05, 0.0);
     env.configure(img);
+    // irq_o is high from the arm and the switch until the reset
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_ALL") & ~(env.c("IRQ_STROBE") | env.c("IRQ_FLYWHEEL")));
 
     // mid-traffic
     fork
@@ -366,11 +380,22 @@ class vt_monitor_test extends vt_base_test;
     end while (count0 != count1);
   endtask
 
+  // Read the mask words and the proposal count while a detector run may be writing them
+  task watch_detector(int ticks);
+    bit [31:0] v;
+    longint stop = env.tick + ticks;
+    while (env.tick < stop) begin
+      for (int a = 'h040; a < 'h040 + MaskWords; a++) env.rd(env.c("IMG_STAGING") + 4 * a, v);
+      env.reg_rd("MON_PROPOSALS", v);
+    end
+  endtask
+
   task run();
     int strobes = arg("+STROBES", 4);
     vt_image img = probe_image(64, 200, 0.2);
     bit [31:0] v;
     env.configure(img);
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_ALL") & ~(env.c("IRQ_STROBE") | env.c("IRQ_FLYWHEEL")));
     env.add_noise(6, 0.02);
     fork
       env.traffic(700.0, 64'h7FFF_FFFF_FFFF);
@@ -389,17 +414,16 @@ class vt_monitor_test extends vt_base_test;
       bit slverr;
       env.wr(env.c("MON_THRESHOLD") + 4 * cls, 40, slverr);
     end
-    // The detector runs at once on the last interval, and again after the next strobe. Its
-    // writes are spread over up to a thousand ticks, so proposals and staging are compared only
-    // after each run has had that long.
+    // The detector runs at once on the last interval, and again after the next strobe
     env.reg_wr("MON_CTRL", env.c("MON_DETECT_ENABLE"));
-    env.wait_ticks(1000);
+    watch_detector(1100);
     env.reg_rd("MON_PROPOSALS", v);
     env.note($sformatf("%0d mask proposals on the last interval", v));
+    irq_clear();
     env.pps_at(env.tick + 10, 3);
-    env.wait_ticks(30);
+    env.wait_ticks(14);
+    watch_detector(1100);
     read_interval();
-    env.wait_ticks(1000);
     env.reg_rd("MON_PROPOSALS", v);
     env.note($sformatf("%0d mask proposals", v));
     env.reg_wr("MON_CTRL", 0);
@@ -706,13 +730,11 @@ class vt_corner_test extends vt_base_test;
     env.reg_wr("INJ_CHECK", 32'(check));
     env.reg_wr("INJ_CTRL", env.put("INJ_CTRL_ADDR", addr) | env.put("INJ_CTRL_IMAGE", image) |
                             env.put("INJ_CTRL_START", 1));
-    env.loose = 1;
     env.injecting = 1;
     do begin
-      env.wait_ticks(4);
+      env.wait_ticks(1);
       env.reg_rd("INJ_CTRL", v);
     end while ((v & env.c("INJ_CTRL_START")) != 0);
-    env.loose = 0;
     env.injecting = 0;
   endtask
 
@@ -723,13 +745,12 @@ class vt_corner_test extends vt_base_test;
     bit [31:0] v;
     env.configure(img);
     env.reg_wr("IRQ_ENABLE", 32'hFFFF_FFFF);
+    irq_clear();
     env.epoch(e0);
     void'(env.probe_tower(0, env.tick + 10));
     env.wait_ticks(100);
     inject(env.c("IMAGE_ACTIVE"), 'h180, 32'h0000_0003, 7'h0);
-    env.loose = 1;
     env.wait_switch(e0);
-    env.loose = 0;
     env.take(env.lastgood);
     read_status_expect("after the fallback", "CFG_STATUS_ACTIVE_DBE", 0);
     env.reg_rd("IRQ_STATUS", v);
@@ -746,9 +767,12 @@ class vt_corner_test extends vt_base_test;
     vt_image next;
     bit [31:0] v;
     env.configure(img);
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_ALL"));
+    irq_clear();
     inject(env.c("IMAGE_LASTGOOD"), 'h100, 32'h0000_0300, 7'h0);
     env.wait_ticks(3000);
     read_status_expect("last-good upset", "CFG_STATUS_LG_VALID", 0);
+    irq_clear();
     inject(env.c("IMAGE_ACTIVE"), 'h180, 32'h0000_0006, 7'h0);
     env.wait_ticks(200);
     read_status_expect("active upset", "CFG_STATUS_ACTIVE_DBE", 1);
@@ -766,10 +790,8 @@ class vt_corner_test extends vt_base_test;
     void'(env.probe_tower(0, env.tick + 10, 0));
     env.wait_ticks(300);
     if (env.last_rec[128+25] != 1'b0) env.err("record after the recovering commit still flagged");
-    // the uncorrectable count depends on how often the scrubber passed the upset word
-    env.loose = 1;
+    // the uncorrectable count depends on how often the scrubber passed the upset words
     env.reg_rd("SCRUB_STATUS", v);
-    env.loose = 0;
     if ((v & env.c("SCRUB_FAILED")) == 0) env.err("no uncorrectable scrubber read counted");
   endtask
 
@@ -778,12 +800,14 @@ class vt_corner_test extends vt_base_test;
     vt_image img = plain_image(100, 8'h0D);
     bit [31:0] v;
     env.configure(img);
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_ALL"));
+    irq_clear();
     inject(env.c("IMAGE_ACTIVE"), 'h101, 32'h0001_0000, 7'h0);
     env.wait_ticks(2000);
     env.reg_rd("SCRUB_STATUS", v);
     env.rd(env.c("IMG_ACTIVE") + 4 * 'h101, v);
     if (v != img.word['h101]) env.err($sformatf("scrubbed word reads %h, written %h", v, img.word['h101]));
-    env.reg_rd("IRQ_STATUS", v);
+    irq_clear();
     void'(env.probe_ext(0, env.tick + 10));
     env.wait_ticks(300);
   endtask
@@ -879,9 +903,11 @@ class vt_corner_test extends vt_base_test;
     bit [31:0] status;
     int e0;
 
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_ALL"));
     env.reg_wr("CFG_CMD", 7);
     env.wait_ticks(4);
     read_status_expect("unknown command", "CFG_STATUS_ERROR", 3);
+    irq_clear();
     env.reg_wr("CFG_KEY", env.c("COMMIT_KEY"));
     env.wait_ticks(4);
     read_status_expect("commit without arm", "CFG_STATUS_ERROR", 5);
@@ -890,6 +916,7 @@ class vt_corner_test extends vt_base_test;
     env.stage(img);
     env.arm(status, img.crc() ^ 32'h1);
     read_status_expect("arm with a wrong CRC", "CFG_STATUS_ERROR", 1);
+    irq_clear();
     env.arm(status, img.crc());
     env.reg_wr("CFG_CMD", env.c("CMD_ARM"));
     env.wait_ticks(4);
@@ -905,6 +932,7 @@ class vt_corner_test extends vt_base_test;
     inject(0, 'h140, 32'h0000_0081, 7'h0);
     env.arm(status, img.crc());
     read_status_expect("arm over an upset staging word", "CFG_STATUS_ERROR", 2);
+    irq_clear();
     env.stage(img, 1);
     env.configure(img);
 
@@ -922,10 +950,12 @@ class vt_corner_test extends vt_base_test;
     env.configure(next);
     env.reg_wr("SCRUB_CTRL", 0);
     inject(env.c("IMAGE_LASTGOOD"), 'h181, 32'h0000_0300, 7'h0);
+    irq_clear();
     env.reg_wr("CFG_CMD", env.c("CMD_ROLLBACK"));
-    env.loose = 1;
-    env.wait_ticks(400);
-    env.loose = 0;
+    repeat (40) begin
+      env.wait_ticks(8);
+      env.read_status(status);
+    end
     read_status_expect("rollback over an upset last-good word", "CFG_STATUS_ERROR", 8);
     read_status_expect("rollback over an upset last-good word", "CFG_STATUS_LG_VALID", 0);
   endtask
@@ -934,13 +964,17 @@ class vt_corner_test extends vt_base_test;
   task pps_after_flywheel();
     bit [31:0] count, v;
     env.reg_wr("FLY_PERIOD", 3000);
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_ALL"));
     env.wait_tick(2990);
     env.pps_at(3002, 5);
+    // poll the status bits across both strobes
+    while (env.tick < 3012) env.reg_rd("IRQ_STATUS", v);
     env.wait_tick(3100);
     env.check_snapshot();
     env.reg_rd("SNAP_COUNT", count);
     if (count != 2) env.err($sformatf("SNAP_COUNT %0d after a flywheel strobe and a PPS", count));
     env.reg_rd("TIME_STATUS", v);
+    irq_clear();
     env.wait_tick(6200);
     env.check_snapshot();
     env.reg_rd("TIME_STATUS", v);

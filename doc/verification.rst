@@ -6,25 +6,39 @@ The block is checked by a top-level testbench against a transaction-level refere
 Reference model
 ---------------
 
-The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing).
+The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` and ``irq_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing and the bound of an injection). Build it with any C compiler together with the model and run it. It is not part of ``make test``.
 
-Where the specification gives a bound instead of a tick (an injection, the start of a fallback, the scrubber's schedule, the spread of the noisy-channel detector's writes), the model picks a tick inside the bound and the tests keep their checks out of that span. The testbench writes down each comparison it skips.
+Where the specification gives a bound instead of a tick, the model keeps its own pick inside the bound, and for every register field that the event changes it keeps a span of ticks. Before the span the field must hold its old value, from the end of the span its new value, and inside the span either. A read inside a span must return one of the values that the open spans allow, and ``irq_o`` must lie between the level of the bits that are certainly set and the level of those that may be set. A read or an ``irq_o`` level that shows on which side of its span an event is pins the span, so a field that goes back to its old value, or reaches its new value after its bound, fails. The spans, and the readings that the testbench takes where the specification's words are loose, are listed below. ``w`` is the access tick of the injection, ``E`` the number of ECC words and ``c`` the command tick.
+
+================================================  ==============================================================================================
+Event                                             Span
+================================================  ==============================================================================================
+End of an injection                               ``INJ_CTRL[31]`` and the injected word change together on one tick from ``w + 1`` to ``w + 8``
+Active map word made uncorrectable                The active double-error flag is set 0 to 16 ticks after the injection ends, and its interrupt bit 2 to 18 ticks after
+Fallback that follows                             Verifying shows with the flag, and the walk ends (verifying clear, pending set) ``E + 4`` to ``E + 5`` ticks after the flag. The switch comes between the first quiet tick after the earliest end of the walk and the first quiet tick after the latest
+Error found by the scrubber                       From the tick after the injection ends until the scrubber has had ``2E + 16`` ticks on which it may read (the fields of ``SCRUB_STATUS``, ``CFG_STATUS``, the corrected word, and the interrupt bit one tick later)
+Uncorrectable words counted by the scrubber       After ``n`` such ticks each word has been counted at least ``(n - 8) / 2E`` times, less one for each switch that may have dropped a read, and at most ``n / 2E + 1`` times
+Rollback over an uncorrectable last-good word     Error code 8, verifying clear and last-good invalid from 2 ticks after the walk reads the word until the tick a clean walk would end, and the interrupt bit one tick later
+Noisy-channel detector run                        A staging mask word reads as its old value with a prefix of the run's proposals in ascending channel order, never a shorter prefix than a read before. ``MON_PROPOSALS`` lies between its old value and the old value plus every proposal, and never falls. The run is complete 1,000 ticks after it starts, plus the ticks it waits on the lock
+================================================  ==============================================================================================
+
+The scrubber's bound rests on the reading that it reads one ECC word on every tick on which the bus is idle, the two images in turn, so that every word is read once in every ``2E`` such ticks, and that a read shows in the registers within 8 ticks, the lag of the arm walk. The detector's bound reads "up to about a thousand ticks" as 1,000 ticks, and "one mask bit about every 6 ticks" sets no spacing. The model refuses to judge what the specification does not bound, and the testbench counts each refusal as an error: a request formed while a fallback's switch tick is still open, an image access during an injection, an interrupt bit cleared inside its own span, and a detector run that starts while the one before may still be writing.
 
 Top-level testbench
 -------------------
 
-The testbench (``dv/tb``) is class-based. It has seeded generators for straight proton tracks that cross shadowing tiles, gamma-like tracks that start mid-tower, calorimeter backsplash arriving late in the shield, heavy ions, noisy channels and Poisson trigger traffic, an APB driver, PPS and busy drivers, and two stream sinks with a random ``tready``. Inputs change on the falling edge, so every capture tick is exact. Every tick it checks that sequence numbers are contiguous with one message and one record per accept, that no accept falls inside a readout window, the AXI4-Stream and APB rules, and at every snapshot that live plus dead time equals the elapsed ticks. A cycle watchdog ends a hung run. Verilator runs it from a random initial state.
+The testbench (``dv/tb``) is class-based. It has seeded generators for straight proton tracks that cross shadowing tiles, gamma-like tracks that start mid-tower, calorimeter backsplash arriving late in the shield, heavy ions, noisy channels and Poisson trigger traffic, an APB driver, PPS and busy drivers, and two stream sinks with a random ``tready``. Inputs change on the falling edge, so every capture tick is exact. Every tick it compares ``trig_accept_o`` and ``irq_o`` with the model, and checks that sequence numbers are contiguous with one message and one record per accept, that no accept falls inside a readout window, the AXI4-Stream and APB rules, and at every snapshot that live plus dead time equals the elapsed ticks. Every register read is compared with the model, inside bounded spans too. The tests that raise an interrupt source enable it, so its rise and its clear are seen at the pin. A cycle watchdog ends a hung run. Verilator runs it from a random initial state.
 
 =========================  =====  ==================================================================================
 Test                       Build  What it shows
 =========================  =====  ==================================================================================
 latency                    both   Every accept leaves exactly 40 ticks after the aligned tick of its condition, over random legal settings, every filter length and delay, and across commits (R1)
 throughput                 both   250 kHz Poisson requests, a 960-tick window and a record sink ready on 75% of ticks lose and duplicate nothing, and the port occupancy is reported (R10)
-commits                    both   Random commits under 100 kHz traffic each cost at most 44 Config ticks, and every record matches the image its epoch names (``+COMMITS=1000`` for the full count)
-reset                      both   Reset in mid-traffic and mid-commit, with an APB access and a stream transfer in the first tick after reset
-accounting                 small  Live plus dead equals elapsed at every PPS and flywheel strobe
+commits                    both   Random commits under 100 kHz traffic each cost at most 44 Config ticks, and every record matches the image its epoch names (``+COMMITS=1000`` for the full count). The arm and switch interrupts are cleared after every commit
+reset                      both   Reset in mid-traffic and mid-commit, with an APB access and a stream transfer in the first tick after reset, and ``irq_o`` high when the reset comes
+accounting                 small  Live plus dead equals elapsed at every PPS and flywheel strobe, with the strobe interrupts enabled and cleared
 backpressure               small  Both streams stalled until the queues fill: accepts stop with Fifo dead time and nothing is dropped
-monitor                    small  Rate counters after every strobe and the noisy-channel detector's staging writes
+monitor                    small  Rate counters after every strobe, and the noisy-channel detector's staging writes and proposal count read while its runs write
 corner_commit_accept       large  A commit on the tick of an accept waits for the window
 corner_map_pipeline        large  A tower's map entry changed while its coincidence is in the pipeline
 corner_prescale            large  A prescale count restarts at every switch
@@ -34,14 +48,14 @@ corner_delay_change        large  A delay change loses exactly the predicted edg
 corner_consecutive         large  Requests on 28 consecutive ticks, and the accepted record carries its own context (R9)
 corner_held_commit         large  Bound 0 with a channel chattering every 2 ticks: the held switch costs at most 44 Config ticks (R2)
 corner_locked_staging      large  Staging writes behind a 65,535-tick window get ``pslverr`` and the applied image is the checked one (R4)
-corner_active_dbe          large  A double-bit upset in the active map during a window falls back to last-good
-corner_double_error        large  A double error in last-good and then in active: rollback refused, records flagged, a commit recovers (R6)
+corner_active_dbe          large  A double-bit upset in the active map during a window falls back to last-good, with the status polled through the fallback
+corner_double_error        large  A double error in last-good and then in active: rollback refused, records flagged, a commit recovers, and the scrubber's count of uncorrectable reads lies in its range (R6)
 corner_scrub               large  A single-bit error is scrubbed and counted (R5)
 corner_stretch_shrink      large  A stretch started under the old image ends at the new, shorter length (S1)
 corner_hold_pileup         large  A hold inside a long window still flags in-window pile-up (S3)
 corner_unmask_veto         large  A tile unmasked by the new image vetoes a track right after the block (S4)
-corner_pps_flywheel        large  A PPS just after a flywheel strobe keeps both intervals (S5)
-corner_commands            large  Refused commands leave their error codes, and a rollback then goes through
+corner_pps_flywheel        large  A PPS just after a flywheel strobe keeps both intervals, with the strobe interrupts polled across both (S5)
+corner_commands            large  Refused commands leave their error codes and interrupts, a rollback then goes through, and a rollback over an upset last-good word is polled through its check
 =========================  =====  ==================================================================================
 
 Unit testbenches

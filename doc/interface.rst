@@ -423,7 +423,7 @@ Image window reads return the stored 32 data bits without correction, and holes 
 Interrupts
 ~~~~~~~~~~
 
-Each source sets its ``IRQ_STATUS`` bit for one event. Writing 1 clears a bit, and a set on the same tick as the clear wins. ``irq_o`` is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered. A status bit is set two ticks after its event, and ``irq_o`` follows one tick later. The event of a command error is its command tick, of a switch or fallback its decision tick ``D``, of an arm result the tick before ``CFG_STATUS`` shows it, and of a strobe the strobe tick.
+Each source sets its ``IRQ_STATUS`` bit for one event. Writing 1 clears a bit, and a set on the same tick as the clear wins. ``irq_o`` is the OR of the bits set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, so it is high on tick ``t + 1`` when some bit is set in both registers on tick ``t``. A status bit is set two ticks after its event, and ``irq_o`` follows one tick later. The event of a command error is its command tick, of a switch or fallback its decision tick ``D``, of an arm result the tick before ``CFG_STATUS`` shows it, and of a strobe the strobe tick.
 
 ===  ==============  ======================================================
 Bit  Source          Set when

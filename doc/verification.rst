@@ -22,7 +22,7 @@ Rollback over an uncorrectable last-good word     Error code 8, verifying clear 
 Noisy-channel detector run                        A staging mask word reads as its old value with a prefix of the run's proposals in ascending channel order, never a shorter prefix than a read before. ``MON_PROPOSALS`` lies between its old value and the old value plus every proposal, and never falls. The run is complete 1,000 ticks after it starts, plus the ticks it waits on the lock
 ================================================  ==============================================================================================
 
-The scrubber's bound rests on the reading that it reads one ECC word on every tick on which the bus is idle, the two images in turn, so that every word is read once in every ``2E`` such ticks, and that a read shows in the registers within 8 ticks, the lag of the arm walk. The detector's bound reads "up to about a thousand ticks" as 1,000 ticks, and "one mask bit about every 6 ticks" sets no spacing. The model refuses to judge what the specification does not bound, and the testbench counts each refusal as an error: a request formed while a fallback's switch tick is still open, an image access during an injection, an interrupt bit cleared inside its own span, and a detector run that starts while the one before may still be writing.
+The scrubber's bound rests on the reading that it reads one ECC word on every tick on which the bus is idle, the two images in turn, so that every word is read once in every ``2E`` such ticks, and that a read shows in the registers within 8 ticks, which covers the result lag of the arm walk. The detector's bound reads "up to about a thousand ticks" as 1,000 ticks, and "one mask bit about every 6 ticks" sets no spacing. The model refuses to judge what the specification does not bound, and the testbench counts each refusal as an error: a request formed while a fallback's switch tick is still open, an image access during an injection, an interrupt bit cleared inside its own span, and a detector run that starts while the one before may still be writing.
 
 Top-level testbench
 -------------------

@@ -857,9 +857,14 @@ static void irq_expect(long long previous)
     m.irq_must = 1;
     m.irq_may = 0;
     m.irq_tick = previous;
-    for (int i = 0; i < m.spans && count < IRQ_SPANS; i++)
-        if (!m.span[i].done && m.span[i].addr == VT_REG_IRQ_STATUS && (m.span[i].mask & m.irq_enable))
+    for (int i = 0; i < m.spans; i++)
+        if (!m.span[i].done && m.span[i].addr == VT_REG_IRQ_STATUS && (m.span[i].mask & m.irq_enable)) {
+            if (count == IRQ_SPANS) {
+                model_error("more than %d bounded interrupt events at once", IRQ_SPANS);
+                break;
+            }
             m.irq_list[count++] = i;
+        }
     m.irq_count = count;
     for (unsigned combo = 0; combo < (1u << count); combo++) {
         uint32_t value = m.irq_status;

@@ -750,6 +750,9 @@ class vt_corner_test extends vt_base_test;
     void'(env.probe_tower(0, env.tick + 10));
     env.wait_ticks(100);
     inject(env.c("IMAGE_ACTIVE"), 'h180, 32'h0000_0003, 7'h0);
+    // clear the active-ECC bit, so the switch and fallback bits raise irq_o again
+    env.wait_ticks(40);
+    irq_clear();
     env.wait_switch(e0);
     env.take(env.lastgood);
     read_status_expect("after the fallback", "CFG_STATUS_ACTIVE_DBE", 0);

@@ -8,7 +8,7 @@ Reference model
 
 The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` and ``irq_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing and the bound of an injection). Build it with any C compiler together with the model and run it. It is not part of ``make test``.
 
-Where the specification gives a bound instead of a tick, the model keeps its own pick inside the bound, and for every register field that the event changes it keeps a span of ticks. Before the span the field must hold its old value, from the end of the span its new value, and inside the span either. A read inside a span must return one of the values that the open spans allow, and ``irq_o`` must lie between the level of the bits that are certainly set and the level of those that may be set. A read or an ``irq_o`` level that shows on which side of its span an event is pins the span, so a field that goes back to its old value, or reaches its new value after its bound, fails. The spans, and the readings that the testbench takes where the specification's words are loose, are listed below. ``w`` is the access tick of the injection, ``E`` the number of ECC words and ``c`` the command tick.
+Where the specification gives a bound instead of a tick, the model keeps its own pick inside the bound, and for every register field that the event changes it keeps a span of ticks. Before the span the field must hold its old value, from the end of the span its new value, and inside the span either. A read inside a span must return one of the values that the open spans allow, and ``irq_o`` must lie between the level of the bits that are certainly set and the level of those that may be set. A read or an ``irq_o`` level that shows on which side of its span an event is pins the span, so a field that goes back to its old value, or reaches its new value after its bound, fails. The spans, and the readings that the testbench takes where the specification's words are loose, are listed below. ``w`` is the access tick of the injection and ``E`` the number of ECC words.
 
 ================================================  ==============================================================================================
 Event                                             Span
@@ -22,7 +22,7 @@ Rollback over an uncorrectable last-good word     Error code 8, verifying clear 
 Noisy-channel detector run                        A staging mask word reads as its old value with a prefix of the run's proposals in ascending channel order, never a shorter prefix than a read before. ``MON_PROPOSALS`` lies between its old value and the old value plus every proposal, and never falls. The run is complete 1,000 ticks after it starts, plus the ticks it waits on the lock
 ================================================  ==============================================================================================
 
-The scrubber's bound rests on the reading that it reads one ECC word on every tick on which the bus is idle, the two images in turn, so that every word is read once in every ``2E`` such ticks, and that a read shows in the registers within 8 ticks, which covers the result lag of the arm walk. The detector's bound reads "up to about a thousand ticks" as 1,000 ticks, and "one mask bit about every 6 ticks" sets no spacing. The model refuses to judge what the specification does not bound, and the testbench counts each refusal as an error: a request formed while a fallback's switch tick is still open, an image access during an injection, an interrupt bit cleared inside its own span, and a detector run that starts while the one before may still be writing.
+The scrubber's bound rests on the reading that it reads one ECC word on every tick on which the bus is idle, the two images in turn, so that every word is read once in every ``2E`` such ticks, and that a read shows in the registers within 8 ticks, which covers the result lag of the arm walk. The detector's bound reads "up to about a thousand ticks" as 1,000 ticks, and "one mask bit about every 6 ticks" sets no spacing. Each test reports how many of its reads fell inside an open span. The model refuses to judge what the specification does not bound, and the testbench counts each refusal as an error: a request formed while a fallback's switch tick is still open, an image access during an injection, an interrupt bit cleared inside its own span, and a detector run that starts while the one before may still be writing.
 
 Top-level testbench
 -------------------

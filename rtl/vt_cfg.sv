@@ -74,6 +74,18 @@ module vt_cfg
     logic [IndexWidth-1:0] index;
   } tag_t;
 
+  // A decoded answer, held for one tick before its users
+  typedef struct packed {
+    logic                  walk;
+    logic                  scrub;
+    logic                  last;
+    img_sel_e              img;
+    logic [IndexWidth-1:0] index;
+    logic                  single_err;
+    logic                  double_err;
+    logic [DataWidth-1:0]  data;
+  } word_t;
+
   typedef enum logic [1:0] {
     InjIdle  = 2'd0,
     InjRead  = 2'd1,
@@ -98,6 +110,7 @@ module vt_cfg
   logic scrub_active_double, scrub_lastgood_double;
   logic rsp_single, rsp_double;
   tag_t rtag_q;
+  word_t word_q, word_d;
 
   logic [NumCfgIrq-1:0] ctrl_irq;
 
@@ -129,6 +142,9 @@ module vt_cfg
       .walk_rsp_valid_i(walk_rsp_valid),
       .walk_rsp_last_i(rtag_q.last),
       .walk_rsp_double_i(rsp_double),
+      .arm_rsp_valid_i(word_q.walk),
+      .arm_rsp_last_i(word_q.last),
+      .arm_rsp_double_i(word_q.double_err),
       .walk_crc_i(crc_q),
       .commit_o(commit),
       .restore_o(restore),
@@ -163,8 +179,9 @@ module vt_cfg
   assign rsp_single = rtag_q.ecc && dec_single;
   assign rsp_double = rtag_q.ecc && dec_double;
 
+  // Recode the held word for a scrubber correction
   vt_secded_enc u_fix_enc (
-      .data_i(dec_data),
+      .data_i(word_q.data),
       .code_o(fixed_code)
   );
 
@@ -204,10 +221,10 @@ module vt_cfg
       .issue_i(scrub_issue),
       .landed_i(scrub_landed),
       .rsp_valid_i(scrub_rsp_valid),
-      .rsp_img_i(rtag_q.img),
-      .rsp_index_i(rtag_q.index),
-      .rsp_single_i(rsp_single),
-      .rsp_double_i(rsp_double),
+      .rsp_img_i(word_q.img),
+      .rsp_index_i(word_q.index),
+      .rsp_single_i(word_q.single_err),
+      .rsp_double_i(word_q.double_err),
       .rsp_fixed_i(fixed_code),
       .drop_younger_o(scrub_drop_younger),
       .active_double_o(scrub_active_double),
@@ -377,13 +394,39 @@ module vt_cfg
 
   // Route the answers
   assign walk_rsp_valid = rtag_q.walk;
-  assign scrub_rsp_valid = rtag_q.scrub && !switch_now;
+  assign scrub_rsp_valid = word_q.scrub && !switch_now;
   assign scrub_landed = tag_q[0].scrub_wb && !switch_now;
+
+  // Hold the decoded word of an arm walk or scrubber read
+  // The decode and the users of the word sit in separate ticks, so the arm walk's CRC update
+  // and the scrubber take the word one tick after its answer. The flushes clear the held word
+  // like the operations in flight.
+  always_comb begin
+    word_d = word_q;
+    word_d.walk = rtag_q.walk && rtag_q.img == ImgStaging && !walk_flush;
+    word_d.scrub = rtag_q.scrub && !scrub_flush && !scrub_drop_younger;
+    if (rtag_q.walk || rtag_q.scrub) begin
+      word_d.last       = rtag_q.last;
+      word_d.img        = rtag_q.img;
+      word_d.index      = rtag_q.index;
+      word_d.single_err = rsp_single;
+      word_d.double_err = rsp_double;
+      word_d.data       = rsp_data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q <= '0;
+    end else begin
+      word_q <= word_d;
+    end
+  end
 
   // Accumulate the arm CRC
   vt_cfg_crc u_crc (
       .crc_i (crc_q),
-      .data_i(rsp_data),
+      .data_i(word_q.data),
       .crc_o (crc_next)
   );
 
@@ -391,7 +434,7 @@ module vt_cfg
     crc_d = crc_q;
     if (walk_start) begin
       crc_d = '1;
-    end else if (rtag_q.walk && !walk_flush) begin
+    end else if (word_q.walk && !walk_flush) begin
       crc_d = crc_next;
     end
   end
@@ -565,9 +608,14 @@ module vt_cfg
                                   prop_addr_q, ImgMaskBase, NumMaskWords))
   `VT_ASSERT(ProposalAnswerAwaited, prop_answer |-> prop_state_q == PropWait)
   `VT_ASSERT(KnownBus, !$isunknown({cfg_o.rd, cfg_o.wr, cfg_o.commit, cfg_o.restore}))
+  `VT_ASSERT(HeldWalkWordWhileArming, word_q.walk |-> status_o[1])
+  `VT_ASSERT(HeldWalkWordFlushed, walk_flush |=> !word_q.walk)
+  `VT_ASSERT(HeldScrubWordFlushed, (scrub_flush || scrub_drop_younger) |=> !word_q.scrub)
+  `VT_ASSERT(HeldWordOneOwner, !(word_q.walk && word_q.scrub))
   `VT_COVER(ScrubFix, scrub_fix)
-  `VT_COVER(ScrubDroppedBySwitch, switch_now && (tag_q[0].scrub_wb || rtag_q.scrub))
+  `VT_COVER(ScrubDroppedBySwitch, switch_now && (tag_q[0].scrub_wb || rtag_q.scrub || word_q.scrub))
   `VT_COVER(InjectionRestarted, inj_restart)
+  `VT_COVER(HeldWalkWordDropped, walk_flush && word_q.walk)
   `VT_COVER(ProposalTakenWhileLocked, prop_take && locked)
   `VT_COVER(ProposalWordReplaced, prop_snoop)
   `VT_COVER(ProposalWriteOnAnswer, prop_write_go && prop_state_q == PropWait)

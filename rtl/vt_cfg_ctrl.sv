@@ -33,6 +33,9 @@ module vt_cfg_ctrl
     input  logic                       walk_rsp_valid_i,
     input  logic                       walk_rsp_last_i,
     input  logic                       walk_rsp_double_i,
+    input  logic                       arm_rsp_valid_i,
+    input  logic                       arm_rsp_last_i,
+    input  logic                       arm_rsp_double_i,
     input  logic      [ DataWidth-1:0] walk_crc_i,
     output logic                       commit_o,
     output logic                       restore_o,
@@ -173,7 +176,8 @@ module vt_cfg_ctrl
   assign lastgood_cancel = scrub_lastgood_double_i && !fallback_start &&
                            state_q inside {StVerify, StPendRestore};
   assign walk_abort = fallback_start || lastgood_cancel || (accept_disarm && state_q == StArming);
-  assign arm_word = walk_rsp_valid_i && state_q == StArming && !walk_abort;
+  // The arm walk's words come one tick after the answer, held ahead of the CRC update
+  assign arm_word = arm_rsp_valid_i && state_q == StArming && !walk_abort;
   assign verify_word = walk_rsp_valid_i && state_q == StVerify && !walk_abort;
   assign verify_fail = verify_word && walk_rsp_double_i;
 
@@ -229,8 +233,8 @@ module vt_cfg_ctrl
 
     // Arm walk
     if (arm_word) begin
-      arm_double_d = arm_double_q || walk_rsp_double_i;
-      arm_result_d = walk_rsp_last_i;
+      arm_double_d = arm_double_q || arm_rsp_double_i;
+      arm_result_d = arm_rsp_last_i;
     end
     if (arm_result_q && state_q == StArming && !walk_abort) begin
       last_crc_d = ~walk_crc_i;

@@ -1,7 +1,7 @@
 // Directed cases of the configuration testbench
 
-// Documented timing: result of an arm on w + N + 7, restore pending on w + E + 6
-localparam int unsigned ArmResultTicks = 7;
+// Documented timing: result of an arm on w + N + 8, restore pending on w + E + 6
+localparam int unsigned ArmResultTicks = 8;
 localparam int unsigned RestorePendingTicks = 6;
 
 int unsigned read_waits, write_waits;
@@ -117,6 +117,18 @@ task automatic case_image_access();
   check(read_waits == 4 && write_waits == 1, "image access wait states");
 endtask
 
+// Interrupt of an arm result, called on the tick on which the status first shows the result
+// The event is the tick before the status shows it, and the status bit is set two ticks after it.
+task automatic check_result_irq(int unsigned bit_index, string what);
+  check(status_change_tick == tick, $sformatf("%s: called on tick %0d, status changed on %0d",
+                                              what, tick, status_change_tick));
+  check(!irq_status() [bit_index], $sformatf("%s interrupt set with the status", what));
+  @(posedge clk);
+  #1;
+  check(irq_status() [bit_index], $sformatf("%s interrupt not set the tick after the status",
+                                             what));
+endtask
+
 // Arm, disarm and commit on a quiet command tick
 task automatic case_arm_commit();
   logic [31:0] data;
@@ -126,6 +138,7 @@ task automatic case_arm_commit();
   epoch_t epoch_before;
   $display("[%0d] arm, disarm, commit", tick);
   write_staging(12);
+  clear_irq();
   wr(16'(hdr("VT_REG_CFG_CRC")), staging_crc());
   command(hdr("VT_CMD_ARM"));
   arm_tick = done_tick;
@@ -135,6 +148,7 @@ task automatic case_arm_commit();
   wait_status(32'h3, 32'h1, 2000, "arm");
   $display("  arm walk result on w + %0d (N = %0d)", status_change_tick - arm_tick, num_defined);
   check(status_change_tick - arm_tick == num_defined + ArmResultTicks, "arm walk length");
+  check_result_irq(IrqArmDone, "arm-done");
   idle(2);
   check(irq_status() [IrqArmDone], "arm-done interrupt");
   expect_reg("VT_REG_CFG_LAST_CRC", '1, staging_crc());
@@ -164,13 +178,17 @@ endtask
 // Failed arms
 task automatic case_arm_failures();
   img_addr_t word = ImgTableBase + 9'd9;
+  longint arm_tick;
   $display("[%0d] arm failures", tick);
   clear_irq();
   write_staging(3);
   wr(16'(hdr("VT_REG_CFG_CRC")), ~staging_crc());
   command(hdr("VT_CMD_ARM"));
+  arm_tick = done_tick;
   settle();
   wait_status(32'h3, 32'h0, 2000, "failed arm");
+  check(status_change_tick - arm_tick == num_defined + ArmResultTicks, "failed arm walk length");
+  check_result_irq(IrqArmFail, "arm-fail");
   idle(2);
   check(error_code() == hdr("VT_ERR_CRC_MISMATCH"), "CRC mismatch error");
   check(irq_status() [IrqArmFail], "arm-fail interrupt");
@@ -722,6 +740,148 @@ task automatic case_injection();
   check(data == (DefaultRoCtrl ^ 32'h8000_0001 & 32'h000F_FFFF), "plain word injection");
 endtask
 
+// A switch between an injection's read and its write
+// The copy wins over the injection's write into active or last-good, so the word on the tick
+// after the switch is the copied word, and the injection then applies to the copied word.
+typedef enum int {
+  RCommitActive,
+  RCommitLastGood,
+  RRollbackActive
+} tb_restart_e;
+
+bit inj_watch_read = 0;
+bit inj_watch_rest = 0;
+img_sel_e inj_watch_img = ImgActive;
+img_addr_t inj_watch_addr = '0;
+int inj_switch_offset;
+longint inj_read_tick, inj_switch_tick, inj_write_tick, inj_done_tick;
+code_t inj_after_switch;
+int inj_restarts;
+
+always @(negedge clk) begin
+  if (inj_watch_read && cfg.rd && cfg.img == inj_watch_img && cfg.addr == inj_watch_addr) begin
+    inj_read_tick = tick;
+    window_until = tick + inj_switch_offset;
+    inj_watch_read = 0;
+    inj_watch_rest = 1;
+  end else if (inj_watch_rest) begin
+    if (cfg.commit || cfg.restore) inj_switch_tick = tick;
+    if (inj_switch_tick >= 0 && tick == inj_switch_tick + 1) begin
+      inj_after_switch = image[inj_watch_img][inj_watch_addr];
+    end
+    if (cfg.wr && cfg.img == inj_watch_img && cfg.addr == inj_watch_addr &&
+        inj_write_tick < 0) begin
+      inj_write_tick = tick;
+    end
+    if (!inj_busy && inj_done_tick < 0) inj_done_tick = tick;
+  end
+  if (rst_n && u_cfg.inj_restart) inj_restarts++;
+end
+
+task automatic case_injection_restart();
+  longint now, access;
+  logic [31:0] data;
+  code_t copied, old_word, mask;
+  img_addr_t word = ImgTableBase + 9'd33;
+  logic [31:0] data_mask = 32'h0100_0010;
+  logic [6:0] check_mask = 7'h21;
+  int polls;
+  $display("[%0d] injection restarted by a switch", tick);
+  mask = {check_mask, data_mask};
+  inj_restarts = 0;
+  for (int kind = RCommitActive; kind <= RRollbackActive; kind++) begin
+    for (int offset = 1; offset <= 4; offset++) begin
+      tb_restart_e restart_kind = tb_restart_e'(kind);
+      img_sel_e target = restart_kind == RCommitLastGood ? ImgLastGood : ImgActive;
+      do_reset();
+      wr(16'(hdr("VT_REG_SCRUB_CTRL")), 0);
+      wr(staging_addr(word), 32'h5A00_0000 + 32'(16 * kind + offset));
+      arm_and_wait();
+      if (restart_kind != RCommitActive) begin
+        // Commit at once, so that active and last-good differ
+        commit_key();
+        idle(2);
+        check(switches == 1, "first commit");
+      end
+      if (restart_kind == RRollbackActive) begin
+        // Hold the restore of the old image behind a window
+        sync_tick(now);
+        set_window(now, now + 1_000_000);
+        command(hdr("VT_CMD_ROLLBACK"));
+        settle();
+        wait_status(32'h44, 32'h04, 1000, "restore pending");
+        copied = image[ImgLastGood][word];
+      end else begin
+        // Hold the commit behind a window
+        if (restart_kind == RCommitLastGood) begin
+          wr(staging_addr(word), 32'h5B00_0000 + 32'(offset));
+          arm_and_wait();
+        end
+        sync_tick(now);
+        set_window(now, now + 1_000_000);
+        commit_key();
+        idle(3);
+        check(cfg_status[2], "commit pending");
+        copied = target == ImgActive ? image[ImgStaging][word] : image[ImgActive][word];
+      end
+      old_word = image[target][word];
+      check(copied != old_word, "the copy changes the word");
+      wr(16'(hdr("VT_REG_INJ_DATA")), data_mask);
+      wr(16'(hdr("VT_REG_INJ_CHECK")), 32'(check_mask));
+
+      // Start the injection and place the switch a few ticks after its read
+      inj_watch_img = target;
+      inj_watch_addr = word;
+      inj_switch_offset = offset;
+      inj_read_tick = -1;
+      inj_switch_tick = -1;
+      inj_write_tick = -1;
+      inj_done_tick = -1;
+      inj_watch_read = 1;
+      wr(16'(hdr("VT_REG_INJ_CTRL")), hdr("VT_INJ_START") | (32'(target) << hdr(
+         "VT_INJ_IMAGE_SHIFT")) | 32'(word));
+      access = access_tick;
+      polls = 0;
+      do begin
+        rd(16'(hdr("VT_REG_INJ_CTRL")), data);
+        polls++;
+      end while (data[31] && polls < 20);
+      idle(4);
+      inj_watch_rest = 0;
+      inj_watch_read = 0;
+      $display("  %s, switch on read + %0d: read a + %0d, switch a + %0d, write a + %0d, %s",
+               restart_kind.name(), offset, inj_read_tick - access, inj_switch_tick - access,
+               inj_write_tick - access, $sformatf("done a + %0d", inj_done_tick - access));
+      check(!data[31], "injection done");
+      check(inj_read_tick >= 0 && switches == (restart_kind == RCommitActive ? 1 : 2) &&
+            inj_switch_tick == inj_read_tick + offset, $sformatf(
+            "offset %0d: switch not placed after the injection's read", offset));
+      check(inj_write_tick > inj_switch_tick, $sformatf(
+            "offset %0d: injection written on tick %0d, not after the switch on tick %0d",
+            offset,
+            inj_write_tick,
+            inj_switch_tick
+            ));
+      check(inj_after_switch == copied, $sformatf(
+            "%s offset %0d: word after the switch 0x%010h, copied 0x%010h",
+            restart_kind.name(),
+            offset,
+            inj_after_switch,
+            copied
+            ));
+      check(image[target][word] == (copied ^ mask), $sformatf(
+            "%s offset %0d: word 0x%010h after the injection, expected 0x%010h",
+            restart_kind.name(),
+            offset,
+            image[target][word],
+            copied ^ mask
+            ));
+    end
+  end
+  $display("  %0d restarts", inj_restarts);
+  check(inj_restarts > 0, "no injection was restarted");
+endtask
+
 task automatic run_cases();
   case_reset_values();
   case_apb_errors();
@@ -741,6 +901,7 @@ task automatic run_cases();
   case_scrub_switch();
   case_irq();
   case_injection();
+  case_injection_restart();
   case_monitor_registers();
   case_monitor_windows();
   case_proposal_single();

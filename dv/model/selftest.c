@@ -279,12 +279,12 @@ static long long commit(int small, const struct change *changes, int count, int 
     advance(arm_access);
     vt_model_apb_write(0x010, 1, 0xF);
 
-    advance(arm_access + words + 7);
-    if (check_timing)
-        check((reg(0x020) & 0x83) == 0x82, "arming and locked on w + N + 6");
     advance(arm_access + words + 8);
     if (check_timing)
-        check((reg(0x020) & 0x83) == 0x81, "armed on w + N + 7");
+        check((reg(0x020) & 0x83) == 0x82, "arming and locked on w + N + 7");
+    advance(arm_access + words + 9);
+    if (check_timing)
+        check((reg(0x020) & 0x83) == 0x81, "armed on w + N + 8");
 
     advance(414);
     vt_model_apb_write(0x014, 0x5654434B, 0xF);

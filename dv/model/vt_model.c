@@ -27,7 +27,7 @@ enum {
     PPS_LAG = 3,
     INJECT_TICKS = 3,
     IRQ_LAG = 2,
-    ARM_RESULT_LAG = 6,
+    ARM_RESULT_LAG = 7,
     CHECK_RESULT_LAG = 5,
     MON_READ_SETUP = 6,
     EDGE_COUNT_LAG = 6,

@@ -19,8 +19,7 @@ module vt_acd
   localparam int unsigned NumGroups = (NumTiles + GroupWidth - 1) / GroupWidth;
   localparam int unsigned GroupCountWidth = $clog2(GroupWidth + 1);
   localparam int unsigned PadStages = PrimOutTick - InOutTick - 3;
-  localparam int unsigned NumImages = 3;
-  localparam acd_ctrl_t ResetCtrl = acd_ctrl_t'(DefaultAcdCtrl);
+  localparam acd_ctrl_t DefinedCtrl = '{reserved: '0, cno_min: '1};
 
   typedef logic [NumGroups-1:0][GroupCountWidth-1:0] group_count_t;
 
@@ -48,15 +47,9 @@ module vt_acd
     return sum;
   endfunction
 
-  // Control images
-  logic      [NumImages-1:0] image_hit;
-  logic      [NumImages-1:0] ctrl_image_write;
-  acd_ctrl_t [NumImages-1:0] ctrl_image;
-
-  // Bus read pipeline
-  code_t                     map_read_word;
-  code_t read_word_d, read_word_q;
-  code_t                                         cfg_rdata_q;
+  // Control word and map read
+  acd_ctrl_t                                     ctrl_active;
+  code_t                                         map_read_word;
 
   // Map decode
   logic         [NumMapWords-1:0][DataWidth-1:0] map_decoded;
@@ -74,39 +67,19 @@ module vt_acd
   acd_prim_t prim_s9_d, prim_s9_q;
   acd_prim_t [PadStages-1:0] pad_q;
 
-  logic                      ctrl_own;
-  logic                      ctrl_write;
-  acd_ctrl_t                 ctrl_word;
-
-  // Decode the control word address
-  assign ctrl_own   = cfg_i.addr == ImgAcdCtrl;
-  assign ctrl_write = cfg_i.wr && ctrl_own;
-
-  always_comb begin
-    for (int unsigned img = 0; img < NumImages; img++) begin
-      image_hit[img] = cfg_i.img == img_sel_e'(img);
-    end
-  end
-
-  assign ctrl_image_write = ctrl_write ? image_hit : '0;
-
-  always_comb begin
-    ctrl_word = acd_ctrl_t'(cfg_i.wdata[DataWidth-1:0]);
-    ctrl_word.reserved = '0;
-  end
-
   // Hold the control images
-  vt_img_word #(
-      .Width     ($bits(acd_ctrl_t)),
-      .ResetValue(ResetCtrl)
+  vt_img_bank #(
+      .NumWords   (1),
+      .BaseAddr   (ImgAcdCtrl),
+      .DefinedBits(DefinedCtrl),
+      .ResetValue (DefaultAcdCtrl)
   ) u_ctrl (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .write_i  (ctrl_image_write),
-      .wdata_i  (ctrl_word),
-      .commit_i (cfg_i.commit),
-      .restore_i(cfg_i.restore),
-      .image_o  (ctrl_image)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .other_rdata_i(map_read_word),
+      .cfg_rdata_o  (cfg_rdata_o),
+      .active_o     (ctrl_active)
   );
 
   // Map images and decoders
@@ -118,31 +91,6 @@ module vt_acd
       .map_o      (map_decoded),
       .double_o   (map_double)
   );
-
-  // Read the word held on the read tick
-  always_comb begin
-    read_word_d = map_read_word;
-    if (cfg_i.rd && ctrl_own) begin
-      unique case (cfg_i.img)
-        ImgStaging:  read_word_d[DataWidth-1:0] = ctrl_image[ImgStaging];
-        ImgActive:   read_word_d[DataWidth-1:0] = ctrl_image[ImgActive];
-        ImgLastGood: read_word_d[DataWidth-1:0] = ctrl_image[ImgLastGood];
-        default:     read_word_d = '0;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_word_q <= '0;
-      cfg_rdata_q <= '0;
-    end else begin
-      read_word_q <= read_word_d;
-      cfg_rdata_q <= read_word_q;
-    end
-  end
-
-  assign cfg_rdata_o = cfg_rdata_q;
 
   // Gather the decoded words of every tower
   always_comb begin
@@ -156,8 +104,8 @@ module vt_acd
   // Apply the map and compare the high tiles
   always_comb begin
     prim_s9_d.tile_lo = tile_lo_s8_q;
-    prim_s9_d.mult = mult_s8_q;
-    prim_s9_d.cno     = (ctrl_image[ImgActive].cno_min != '0) && (hi_count_s8_q >= ctrl_image[ImgActive].cno_min);
+    prim_s9_d.mult    = mult_s8_q;
+    prim_s9_d.cno     = (ctrl_active.cno_min != '0) && (hi_count_s8_q >= ctrl_active.cno_min);
     prim_s9_d.ecc_err = map_derr_s8_q;
     for (int unsigned tower = 0; tower < NumTowers; tower++) begin
       prim_s9_d.shadow[tower] = |(map_s8_q[tower] & tile_lo_s8_q);
@@ -197,13 +145,12 @@ module vt_acd
   assign acd_prim_o = pad_q[PadStages-1];
   assign map_derr_o = map_derr_s8_q;
 
+  // Unused reserved bits
+  logic unused_ctrl;
+  assign unused_ctrl = ^ctrl_active.reserved;
+
   `VT_ASSERT_INIT(PadStagesPositive, PadStages >= 1)
   `VT_ASSERT_INIT(MultFits, NumTiles < (1 << MultWidth))
-
-  // Check bus operations
-  `VT_ASSERT(CfgImageKnown, (cfg_i.wr || cfg_i.rd) |-> cfg_i.img != 2'd3)
-  `VT_ASSERT(CfgOneSwitch, !(cfg_i.commit && cfg_i.restore))
-  `VT_ASSERT(CfgNoWriteOnSwitch, (cfg_i.commit || cfg_i.restore) |-> !ctrl_write)
 
   // Check the primitives
   `VT_ASSERT(MultMatchesTiles, prim_s9_q.mult == $countones(prim_s9_q.tile_lo))

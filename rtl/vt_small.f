@@ -15,6 +15,7 @@ rtl/vt_fifo.sv
 rtl/vt_secded_enc.sv
 rtl/vt_secded_dec.sv
 rtl/vt_img_word.sv
+rtl/vt_img_bank.sv
 rtl/vt_in_cfg.sv
 rtl/vt_in_chan.sv
 rtl/vt_in.sv

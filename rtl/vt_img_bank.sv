@@ -1,0 +1,139 @@
+// Banked image words
+
+`include "vt_assert.svh"
+
+module vt_img_bank
+  import vt_pkg::*;
+#(
+    parameter int unsigned NumWords = 1,
+    parameter img_addr_t BaseAddr = '0,
+    parameter logic [DataWidth-1:0] DefinedBits = '1,
+    parameter logic [DataWidth-1:0] ResetValue = '0,
+    parameter bit ActiveNext = 1'b0,
+    localparam int unsigned NumImages = 3,
+    localparam int unsigned IndexWidth = (NumWords > 1) ? $clog2(NumWords) : 1
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  cfg_bus_t                               cfg_i,
+    input  code_t                                  other_rdata_i,
+    output code_t                                  cfg_rdata_o,
+    output logic     [NumWords-1:0][DataWidth-1:0] active_o
+);
+
+  img_addr_t                                                offset;
+  logic      [IndexWidth-1:0]                               index;
+  logic                                                     own;
+  logic      [ NumImages-1:0]                               image_hit;
+  logic      [ DataWidth-1:0]                               write_word;
+  logic      [  NumWords-1:0][NumImages-1:0]                write;
+  logic      [  NumWords-1:0][NumImages-1:0][DataWidth-1:0] image;
+  code_t read_word_d, read_word_q;
+  code_t cfg_rdata_q;
+
+  // Decode the bus address
+  assign offset = cfg_i.addr - BaseAddr;
+  assign index  = offset[IndexWidth-1:0];
+  assign own    = img_in_range(cfg_i.addr, BaseAddr, NumWords);
+
+  always_comb begin
+    for (int unsigned img = 0; img < NumImages; img++) begin
+      image_hit[img] = cfg_i.img == img_sel_e'(img);
+    end
+  end
+
+  // Keep the defined fields only
+  assign write_word = cfg_i.wdata[DataWidth-1:0] & DefinedBits;
+
+  // Hold the images of every word
+  // A copy overrides a write to the same image on the switch tick. The configuration master
+  // drops scrubber writes at a switch, so the two never meet in normal operation.
+  for (genvar word = 0; word < NumWords; word++) begin : gen_word
+    logic [DataWidth-1:0] active;
+
+    assign write[word] = (cfg_i.wr && own && (NumWords == 1 || index == IndexWidth'(word))) ?
+        image_hit : '0;
+
+    vt_img_word #(
+        .Width     (DataWidth),
+        .ResetValue(ResetValue)
+    ) u_word (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .write_i  (write[word]),
+        .wdata_i  (write_word),
+        .commit_i (cfg_i.commit),
+        .restore_i(cfg_i.restore),
+        .image_o  (image[word])
+    );
+
+    // Present the word in use on this tick, or on the next one
+    if (ActiveNext) begin : gen_next
+      always_comb begin
+        if (cfg_i.commit) begin
+          active = image[word][ImgStaging];
+        end else if (cfg_i.restore) begin
+          active = image[word][ImgLastGood];
+        end else if (write[word][ImgActive]) begin
+          active = write_word;
+        end else begin
+          active = image[word][ImgActive];
+        end
+      end
+    end else begin : gen_now
+      assign active = image[word][ImgActive];
+    end
+
+    assign active_o[word] = active;
+  end
+
+  // Read the word held on the read tick, merged with the unit's other words
+  always_comb begin
+    read_word_d = other_rdata_i;
+    if (cfg_i.rd && own) begin
+      unique case (cfg_i.img)
+        ImgStaging:  read_word_d[DataWidth-1:0] = image[index][ImgStaging];
+        ImgActive:   read_word_d[DataWidth-1:0] = image[index][ImgActive];
+        ImgLastGood: read_word_d[DataWidth-1:0] = image[index][ImgLastGood];
+        default:     read_word_d = '0;
+      endcase
+    end
+  end
+
+  // Answer two ticks after the read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_word_q <= '0;
+      cfg_rdata_q <= '0;
+    end else begin
+      read_word_q <= read_word_d;
+      cfg_rdata_q <= read_word_q;
+    end
+  end
+
+  assign cfg_rdata_o = cfg_rdata_q;
+
+  // Unused bus bits
+  logic unused_cfg;
+  assign unused_cfg = ^{offset, cfg_i.wdata[CodeWidth-1:DataWidth]};
+
+  `VT_ASSERT_INIT(WordsInImage, int'(BaseAddr) + NumWords <= ImgWords)
+  `VT_ASSERT_INIT(ResetValueDefined, (ResetValue & ~DefinedBits) == '0)
+  `VT_ASSERT_INIT(ReadLatencyMatches, CfgReadLatency == 2)
+
+  // Check bus operations
+  `VT_ASSERT(CfgImageKnown, (cfg_i.wr || cfg_i.rd) |-> cfg_i.img != 2'd3)
+  `VT_ASSERT(CfgOneOperation, !(cfg_i.wr && cfg_i.rd))
+  `VT_ASSERT(CfgOneSwitch, !(cfg_i.commit && cfg_i.restore))
+  `VT_ASSERT(CfgNoWriteOnSwitch, (cfg_i.commit || cfg_i.restore) |-> !(cfg_i.wr && own))
+
+  // Check the strobes and the words
+  `VT_ASSERT(OneImageWritten, $onehot0(write))
+  `VT_ASSERT(UndefinedBitsZero, (image & {(NumWords * NumImages) {~DefinedBits}}) == '0)
+  `VT_ASSERT(ReadAnswered, cfg_rdata_o != '0 |-> $past((cfg_i.rd && own) || other_rdata_i != '0,
+                                                       CfgReadLatency))
+
+  `VT_COVER(CommitSeen, cfg_i.commit)
+  `VT_COVER(RestoreSeen, cfg_i.restore)
+
+endmodule

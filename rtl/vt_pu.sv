@@ -23,27 +23,19 @@ module vt_pu
   localparam int unsigned EdgeRegStages = EdgeToAccept - EdgeRingDepth;
   localparam int unsigned EdgePtrWidth = $clog2(EdgeRingDepth);
   localparam logic [EdgePtrWidth-1:0] EdgePtrPrimed = EdgePtrWidth'(EdgeRingDepth - 2);
-  localparam int unsigned NumImages = 3;
-  localparam pu_ctrl_t ResetCtrl = pu_ctrl_t'(DefaultPuCtrl);
+  localparam pu_ctrl_t DefinedCtrl = '{reserved: '0, pre_window: '1};
 
-  // Control images
-  logic     [NumImages-1:0] image_hit;
-  logic     [NumImages-1:0] ctrl_image_write;
-  pu_ctrl_t [NumImages-1:0] ctrl_image;
-
-  // Bus read pipeline
-  logic [DataWidth-1:0] read_word_d, read_word_q;
-  code_t cfg_rdata_d, cfg_rdata_q;
-  logic read_own_d, read_own_q;
+  // Control word
+  pu_ctrl_t                                   ctrl_active;
 
   // Tile edges in accept time
-  logic [ EdgePtrWidth-1:0]               edge_ptr_q;
-  logic [ EdgePtrWidth-1:0]               edge_read_ptr;
-  logic                                   edge_primed_q;
-  logic                                   edge_valid_q;
-  logic [     NumTiles-1:0]               edge_rdata;
-  logic [EdgeRegStages-1:0][NumTiles-1:0] edge_delay_q;
-  logic [     NumTiles-1:0]               late_edge;
+  logic     [ EdgePtrWidth-1:0]               edge_ptr_q;
+  logic     [ EdgePtrWidth-1:0]               edge_read_ptr;
+  logic                                       edge_primed_q;
+  logic                                       edge_valid_q;
+  logic     [     NumTiles-1:0]               edge_rdata;
+  logic     [EdgeRegStages-1:0][NumTiles-1:0] edge_delay_q;
+  logic     [     NumTiles-1:0]               late_edge;
 
   // Window state
   logic [GapWidth-1:0] gap_d, gap_q;
@@ -56,75 +48,20 @@ module vt_pu
   logic [PileCountWidth-1:0] in_count_d, in_count_q;
   logic [NumTiles-1:0] late_tiles_d, late_tiles_q;
 
-  logic     ctrl_own;
-  logic     ctrl_write;
-  pu_ctrl_t ctrl_word;
-
-  // Decode the control word address
-  assign ctrl_own   = cfg_i.addr == ImgPuCtrl;
-  assign ctrl_write = cfg_i.wr && ctrl_own;
-
-  always_comb begin
-    for (int unsigned img = 0; img < NumImages; img++) begin
-      image_hit[img] = cfg_i.img == img_sel_e'(img);
-    end
-  end
-
-  assign ctrl_image_write = ctrl_write ? image_hit : '0;
-
-  always_comb begin
-    ctrl_word = pu_ctrl_t'(cfg_i.wdata[DataWidth-1:0]);
-    ctrl_word.reserved = '0;
-  end
-
   // Hold the control images
-  vt_img_word #(
-      .Width     ($bits(pu_ctrl_t)),
-      .ResetValue(ResetCtrl)
+  vt_img_bank #(
+      .NumWords   (1),
+      .BaseAddr   (ImgPuCtrl),
+      .DefinedBits(DefinedCtrl),
+      .ResetValue (DefaultPuCtrl)
   ) u_ctrl (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .write_i  (ctrl_image_write),
-      .wdata_i  (ctrl_word),
-      .commit_i (cfg_i.commit),
-      .restore_i(cfg_i.restore),
-      .image_o  (ctrl_image)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .other_rdata_i('0),
+      .cfg_rdata_o  (cfg_rdata_o),
+      .active_o     (ctrl_active)
   );
-
-  // Read the word held on the read tick
-  always_comb begin
-    read_own_d  = cfg_i.rd && ctrl_own;
-    read_word_d = '0;
-    if (read_own_d) begin
-      unique case (cfg_i.img)
-        ImgStaging:  read_word_d = ctrl_image[ImgStaging];
-        ImgActive:   read_word_d = ctrl_image[ImgActive];
-        ImgLastGood: read_word_d = ctrl_image[ImgLastGood];
-        default:     read_word_d = '0;
-      endcase
-    end
-  end
-
-  always_comb begin
-    cfg_rdata_d = '0;
-    if (read_own_q) begin
-      cfg_rdata_d[DataWidth-1:0] = read_word_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_own_q  <= 1'b0;
-      read_word_q <= '0;
-      cfg_rdata_q <= '0;
-    end else begin
-      read_own_q  <= read_own_d;
-      read_word_q <= read_word_d;
-      cfg_rdata_q <= cfg_rdata_d;
-    end
-  end
-
-  assign cfg_rdata_o   = cfg_rdata_q;
 
   // Delay tile edges to accept time through a ring and a short register chain. Every tick
   // reads the slot that the next tick overwrites, so a word leaves the ring EdgeRingDepth ticks
@@ -183,7 +120,7 @@ module vt_pu
     if (accept_i) begin
       open_d       = 1'b1;
       remaining_d  = window_len_i - WindowWidth'(2);
-      pre_flag_d   = gap_q <= GapWidth'(ctrl_image[ImgActive].pre_window);
+      pre_flag_d   = gap_q <= GapWidth'(ctrl_active.pre_window);
       in_flag_d    = 1'b0;
       in_count_d   = '0;
       late_tiles_d = '0;
@@ -227,15 +164,11 @@ module vt_pu
   assign pile_info_o.in_count = in_count_q;
   assign pile_info_o.late_tiles = late_tiles_q;
 
-  logic unused_cfg;
-  assign unused_cfg = ^cfg_i.wdata[CodeWidth-1:DataWidth];
+  // Unused reserved bits
+  logic unused_ctrl;
+  assign unused_ctrl = ^ctrl_active.reserved;
 
   `VT_ASSERT_INIT(EdgeRegStagesLegal, EdgeToAccept > EdgeRingDepth)
-
-  // Check bus operations
-  `VT_ASSERT(CfgImageKnown, (cfg_i.wr || cfg_i.rd) |-> cfg_i.img != 2'd3)
-  `VT_ASSERT(CfgOneSwitch, !(cfg_i.commit && cfg_i.restore))
-  `VT_ASSERT(CfgNoWriteOnSwitch, (cfg_i.commit || cfg_i.restore) |-> !ctrl_write)
 
   // Check the accepts against the window
   `VT_ASSERT(AcceptOutsideWindow, accept_i |-> !open_q)

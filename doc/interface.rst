@@ -370,7 +370,7 @@ An uncorrectable last-good word, found by the scrubber or by the check before a 
 
 The scrubber reads the active and last-good ECC words in turn when the configuration bus is idle (APB image accesses and injections come first, then the arm and last-good walks, then the monitor's mask writes). A single-bit error is written back corrected and counted. A switch drops any scrubber read-modify-write in flight and any result of a read issued before it, so an old word never lands in a new image. You can turn the scrubber off with ``SCRUB_CTRL``.
 
-For tests you can inject errors. Writing ``INJ_CTRL`` with bit 31 set reads one raw 39-bit word of the chosen image, XORs it with ``INJ_DATA`` and ``INJ_CHECK`` and writes it back without recomputing the check bits. An injection is done within 8 ticks of its access tick when no other image access is made, and ``INJ_CTRL[31]`` reads 1 until then. The exact tick is not specified, so poll ``INJ_CTRL`` until bit 31 reads 0. An injection into an active map word takes effect for aligned ticks from a few ticks after the write, and a fallback that it causes starts within 16 ticks of the injection being done, so a test must leave some ticks between an injection and the requests and status reads that it checks.
+For tests you can inject errors. Writing ``INJ_CTRL`` with bit 31 set reads one raw 39-bit word of the chosen image, XORs it with ``INJ_DATA`` and ``INJ_CHECK`` and writes it back without recomputing the check bits. An injection is done within 8 ticks of its access tick when no other image access and no switch is made, and ``INJ_CTRL[31]`` reads 1 until then. A switch that falls between the injection's read and its write restarts it on the new image, and it is then done within 16 ticks of its access tick. The exact tick is not specified, so poll ``INJ_CTRL`` until bit 31 reads 0. An injection into an active map word takes effect for aligned ticks from a few ticks after the write, and a fallback that it causes starts within 16 ticks of the injection being done, so a test must leave some ticks between an injection and the requests and status reads that it checks.
 
 Registers
 ---------

@@ -155,12 +155,19 @@ module vt_mon
   logic rd_prev;
   logic [IndexWidth-1:0] engine_offset;
   read_stage_t read0;
-  read_stage_t read1_q, read2_q, read3_q, read4_q;
+  read_stage_t read1_q, read2_q, read3_q;
+  // The bank and the fresh flag are not needed past the RAM read
+  /* verilator lint_off UNUSEDSIGNAL */
+  read_stage_t read4_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   read_answer_t read5_q;
   logic read_issue;
+  logic read_forward;
+  logic read3_forward_q;
+  lanes_t forward3_q;
+  lanes_t closed_word4_q;
   locals_t pending;
   locals_t pending2_q, pending3_q, pending4_q;
-  lanes_t closed_word;
   lanes_t closed;
   lanes_t closed5_q;
   count_t engine_count;
@@ -273,16 +280,17 @@ module vt_mon
   end
 
   // Share each RAM between the sweeper and the closed reads
-  // The sweeper owns the read port of the live bank. A closed read is issued three ticks
-  // after its request, when every write of a visit made before the request has landed.
+  // The sweeper owns the read port of the live bank. A closed read is issued two ticks
+  // after its request. The one write of an earlier visit that lands on that tick is missed
+  // by the RAM, so its word is taken from the sweeper instead.
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (bank_t'(b) == live_q) begin
         ram_re[b]    = !sweep_fresh;
         ram_raddr[b] = sweep_q;
       end else begin
-        ram_re[b]    = read_issue && read3_q.bank == bank_t'(b);
-        ram_raddr[b] = read3_q.word;
+        ram_re[b]    = read_issue && read2_q.bank == bank_t'(b);
+        ram_raddr[b] = read2_q.word;
       end
       ram_we[b] = sweep3_q.valid && sweep3_q.bank == bank_t'(b);
     end
@@ -354,8 +362,8 @@ module vt_mon
   end
 
   // Read stages 1 to 3: wait for the last writes, mark banks that go live meanwhile
-  // A bank that goes live again before the RAM read no longer holds the interval asked
-  // for, so such a read returns zero.
+  // A bank that goes live again within three ticks of the request no longer holds the
+  // interval asked for, so such a read returns zero.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read1_q <= '0;
@@ -378,14 +386,40 @@ module vt_mon
     end
   end
 
-  assign read_issue = read3_q.valid && ram_read(read3_q.kind, read3_q.fresh, read3_q.stale);
+  // Read stage 2: issue the RAM read and catch the write landing meanwhile
+  assign read_issue = read2_q.valid && ram_read(read2_q.kind, read2_q.fresh, read2_q.stale);
+  assign read_forward = sweep3_q.valid && sweep3_q.bank == read2_q.bank &&
+      sweep3_q.word == read2_q.word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read3_forward_q <= 1'b0;
+      forward3_q <= '0;
+    end else begin
+      read3_forward_q <= read_issue && read_forward;
+      if (read_issue && read_forward) begin
+        forward3_q <= sum3_q;
+      end
+    end
+  end
+
+  // Read stage 3: register the RAM word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_word4_q <= '0;
+    end else if (!ram_read(read3_q.kind, read3_q.fresh, read3_q.stale)) begin
+      closed_word4_q <= '0;
+    end else if (read3_forward_q) begin
+      closed_word4_q <= forward3_q;
+    end else begin
+      closed_word4_q <= bank_rdata(ram_rdata, read3_q.bank);
+    end
+  end
 
   // Read stage 4: add the local counts to the RAM word
   always_comb begin
-    closed_word = ram_read(read4_q.kind, read4_q.fresh, read4_q.stale) ?
-        bank_rdata(ram_rdata, read4_q.bank) : '0;
     for (int unsigned l = 0; l < Lanes; l++) begin
-      closed[l] = read4_q.stale ? '0 : add_sat(closed_word[l], pending4_q[l]);
+      closed[l] = read4_q.stale ? '0 : add_sat(closed_word4_q[l], pending4_q[l]);
     end
     unique case (read4_q.kind)
       ReadChannel: answer = closed[read4_q.lane];
@@ -446,17 +480,19 @@ module vt_mon
   `VT_ASSERT(RolesDistinct, live_q != last_q && live_q != prev_q && last_q != prev_q)
   `VT_ASSERT(RolesInRange,
              32'(live_q) < NumBanks && 32'(last_q) < NumBanks && 32'(prev_q) < NumBanks)
-  `VT_ASSERT(ClosedReadNotLive, read_issue |-> read3_q.bank != live_q)
+  `VT_ASSERT(ClosedReadNotLive, read_issue |-> read2_q.bank != live_q)
   `VT_ASSERT(
       ClosedReadAfterWrite,
-      read_issue |-> !(sweep3_q.valid && sweep3_q.bank == read3_q.bank && sweep3_q.word == read3_q.word))
+      read3_q.valid && ram_read(read3_q.kind, read3_q.fresh, read3_q.stale
+      ) |-> !(sweep3_q.valid && sweep3_q.bank == read3_q.bank && sweep3_q.word == read3_q.word))
   `VT_ASSERT(
       SweepNeverReadsPendingWrite,
       !sweep_fresh |-> !(sweep3_q.valid && sweep3_q.bank == live_q && sweep3_q.word == sweep_q))
   `VT_ASSERT(AnswerAfterFiveTicks, rd_req_i |-> ##5 rd_ready_o)
   `VT_ASSERT(AnswerOnlyWhenAsked, rd_ready_o |-> $past(rd_req_i, 5))
   `VT_COVER(ReadOnStrobe, rd_req_i && strobe_i)
-  `VT_COVER(StaleRead, read_issue == 1'b0 && read3_q.stale && read3_q.kind == ReadChannel)
+  `VT_COVER(StaleRead, read_issue == 1'b0 && read2_q.stale && read2_q.kind == ReadChannel)
+  `VT_COVER(ReadTakesWrittenWord, read_issue && read_forward)
   `VT_COVER(StrobesOnConsecutiveTicks, strobe_i && $past(strobe_i))
   `VT_COVER(DetectorHeldByRegisterRead, det_req && rd_req_i)
 

@@ -38,6 +38,8 @@ module vt_menu_engine
   typedef logic [GroupIndexWidth-1:0] group_index_t;
   typedef logic [MemberIndexWidth-1:0] member_index_t;
   typedef logic [PrescaleWidth-1:0] prescale_t;
+  typedef logic [DataWidth-1:0] data_t;
+  typedef logic [CheckWidth-1:0] syndrome_t;
 
   // Carry the request flags through every stage
   typedef struct packed {
@@ -61,10 +63,16 @@ module vt_menu_engine
     form_flags.map_err = map_err_i;
   end
 
-  // Narrow the table to one word per group
+  // Narrow the table to one word per group and form each word's syndrome
   member_index_t member_index;
   code_t [NumGroups-1:0] group_word_d;
-  code_t [NumGroups-1:0] group_word_q;
+  // The encoder's copy of the data bits is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  code_t [NumGroups-1:0] group_check;
+  /* verilator lint_on UNUSEDSIGNAL */
+  data_t [NumGroups-1:0] group_data_q;
+  syndrome_t [NumGroups-1:0] group_syndrome_d;
+  syndrome_t [NumGroups-1:0] group_syndrome_q;
   group_index_t group_index_q;
   logic odd_entry_q;
   flags_t lookup_flags_q;
@@ -77,8 +85,21 @@ module vt_menu_engine
     end
   end
 
+  for (genvar group = 0; group < NumGroups; group++) begin : gen_group
+    vt_secded_enc u_encode (
+        .data_i(group_word_d[group][DataWidth-1:0]),
+        .code_o(group_check[group])
+    );
+
+    assign group_syndrome_d[group] = group_word_d[group][CodeWidth-1:DataWidth] ^
+        group_check[group][CodeWidth-1:DataWidth];
+  end
+
   always_ff @(posedge clk_i) begin
-    group_word_q <= group_word_d;
+    for (int unsigned group = 0; group < NumGroups; group++) begin
+      group_data_q[group] <= group_word_d[group][DataWidth-1:0];
+      group_syndrome_q[group] <= group_syndrome_d[group];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -94,8 +115,10 @@ module vt_menu_engine
   end
 
   // Pick the word, correct it and take the entry
-  code_t table_word;
-  logic [DataWidth-1:0] table_data;
+  data_t table_word;
+  syndrome_t table_syndrome;
+  data_t table_flip;
+  data_t table_data;
   logic table_single;
   logic table_double;
   engine_set_t engine_set_d;
@@ -104,14 +127,20 @@ module vt_menu_engine
   logic table_derr_q;
   flags_t set_flags_q;
 
-  assign table_word = group_word_q[group_index_q];
+  assign table_word = group_data_q[group_index_q];
+  assign table_syndrome = group_syndrome_q[group_index_q];
 
+  // Decode the syndrome as the check bits of an all-zero data word
+  // The syndrome is formed a tick earlier, so the decoder sees a word whose syndrome is
+  // the table word's own and returns the bits to flip as its data.
   vt_secded_dec u_decode (
-      .code_i  (table_word),
-      .data_o  (table_data),
+      .code_i  ({table_syndrome, data_t'(0)}),
+      .data_o  (table_flip),
       .single_o(table_single),
       .double_o(table_double)
   );
+
+  assign table_data = table_word ^ table_flip;
 
   assign engine_set_d = odd_entry_q ? table_data[DataWidth-1-:EntryWidth] :
       table_data[EntryWidth-1:0];

@@ -361,7 +361,7 @@ module vt_mon
     read0.stale = strobe_i && read0.bank == prev_q;
   end
 
-  // Read stages 1 to 3: wait for the last writes, mark banks that go live meanwhile
+  // Read stages 1 to 3: carry the read, mark banks that go live meanwhile
   // A bank that goes live again within three ticks of the request no longer holds the
   // interval asked for, so such a read returns zero.
   always_ff @(posedge clk_i or negedge rst_ni) begin

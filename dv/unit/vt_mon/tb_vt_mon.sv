@@ -10,7 +10,8 @@ module tb_vt_mon;
   localparam int unsigned AddrWidth = 12;
   localparam int unsigned IndexWidth = 11;
   localparam int unsigned ChannelWidth = $clog2(NumLines);
-  localparam int unsigned NumWords = (NumLines + 7) / 8;
+  localparam int unsigned Lanes = 8;
+  localparam int unsigned NumWords = (NumLines + Lanes - 1) / Lanes;
   localparam int unsigned HistDepth = 16;
   localparam int unsigned MaxTicks = 400_000;
   localparam int unsigned MaxErrors = 20;
@@ -183,6 +184,7 @@ module tb_vt_mon;
   longint stale_reads = 0;
   longint saturated_reads = 0;
   longint engine_reads = 0;
+  longint written_word_reads = 0;
   longint props_checked = 0;
   longint locked_with_work = 0;
   int unsigned strobes = 0;
@@ -291,6 +293,19 @@ module tb_vt_mon;
         default: index = rnd(NumLines);
       endcase
       rd_addr = {1'(rnd(2)), IndexWidth'(index)};
+    end
+
+    // Read the word swept on the strobe tick while its write is still on its way
+    if (tick > 0 && strobe_hist[(tick-1)%HistDepth] && rnd(100) < phase.read_pct) begin
+      int unsigned word;
+      int unsigned index;
+      word  = (int'(dut.sweep_q) + NumWords - 1) % NumWords;
+      index = word * Lanes + rnd(Lanes);
+      if (index < NumLines) begin
+        rd_req  = 1'b1;
+        rd_addr = {1'b0, IndexWidth'(index)};
+        written_word_reads++;
+      end
     end
 
     // Lock, ready and enable
@@ -638,11 +653,13 @@ module tb_vt_mon;
     // Coverage goals
     if (stale_reads == 0 || saturated_reads == 0 || engine_reads == 0 || adjacent_strobes == 0 ||
         close_strobes < 10 || edge_on_strobe == 0 || scans_complete == 0 || scans_cut == 0 ||
+        written_word_reads == 0 ||
         locked_with_work == 0 || resets_done == 0 || props_checked < 100) begin
       fail("coverage goal missed");
     end
     $display("reads %0d (%0d non-zero, %0d stale, %0d saturated, %0d engine), %0d ticks",
              reads_checked, nonzero_reads, stale_reads, saturated_reads, engine_reads, total_ticks);
+    $display("reads of a word being written back %0d", written_word_reads);
     $display("strobes %0d (%0d close, %0d adjacent, %0d with edges), max-rate edges %0d", strobes,
              close_strobes, adjacent_strobes, edge_on_strobe, max_rate_edges);
     $display("proposals %0d, scans complete %0d cut %0d, locked ticks with work %0d",

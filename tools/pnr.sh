@@ -81,14 +81,16 @@ layout() {
   sed 's/^/pnr: /' "$dir/reports/asap7/$name/base/signoff.txt"
 }
 
-# Judge the sign-off figures: all nets routed, no violation, no negative slack
+# Judge the sign-off figures: all nets routed, no violation, no negative slack, and
+# every figure present
 judge() {
   local summary=$1
   awk -F': ' '
-    /worst slack/ && $2 + 0 < 0 { bad = 1 }
-    /nets without wires|router violations/ && $2 + 0 != 0 { bad = 1 }
+    /worst slack/ { slacks++; if ($2 + 0 < 0) bad = 1 }
+    /nets without wires|router violations/ { counts++; if ($2 + 0 != 0) bad = 1 }
     /^routed nets/ { routed = $2 + 0 }
-    END { exit (bad || routed == 0) }' "$summary"
+    /^cells|^cell area/ { sizes++ }
+    END { exit (bad || routed == 0 || slacks != 4 || counts != 2 || sizes != 2) }' "$summary"
 }
 
 # Prove the routed netlist equal to the RTL
@@ -149,10 +151,13 @@ gate_run() {
 # Take one block from RTL to the routed, proved netlist
 block() {
   local dir=$out/$1 name=$2 top=$3 list=$4 sdc=$5
+  mkdir -p "$dir"
+  rm -f "$dir/summary.txt"
   if ! synthesize "$dir/synth" "$top" "$list" "$sdc"; then
     result "$name synthesis" fail "see $dir/synth/synth.log"
     result "$name layout" fail "no netlist"
     result "$name equivalence" fail "no netlist"
+    echo "equivalence: not run" >> "$dir/summary.txt"
     return 1
   fi
   result "$name synthesis" pass
@@ -160,6 +165,7 @@ block() {
   if ! layout "$dir/flow" "$name" "$top" "$dir/synth/$top.v" "$sdc"; then
     result "$name layout" fail "see $dir/flow/flow.log"
     result "$name equivalence" fail "no routed netlist"
+    echo "equivalence: not run" >> "$dir/summary.txt"
     return 1
   fi
   local reports=$dir/flow/reports/asap7/$name/base
@@ -173,8 +179,10 @@ block() {
   if equivalence "$dir/eq" "$top" "$list" "$dir/flow/results/asap7/$name/base/6_final.v" \
     "$dir/synth/stages"; then
     result "$name equivalence" pass
+    echo "equivalence: proved" >> "$dir/summary.txt"
   else
     result "$name equivalence" fail "see $dir/eq/eqcheck.log"
+    echo "equivalence: failed" >> "$dir/summary.txt"
   fi
 }
 

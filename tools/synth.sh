@@ -1,18 +1,24 @@
 #!/usr/bin/env bash
 # Synthesis at the ASAP7 slow corner
-# usage: tools/synth.sh OUT_DIR TOP FILE_LIST SDC
+# usage: tools/synth.sh OUT_DIR TOP FILE_LIST SDC UNIT_SDC UNIT..
 
 set -euo pipefail
 out=$1
 top=$2
 list=$3
 sdc=$4
+unit_sdc=$5
+shift 5
+units=("$@")
 
 if [[ -z ${FLOW_HOME:-} ]]; then
   echo "synth: FLOW_HOME must point at OpenROAD-flow-scripts' flow folder" >&2
   exit 1
 fi
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+threads=${SYNTH_THREADS:-4}
+script=$(dirname "$0")/synth.tcl
+rm -rf "$out"
 mkdir -p "$out"
 
 # Take the macro models out; their Liberty views stand in for them
@@ -26,20 +32,40 @@ for model in $(grep '^rtl/asap7/' "$list"); do
   libs+=("$lib_dir/$(basename "$model" .sv).lib")
 done
 
-# Synthesize
-echo "synth: $top from $list, $(grep -c '\.sv$' "$out/sources.f") files"
-lib_args=()
-for lib in "${libs[@]}"; do lib_args+=(--lib "$lib"); done
-gatesyn --top "$top" "${lib_args[@]}" --sdc "$sdc" --same-polarity --reset rst_ni \
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --threads 2 --stat "$out/cells.txt" -o "$out/$top.v" -f "$out/sources.f" 2>&1 |
-  tee "$out/synth.log"
+# Synthesize one block, refusing constraints that were dropped
+synthesize() {
+  local dir=$1 block=$2 constraints=$3
+  mkdir -p "$dir"
+  gatesyn "$script" "$dir" "$block" "$out/sources.f" "$constraints" "$threads" "${libs[@]}" \
+    > "$dir/synth.log" 2>&1 || { tail -20 "$dir/synth.log"; return 1; }
+  if grep -q 'SDC-002' "$dir/synth.log"; then
+    echo "synth: a constraint was not applied (see $dir/synth.log)" >&2
+    return 1
+  fi
+}
 
-# Refuse constraints that were dropped
-if grep -q 'SDC-002' "$out/synth.log"; then
-  echo "synth: a constraint was not applied (see $out/synth.log)" >&2
-  exit 1
-fi
+# Worst estimated path of a block, as one line of unit, slack, start and end
+worst_path() {
+  awk -v block="$1" '/^Path from / {
+      slack = $NF; sub(/:$/, "", $5)
+      if (worst == "" || slack + 0 < worst + 0) { worst = slack; path = $3 " -> " $5 }
+    }
+    END { if (worst != "") printf "%-8s %8.1f  %s\n", block, worst, path }' "$2"
+}
+
+# Synthesize the whole build
+echo "synth: $top from $list, $(grep -c '\.sv$' "$out/sources.f") files"
+synthesize "$out" "$top" "$sdc"
+grep -o 'FLOW-04[0-2]\] .*' "$out/synth.log" | sed 's/^/synth: /'
+
+# Synthesize every unit alone under the unit constraints, for its own estimated paths
+: > "$out/paths.txt"
+for unit in "${units[@]}"; do
+  echo "synth: $unit alone"
+  synthesize "$out/units/$unit" "$unit" "$unit_sdc"
+  worst_path "$unit" "$out/units/$unit/estimate.txt" >> "$out/paths.txt"
+done
+sort -k2,2g -o "$out/paths.txt" "$out/paths.txt"
 
 # Time the netlist with OpenSTA, no wires. Recovery and removal are left out because
 # the reset net is not buffered before placement.
@@ -55,14 +81,25 @@ fi
 } > "$out/timing.tcl"
 sta -no_splash -exit "$out/timing.tcl" > "$out/timing.txt" 2>&1
 
-# Report
-cells=$(awk '/ cells$/ {print $1; exit}' "$out/cells.txt")
-area=$(awk '/Chip area for module/ {print $NF; exit}' "$out/cells.txt")
+# Report, failing on any missing figure
+figure() { awk -v key="$1" '$1 == key {print $2; exit}' "$out/results.txt"; }
+setup=$(awk '/^worst slack/ {print $NF; exit}' "$out/timing.txt")
+hold=$(awk '/^worst slack/ && ++n == 2 {print $NF}' "$out/timing.txt")
+estimate=$(grep -o 'FLOW-040\] .*' "$out/synth.log" | sed 's/^FLOW-040\] //')
 {
   echo "top: $top"
-  echo "cells: $cells"
-  echo "area: $area um2"
-  awk '/^worst slack/ {print (++n == 1 ? "worst setup slack (ps, no wires): " : "worst hold slack (ps, no wires): ") $NF}' \
-    "$out/timing.txt"
-  grep -o 'FLOW-040\] .*' "$out/synth.log" | sed 's/^FLOW-040\] /synthesis estimate: /'
+  echo "cells: $(figure cells)"
+  echo "registers: $(figure registers)"
+  echo "area: $(figure area) um2"
+  echo "worst setup slack (ps, no wires): $setup"
+  echo "worst hold slack (ps, no wires): $hold"
+  echo "synthesis estimate: $estimate"
+  worst_path "$top" "$out/estimate.txt" | sed 's/^/worst estimated path: /'
+  echo "worst estimated path of each unit alone (ps):"
+  cat "$out/paths.txt"
 } | tee "$out/summary.txt"
+if [[ -z $(figure cells) || -z $(figure registers) || -z $(figure area) || -z $setup || -z $hold ||
+  -z $estimate || $(wc -l < "$out/paths.txt") -ne ${#units[@]} ]]; then
+  echo "synth: a figure is missing from the reports" >&2
+  exit 1
+fi

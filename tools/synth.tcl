@@ -1,0 +1,40 @@
+# Synthesis of one block
+#   gatesyn tools/synth.tcl OUT_DIR TOP SOURCES SDC THREADS LIBERTY..
+
+lassign $argv out top sources sdc threads
+set libraries [lrange $argv 5 end]
+
+# Read the cells and macros, with the platform's unused cells barred
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libraries
+set_thread_count $threads
+
+# Read the sources of the file list
+set files {}
+set includes {}
+set list [open $sources]
+foreach line [split [read $list] \n] {
+  set line [string trim $line]
+  if {[string match +incdir+* $line]} {
+    lappend includes [string range $line 8 end]
+  } elseif {$line ne ""} {
+    lappend files $line
+  }
+}
+close $list
+set include_args {}
+foreach dir $includes {
+  lappend include_args -include $dir
+}
+read_rtl -top $top {*}$include_args {*}$files
+
+set_design_rules -same_polarity
+set_reset_inputs rst_ni
+read_sdc $sdc
+
+synthesize
+
+# Reports and netlist
+report_results > $out/results.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_cell_usage -flat > $out/cells.txt
+write_netlist -flat -paths $out/$top.v

@@ -9,7 +9,8 @@ BUILDS := large small
 SIM ?= verilator
 TEST_OPT ?= -O2
 JOBS ?= 2
-PNR_UNITS ?= vt_in vt_menu vt_acd vt_mon vt_evt
+UNITS := vt_in vt_trk vt_acd vt_menu vt_ro vt_pu vt_time vt_evt vt_cfg vt_regs vt_mon
+PNR_UNITS ?= $(UNITS)
 SYNTH_TOP ?= vt_top
 MACRO_MODELS := $(sort $(wildcard rtl/asap7/*.sv))
 
@@ -31,7 +32,7 @@ help:
 	@echo "make lint      format check, Verilator -Wall and slang on both builds"
 	@echo "make test      run dv/tests.list (SIM=verilator, or the team simulator by name)"
 	@echo "make elab      design rule check of both builds at elaboration"
-	@echo "make synth     synthesis of the large build at the slow corner"
+	@echo "make synth     synthesis of the large build and of each unit at the slow corner"
 	@echo "make mutants   run the mutant table against its tests"
 	@echo "make formal    proofs of the switch timing and the event streams"
 	@echo "make coverage  RTL line, branch and cover point coverage of every test (90%)"
@@ -84,7 +85,7 @@ elab:
 	echo "elab: $$passed passed, $$failed failed"; test $$failed -eq 0
 
 synth:
-	@$(SYNTH_CMD) $(BUILD_DIR)/synth $(SYNTH_TOP) rtl/vt_large.f syn/vt_top.sdc
+	@$(SYNTH_CMD) $(BUILD_DIR)/synth $(SYNTH_TOP) rtl/vt_large.f syn/vt_top.sdc syn/vt_unit.sdc $(UNITS)
 
 mutants:
 	@dv/mutants/mutants run --opt=$(TEST_OPT) --jobs $(JOBS) --work $(BUILD_DIR)/mutants
@@ -96,9 +97,11 @@ coverage:
 	@dv/coverage --opt=$(TEST_OPT) --jobs $(JOBS) --work $(BUILD_DIR)/coverage
 
 pnr:
-	@status=0; \
+	@status=0; start=$$SECONDS; \
 	$(PNR_CMD) $(BUILD_DIR)/pnr small || status=1; \
 	$(PNR_CMD) $(BUILD_DIR)/pnr large $(PNR_UNITS) || status=1; \
+	tclsh syn/signoff.tcl $(BUILD_DIR)/pnr small $(PNR_UNITS) || status=1; \
+	echo "pnr: run time $$(( (SECONDS - start) / 60 )) min"; \
 	exit $$status
 
 clean:

@@ -27,6 +27,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.62
 
+# Give the rate monitor's 12 register files wide channels. Their pins sit along one
+# side, and the macro placer packs them into the top rows with too little room to
+# reach them.
+ifeq ($(DESIGN_NAME),vt_mon)
+  export CORE_UTILIZATION = 40
+  export MACRO_PLACE_HALO = 10 4
+endif
+
 # Repair hold with 20 ps to spare. The extracted wires of the routed layout give
 # less hold slack at the fast corner than the estimates that repair works from.
 export HOLD_SLACK_MARGIN = 20

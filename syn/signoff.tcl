@@ -1,5 +1,55 @@
 # Sign-off figures
 
+# Print the table of every block when run outside the flow
+#   tclsh syn/signoff.tcl PNR_DIR BLOCK..
+if {[info commands ord::get_db_block] eq ""} {
+  lassign $argv folder
+  set columns {
+    cells {Cells} "cells"
+    area {Area (um2)} "cell area"
+    setup {WC setup (ps)} "WC setup worst slack"
+    hold {BC hold (ps)} "BC hold worst slack"
+    open {Open nets} "nets without wires"
+    drc {DRC} "router violations"
+    equivalence {Equivalence} "equivalence"
+  }
+  set format "%-10s %8s %11s %14s %13s %10s %6s %12s"
+  set header [list Block]
+  foreach {key title label} $columns {
+    lappend header $title
+  }
+  puts [format $format {*}$header]
+  set missing 0
+  foreach block [lrange $argv 1 end] {
+    set figures [dict create]
+    set path [file join $folder $block summary.txt]
+    if {[file exists $path]} {
+      set file [open $path]
+      foreach line [split [read $file] \n] {
+        if {[regexp {^([^:]+): ([^ ]+)} $line -> label value]} {
+          dict set figures $label $value
+        }
+      }
+      close $file
+    }
+    set row [list $block]
+    foreach {key title label} $columns {
+      if {[dict exists $figures $label]} {
+        lappend row [dict get $figures $label]
+      } else {
+        lappend row missing
+        incr missing
+      }
+    }
+    puts [format $format {*}$row]
+  }
+  if {$missing > 0} {
+    puts "signoff: $missing figures missing"
+    exit 1
+  }
+  exit 0
+}
+
 set summary [open $::env(REPORTS_DIR)/signoff.txt w]
 
 # Slack by corner, in ps

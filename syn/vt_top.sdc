@@ -3,7 +3,12 @@
 # Clock, 480 MHz
 set clock_period 2083
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Hold is checked between registers on the same clock edge, where the period jitter
+# that the setup margin covers cancels out. Hold keeps 10 ps for the skew that the
+# extracted clock tree does not show.
+set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # Port environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]

@@ -164,6 +164,11 @@ block() {
 
   if ! layout "$dir/flow" "$name" "$top" "$dir/synth/$top.v" "$sdc"; then
     result "$name layout" fail "see $dir/flow/flow.log"
+    # Keep the router's count where a later step stopped the flow
+    local drc=$dir/flow/reports/asap7/$name/base/5_route_drc.rpt
+    if [[ -f $drc ]]; then
+      echo "router violations: $(grep -c '^violation type' "$drc" || true)" >> "$dir/summary.txt"
+    fi
     result "$name equivalence" fail "no routed netlist"
     echo "equivalence: not run" >> "$dir/summary.txt"
     return 1

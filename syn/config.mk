@@ -27,12 +27,15 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.62
 
-# Give the rate monitor's 12 register files wide channels. Their pins sit along one
-# side, and the macro placer packs them into the top rows with too little room to
-# reach them.
+# Keep cells 10 um clear of the pin side of the rate monitor's 12 register files.
+# Each has some 200 pins at 0.144 um on one M4 edge, which need that width to fan
+# out to M5. Packed into the top rows without it, they left the router with over
+# 1,000 violations, all along the pin edges.
 ifeq ($(DESIGN_NAME),vt_mon)
-  export CORE_UTILIZATION = 40
-  export MACRO_PLACE_HALO = 10 4
+  export CORE_UTILIZATION = 30
+  export MACRO_PLACE_HALO = 10 2
+  export RTLMP_ARGS = -halo_width 10 -halo_height 2 -use_full_halo -keep_halos \
+    -target_util $(PLACE_DENSITY)
 endif
 
 # Repair hold with 20 ps to spare. The extracted wires of the routed layout give

@@ -27,10 +27,16 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.62
 
+# Give the register block a die large enough for its 1,463 pins, which need more
+# than the perimeter of a die at the common utilization
+ifeq ($(DESIGN_NAME),vt_regs)
+  export CORE_UTILIZATION = 30
+endif
+
 # Keep cells 10 um clear of the pin side of the rate monitor's 12 register files.
-# Each has some 200 pins at 0.144 um on one M4 edge, which need that width to fan
-# out to M5. Packed into the top rows without it, they left the router with over
-# 1,000 violations, all along the pin edges.
+# Each has some 200 pins at 0.144 um on one M4 edge, next to the macro's own M4
+# power straps. Packed into the top rows without room, they left the router with
+# over 1,000 violations along the pin edges. This floorplan still leaves some.
 ifeq ($(DESIGN_NAME),vt_mon)
   export CORE_UTILIZATION = 30
   export MACRO_PLACE_HALO = 10 2

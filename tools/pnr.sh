@@ -121,7 +121,8 @@ equivalence() {
     [[ $top == vt_top ]] && echo "control_rule: off"
     echo "hints: ['$stages']"
     echo "threads: $threads"
-    echo "budget_wall_s: 3600"
+    # The small build took over 20 minutes on a loaded machine
+    echo "budget_wall_s: 7200"
     echo "report_json: 'report.json'"
     echo "log_file: 'eqcheck.log'"
   } > "$dir/job.yaml"

@@ -96,10 +96,13 @@ formal:
 coverage:
 	@dv/coverage --opt=$(TEST_OPT) --jobs $(JOBS) --work $(BUILD_DIR)/coverage
 
+# The small build runs beside the large build's units, with its log shown when both are done
 pnr:
-	@status=0; start=$$SECONDS; \
-	$(PNR_CMD) $(BUILD_DIR)/pnr small || status=1; \
+	@status=0; start=$$SECONDS; mkdir -p $(BUILD_DIR)/pnr; \
+	$(PNR_CMD) $(BUILD_DIR)/pnr small > $(BUILD_DIR)/pnr/small.log 2>&1 & small=$$!; \
 	$(PNR_CMD) $(BUILD_DIR)/pnr large $(PNR_UNITS) || status=1; \
+	wait $$small || status=1; \
+	cat $(BUILD_DIR)/pnr/small.log; \
 	tclsh syn/signoff.tcl $(BUILD_DIR)/pnr small $(PNR_UNITS) || status=1; \
 	echo "pnr: run time $$(( (SECONDS - start) / 60 )) min"; \
 	exit $$status

@@ -34,7 +34,7 @@ help:
 	@echo "make elab      design rule check of both builds at elaboration"
 	@echo "make synth     synthesis of the large build and of each unit at the slow corner"
 	@echo "make mutants   run the mutant table against its tests"
-	@echo "make formal    proofs of the switch timing and the event streams"
+	@echo "make formal    proofs of the switch timing, the event streams and the tick counter"
 	@echo "make coverage  RTL line, branch and cover point coverage of every test (90%)"
 	@echo "make pnr       layout, equivalence and netlist runs (small build whole, large build by unit)"
 

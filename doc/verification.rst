@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is checked by a top-level testbench against a transaction-level reference model, by unit testbenches for the wrappers and the three hardest units, by formal proofs of the switch timing and the event streams, and by a table of deliberate one-line RTL faults. The model and the tests were written from ``doc/interface.rst`` and the top-level ports, not from the RTL. Where the two disagreed, the specification decided which side was changed.
+The block is checked by a top-level testbench against a transaction-level reference model, by unit testbenches for the wrappers and the three hardest units, by formal proofs of the switch timing, the event streams and the tick counter, and by a table of deliberate one-line RTL faults. The model and the tests were written from ``doc/interface.rst`` and the top-level ports, not from the RTL. Where the two disagreed, the specification decided which side was changed.
 
 Reference model
 ---------------

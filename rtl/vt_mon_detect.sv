@@ -69,6 +69,10 @@ module vt_mon_detect
   logic [WordWidth+LaneWidth-1:0] head_channel;
   logic [CounterWidth-1:0] prop_count_q;
   logic [NumInClasses-1:0][CounterWidth-1:0] threshold_q;
+  logic answer_valid_q;
+  word_t answer_word_q;
+  logic [TagWidth-1:0] answer_tag_q;
+  hits_t answer_hits_q;
 
   // Restart on a strobe and when switched on, stop when switched off
   assign restart = enable_i && (strobe_i || !enable_q);
@@ -100,7 +104,9 @@ module vt_mon_detect
   end
 
   // Count reads in flight, stale answers included
-  assign inflight_d = inflight_q + level_t'(issue) - level_t'(result_valid_i);
+  // An answer stays in flight until it leaves the compare register, so the credit check
+  // still covers a word whose hits are about to be queued.
+  assign inflight_d = inflight_q + level_t'(issue) - level_t'(answer_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,7 +148,24 @@ module vt_mon_detect
     end
   end
 
-  assign push = result_valid_i && result_tag_i == tag_q && !flush && result_hits != '0;
+  // Register the compared answer
+  // The class lookup and the eight compares take most of a tick, so the queue is fed from
+  // a register. A stale answer still carries its old tag and is dropped there.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_valid_q <= 1'b0;
+      answer_word_q  <= '0;
+      answer_tag_q   <= '0;
+      answer_hits_q  <= '0;
+    end else begin
+      answer_valid_q <= result_valid_i;
+      answer_word_q  <= result_word_i;
+      answer_tag_q   <= result_tag_i;
+      answer_hits_q  <= result_hits;
+    end
+  end
+
+  assign push = answer_valid_q && answer_tag_q == tag_q && !flush && answer_hits_q != '0;
 
   // Offer the lowest channel of the head word
   always_comb begin
@@ -198,8 +221,8 @@ module vt_mon_detect
         hits_q[head_q] <= head_rest;
       end
       if (push) begin
-        word_q[tail_q] <= result_word_i;
-        hits_q[tail_q] <= result_hits;
+        word_q[tail_q] <= answer_word_q;
+        hits_q[tail_q] <= answer_hits_q;
       end
     end
   end
@@ -223,6 +246,7 @@ module vt_mon_detect
   `VT_ASSERT(HeadHasHits, level_q != '0 |-> head_hits != '0)
   `VT_ASSERT(QueueNeverOverflows, push |-> level_q != level_t'(Depth) || pop)
   `VT_ASSERT(AnswerWasAsked, result_valid_i |-> inflight_q != '0)
+  `VT_ASSERT(ComparedAnswerInFlight, answer_valid_q |-> inflight_q != '0)
   `VT_COVER(ProposalOnStrobe, handshake && strobe_i)
   `VT_COVER(LockWhileOffered, prop_valid_o && !prop_ready_i ##1 lock_i)
   `VT_COVER(QueueFull, level_q == level_t'(Depth))

@@ -9,6 +9,7 @@ BUILDS := large small
 SIM ?= verilator
 TEST_OPT ?= -O2
 JOBS ?= 2
+LONG_TIMEOUT ?= 14400
 PNR_UNITS ?= vt_in vt_menu vt_acd vt_mon vt_evt
 SYNTH_TOP ?= vt_top
 MACRO_MODELS := $(sort $(wildcard rtl/asap7/*.sv))
@@ -25,11 +26,12 @@ VERILATOR_LINT = verilator --lint-only -Wall lint/verilator.vlt
 SLANG_LINT = slang -q -Wextra -Werror -f lint/slang.f
 FORMAT_CHECK = verible-verilog-format --verify --inplace
 
-.PHONY: help lint test elab synth mutants formal coverage pnr clean
+.PHONY: help lint test long elab synth mutants formal coverage pnr clean
 
 help:
 	@echo "make lint      format check, Verilator -Wall and slang on both builds"
 	@echo "make test      run dv/tests.list (SIM=verilator, or the team simulator by name)"
+	@echo "make long      long throughput and commit runs of dv/long.list, outside CI"
 	@echo "make elab      design rule check of both builds at elaboration"
 	@echo "make synth     synthesis of the large build at the slow corner"
 	@echo "make mutants   run the mutant table against its tests"
@@ -65,6 +67,10 @@ test:
 	@$(if $(filter verilator,$(SIM)),,$(if $(SIM_CMD_$(SIM)),,echo "unknown simulator $(SIM)"; exit 1;)) \
 	dv/run_tests --opt=$(TEST_OPT) --work $(BUILD_DIR)/test$(if $(filter verilator,$(SIM)), --jobs $(JOBS),-$(SIM) \
 	  --jobs $(SIM_JOBS_$(SIM)) --sim-cmd '$(SIM_CMD_$(SIM))')
+
+long:
+	@dv/run_tests --list dv/long.list --opt=$(TEST_OPT) --work $(BUILD_DIR)/long --jobs $(JOBS) \
+	  --timeout $(LONG_TIMEOUT) --progress
 
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
@@ -102,5 +108,5 @@ pnr:
 	exit $$status
 
 clean:
-	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/test-* $(BUILD_DIR)/elab \
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/test-* $(BUILD_DIR)/long $(BUILD_DIR)/elab \
 	  $(BUILD_DIR)/synth $(BUILD_DIR)/mutants $(BUILD_DIR)/formal $(BUILD_DIR)/coverage $(BUILD_DIR)/pnr

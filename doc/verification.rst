@@ -92,6 +92,20 @@ Formal proofs
 
 The vt_cfg proofs assume that the menu's busy flag falls once formation has been stopped for 28 ticks, and that a window opens only if formation was stopped for fewer than 29 ticks before. They take bounds up to 3 and windows up to 63 ticks, and leave every other input free, mask proposals included. The SEC-DED decoder inside vt_cfg is cut out and its outputs left free. The vt_evt proofs assume that accepts come only while ``fifo_full_o`` is low and never inside a window. ``formal/run --slow`` also shows that the bound is tight: a switch at B + 29 + W is found. The same properties are written as concurrent assertions in ``formal/*_check.sv``, which ``formal/sva.f`` binds into a simulation.
 
+Long runs
+---------
+
+``make long`` runs the tests of ``dv/long.list``, which are too long for CI, in both builds. It ends with the same count of passed and failed runs as ``make test``, and passes each test's notes and counts on while it runs. The throughput runs take their length from ``+REQUESTS``, which the test turns into that many mean Poisson gaps, so the rows set it a few standard deviations above the wanted count. ``+MAX_TICKS`` lifts the testbench's watchdog above each run's length, and ``LONG_TIMEOUT`` (4 hours) bounds each run's wall-clock time.
+
+=======================  =====  ===============================================================
+Run                      Build  Settings
+=======================  =====  ===============================================================
+throughput_long_small    small  at least 10,000 requests at 250 kHz, a 960-tick window, record sink ready on 75% of ticks
+throughput_long_large    large  the same with at least 2,000 requests
+commits1000_large        large  1,000 random commits under 100 kHz traffic
+commits1000_long_small   small  the same with another seed
+=======================  =====  ===============================================================
+
 Mutants
 -------
 

@@ -63,9 +63,10 @@ lint:
 	done; \
 	echo "lint: $$passed passed, $$failed failed"; test $$failed -eq 0
 
+# Verilator builds the tests' models with coverage on, so make coverage reuses them
 test:
 	@$(if $(filter verilator,$(SIM)),,$(if $(SIM_CMD_$(SIM)),,echo "unknown simulator $(SIM)"; exit 1;)) \
-	dv/run_tests --opt=$(TEST_OPT) --work $(BUILD_DIR)/test$(if $(filter verilator,$(SIM)), --jobs $(JOBS),-$(SIM) \
+	dv/run_tests --opt=$(TEST_OPT) --work $(BUILD_DIR)/test$(if $(filter verilator,$(SIM)), --jobs $(JOBS) --coverage,-$(SIM) \
 	  --jobs $(SIM_JOBS_$(SIM)) --sim-cmd '$(SIM_CMD_$(SIM))')
 
 long:
@@ -99,7 +100,7 @@ formal:
 	@formal/run --work $(BUILD_DIR)/formal
 
 coverage:
-	@dv/coverage --opt=$(TEST_OPT) --jobs $(JOBS) --work $(BUILD_DIR)/coverage
+	@dv/coverage --opt=$(TEST_OPT) --jobs $(JOBS) --work $(BUILD_DIR)/test
 
 pnr:
 	@status=0; \
@@ -109,4 +110,4 @@ pnr:
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/test-* $(BUILD_DIR)/long $(BUILD_DIR)/elab \
-	  $(BUILD_DIR)/synth $(BUILD_DIR)/mutants $(BUILD_DIR)/formal $(BUILD_DIR)/coverage $(BUILD_DIR)/pnr
+	  $(BUILD_DIR)/synth $(BUILD_DIR)/mutants $(BUILD_DIR)/formal $(BUILD_DIR)/pnr

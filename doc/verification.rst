@@ -109,9 +109,17 @@ commits1000_long_small   small  the same with another seed
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn with ``shuf`` across the units by ``dv/mutants/mutants draw``, half of them in control logic. These are deliberate test bugs. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill.
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn with ``shuf`` across the units by ``dv/mutants/mutants draw``, half of them in control logic. These are deliberate test bugs. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
 
 Coverage
 --------
 
-``make coverage`` builds every test with Verilator's line and user coverage, merges the runs and reports the lines and branches of every RTL file and the cover points (covergroups of the testbench and ``VT_COVER`` properties of the RTL). The target is 90% of lines and branches and every cover point. Exclusions need a line with its reason in ``dv/coverage_waivers.txt``, which is empty.
+``make test`` builds its Verilator models with line and user coverage and writes each test's data. ``make coverage`` runs the test list again on the same models, which Verilator does not rebuild while no source has changed, merges the runs and reports the lines and branches of every RTL file and the cover points (covergroups of the testbench and ``VT_COVER`` properties of the RTL). The target is 90% of lines and branches and every cover point.
+
+An exclusion needs an entry in ``dv/coverage_waivers.txt`` with its reason of at least three words, as ``<file>:<line> line|branch|cover <reason>``. A ``line`` or ``branch`` entry removes the line or the branches on that line from the counts, and a ``cover`` entry removes the cover point on that line, which the report then lists apart with its reason. An entry that matches no point fails the run.
+
+===================  ==========  ===========================================================================
+Point                Kind        Reason
+===================  ==========  ===========================================================================
+``HighHalfCarry``    cover       The carry into the high half of the tick counter needs 2^32 ticks, so a proof in ``make formal`` stands in for it
+===================  ==========  ===========================================================================

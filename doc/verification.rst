@@ -172,12 +172,45 @@ tb_backpressure_small    small  passed        6.9
 tb_monitor_small         small  passed        4.7
 =======================  =====  =======  ========
 
+Long runs
+---------
+
+``make long`` runs the tests of ``dv/long.list``, which are too long for CI, in both builds. It ends with the same count of passed and failed runs as ``make test``, and passes each test's notes and counts on while it runs. The throughput runs take their length from ``+REQUESTS``, which the test turns into that many mean Poisson gaps, so the rows set it a few standard deviations above the wanted count. ``+MAX_TICKS`` lifts the testbench's watchdog above each run's length, and ``LONG_TIMEOUT`` (4 hours) bounds each run's wall-clock time.
+
+=======================  =====  ===============================================================
+Run                      Build  Settings
+=======================  =====  ===============================================================
+throughput_long_small    small  at least 10,000 requests at 250 kHz, a 960-tick window, record sink ready on 75% of ticks
+throughput_long_large    large  the same with at least 2,000 requests
+commits1000_large        large  1,000 random commits under 100 kHz traffic
+commits1000_long_small   small  the same with another seed
+=======================  =====  ===============================================================
+
+Every run has passed, with as many messages and records as accepts and no error. The tests do not print how many requests they drew, and the accepts match the two thirds of the requests that a 960-tick window leaves at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.08%. The wall-clock times were measured on a shared machine with a load of 20 to 35 on 8 cores, so the CPU times give the speed of the models.
+
+=======================  ==========  =======  =======  =======  =======
+Run                      Ticks       Accepts  Commits  Wall     CPU
+=======================  ==========  =======  =======  =======  =======
+throughput_long_small    20,160,962  7,028    0        63 min   16 min
+throughput_long_large    4,225,138   1,473    0        71 min   18 min
+commits1000_large        1,294,628   149      1,000    14 min   4.8 min
+commits1000_long_small   924,737     76       1,000    3.9 min  0.7 min
+=======================  ==========  =======  =======  =======  =======
+
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn with ``shuf`` across the units by ``dv/mutants/mutants draw``, half of them in control logic. These are deliberate test bugs. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill.
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn with ``shuf`` across the units by ``dv/mutants/mutants draw``, half of them in control logic. These are deliberate test bugs. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
 
 Coverage
 --------
 
-``make coverage`` builds every test with Verilator's line and user coverage, merges the runs and reports the lines and branches of every RTL file and the cover points (covergroups of the testbench and ``VT_COVER`` properties of the RTL). The target is 90% of lines and branches and every cover point. Exclusions need a line with its reason in ``dv/coverage_waivers.txt``, which is empty.
+``make test`` builds its Verilator models with line and user coverage and writes each test's data. ``make coverage`` runs the test list again on the same models, which Verilator does not rebuild while no source has changed, merges the runs and reports the lines and branches of every RTL file and the cover points (covergroups of the testbench and ``VT_COVER`` properties of the RTL). The target is 90% of lines and branches and every cover point.
+
+An exclusion needs an entry in ``dv/coverage_waivers.txt`` with its reason of at least three words, as ``<file>:<line> line|branch|cover <reason>``. A ``line`` or ``branch`` entry removes the line or the branches on that line from the counts, and a ``cover`` entry removes the cover point on that line, which the report then lists apart with its reason. An entry that matches no point fails the run.
+
+===================  ==========  ===========================================================================
+Point                Kind        Reason
+===================  ==========  ===========================================================================
+``HighHalfCarry``    cover       The carry into the high half of the tick counter needs 2^32 ticks, so a proof in ``make formal`` stands in for it
+===================  ==========  ===========================================================================

@@ -50,7 +50,7 @@ synthesize() {
   echo "pnr: synthesizing $top from $list"
   gatesyn --top "$top" "${lib_args[@]}" --sdc "$sdc" --same-polarity --reset rst_ni \
     --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-    --threads "$threads" --stages "$dir/stages" --stat "$dir/cells.txt" \
+    --figures 'aim 0.952' --threads "$threads" --stages "$dir/stages" --stat "$dir/cells.txt" \
     -o "$dir/$top.v" -f "$dir/sources.f" > "$dir/synth.log" 2>&1 || return 1
   if grep -q 'SDC-002' "$dir/synth.log"; then
     echo "pnr: a constraint was not applied (see $dir/synth.log)" >&2

@@ -31,6 +31,10 @@ set_design_rules -same_polarity
 set_reset_inputs rst_ni
 read_sdc $sdc
 
+# Aim at 1,983 ps, 100 ps inside the clock. Synthesis spends every spare ps on area, so
+# without an aim each path ends a few ps short of the period whatever the RTL allows.
+set_layout_estimate -figures {aim 0.952}
+
 synthesize
 
 # Reports and netlist

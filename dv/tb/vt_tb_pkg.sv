@@ -430,6 +430,7 @@ package vt_tb_pkg;
     int errors;
     int max_errors;
     longint accepts;
+    longint events;
     longint last_accept;
     int unsigned next_msg_seq;
     int unsigned next_rec_seq;
@@ -1192,6 +1193,7 @@ package vt_tb_pkg;
       while (t < stop_tick) begin
         wait_tick(t - 4);
         random_event(t);
+        events++;
         t += rng.gap(mean_gap);
       end
     endtask

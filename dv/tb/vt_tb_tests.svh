@@ -182,6 +182,7 @@ class vt_throughput_test extends vt_base_test;
                        100.0 * real'(env.rec.hs_beats) / real'(stop - start), env.rec.items));
     env.note($sformatf("message port: tvalid on %0.2f%% of ticks, %0d accepts over %0d ticks",
                        100.0 * real'(env.acc.valid_ticks) / real'(stop - start), env.accepts, stop - start));
+    env.note($sformatf("%0d Poisson requests drawn", env.events));
     env.drain();
   endtask
 endclass
@@ -224,6 +225,8 @@ class vt_commits_test extends vt_base_test;
       if (i % 10 == 0) env.note($sformatf("commit %0d of %0d, epoch %0d", i, commits, e0 + 1));
     end
     disable fork;
+    env.note($sformatf("%0d commits, %0d Poisson requests drawn, %0d accepts", commits, env.events,
+                       env.accepts));
     env.drain();
   endtask
 endclass

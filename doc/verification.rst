@@ -186,16 +186,16 @@ commits1000_large        large  1,000 random commits under 100 kHz traffic
 commits1000_long_small   small  the same with another seed
 =======================  =====  ===============================================================
 
-Every run has passed, with as many messages and records as accepts and no error. The tests do not print how many requests they drew, and the accepts match the two thirds of the requests that a 960-tick window leaves at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.08%. The wall-clock times were measured on a shared machine with a load of 20 to 35 on 8 cores, so the CPU times give the speed of the models.
+Every run of the release passed, with as many messages and records as accepts and no error. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.08%. The runs took about 25 minutes side by side with ``JOBS=4``.
 
-=======================  ==========  =======  =======  =======  =======
-Run                      Ticks       Accepts  Commits  Wall     CPU
-=======================  ==========  =======  =======  =======  =======
-throughput_long_small    20,160,962  7,028    0        63 min   16 min
-throughput_long_large    4,225,138   1,473    0        71 min   18 min
-commits1000_large        1,294,628   149      1,000    14 min   4.8 min
-commits1000_long_small   924,737     76       1,000    3.9 min  0.7 min
-=======================  ==========  =======  =======  =======  =======
+=======================  ==========  ========  =======  =======  ========
+Run                      Ticks       Requests  Accepts  Commits  Run time
+=======================  ==========  ========  =======  =======  ========
+throughput_long_small    20,160,962  10,559    7,028    0        1,071 s
+throughput_long_large    4,225,138   2,188     1,473    0        1,012 s
+commits1000_large        1,297,529   257       120      1,000    388 s
+commits1000_long_small   929,754     199       98       1,000    82 s
+=======================  ==========  ========  =======  =======  ========
 
 Mutants
 -------

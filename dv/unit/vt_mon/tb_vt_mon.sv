@@ -40,6 +40,7 @@ module tb_vt_mon;
     int unsigned close_pct;
     int unsigned read_pct;
     int unsigned lock_pct;
+    int unsigned lock_span;
     int unsigned ready_pct;
     int unsigned enable_pct;
     int unsigned select_pct;
@@ -311,7 +312,7 @@ module tb_vt_mon;
     // Lock, ready and enable
     if (lock_left == 0) begin
       lock = rnd(100) < phase.lock_pct;
-      lock_left = rnd_range(1, lock ? 300 : 600);
+      lock_left = rnd_range(1, lock ? phase.lock_span : 2 * phase.lock_span);
     end
     lock_left--;
     prop_ready = rnd(100) < phase.ready_pct;
@@ -570,6 +571,7 @@ module tb_vt_mon;
     p.close_pct = close_pct;
     p.read_pct = 30;
     p.lock_pct = 0;
+    p.lock_span = 300;
     p.ready_pct = 100;
     p.enable_pct = 100;
     p.select_pct = 60;
@@ -629,6 +631,14 @@ module tb_vt_mon;
     p.lock_pct = 50;
     p.ready_pct = 60;
     p.enable_pct = 80;
+    p.complete = 1'b0;
+    run_phase(p);
+
+    // Lock toggling within a few ticks, so it often rises under a waiting proposal
+    p = knobs("lock chatter", 8, 400, 1500, 0);
+    p.lock_pct = 50;
+    p.lock_span = 8;
+    p.ready_pct = 40;
     p.complete = 1'b0;
     run_phase(p);
 

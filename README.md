@@ -4,16 +4,16 @@ Vulpecula-TRG is the first-level trigger block of a pair-conversion gamma-ray te
 
 A small build (4 towers of 8 layer pairs, 32 tiles, 136 lines) comes from the same RTL, selected by `rtl/vt_small.f`.
 
-```
- trk_i ─┐                    ┌─> vt_trk ── towers, first pairs ──┐
- acd_*  ┼─> vt_in ── lines ──┼─> vt_acd ── shadow, tiles, CNO ───┼─> vt_menu ── decision ──> vt_ro ──> trig_accept_o
- ext_i ─┘   edges, stale  │  └── external lines ─────────────────┘   requests,     │          │ dead-time counters
-                          │                                           table,        │          v
-                          └─> vt_mon (rates, noisy channels)         engines       │   vt_pu ──> vt_evt ──> acc_*, rec_*
- pps_i ───> vt_time (tick counter, PPS capture, strobe) ──> vt_ro, vt_mon           │
- fe_busy_i ─────────────────────────────────────────────────────────────────────────┘
- APB ─────> vt_regs <──> vt_cfg ══ config bus: staging, active, last-good images ══ vt_in, vt_trk, vt_acd, vt_menu, vt_ro, vt_pu
-```
+## Release 1.0
+
+This tree is release 1.0 of the block, which the `VERSION` register reads as 0x00000100. It contains:
+
+- the RTL of every unit in both builds, with the register header `sw/vt_regs.h`,
+- the specification `doc/interface.rst`, the design review and the verification notes,
+- the reference model, the top-level and unit testbenches, the proofs and the mutant table,
+- the synthesis and layout scripts with their constraints, and the figures below.
+
+Every check of the release passes but one: `make pnr` fails because the rate monitor's unit layout does not route (see the known issues). The tree is therefore not tagged as a release yet.
 
 ## Features
 
@@ -26,7 +26,7 @@ A small build (4 towers of 8 layer pairs, 32 tiles, 136 lines) comes from the sa
 - Accept messages and records with contiguous sequence numbers and queue space reserved at the accept.
 - Safe reconfiguration: CRC-checked staging, arm, keyed commit, rollback over a checked last-good image, a quiet-tick switch with bound and hold, epoch, scrubber, double-error fallback and error injection.
 - A rate monitor with per-channel and per-engine counters in three banks, and a noisy-channel detector that writes mask bits into staging only.
-- An APB4 register block with interrupts, and the C register header `sw/vt_regs.h`.
+- An APB4 register block with interrupts and ID, BUILD and VERSION registers, and the C register header `sw/vt_regs.h`.
 
 The ports, the image layout, the registers and every rule that the tests check are specified in `doc/interface.rst`. The review findings and the tests that cover them are in `doc/design_review.rst`, and the testbench, proofs and mutants are described in `doc/verification.rst`.
 
@@ -36,7 +36,7 @@ The ports, the image layout, the registers and every rule that the tests check a
 make lint test elab mutants
 ```
 
-This is the command that CI runs through `.ci/run`, together with `make formal` and `make coverage`. Set `JOBS` to run tests and mutants side by side. `make synth` synthesizes the large build at the slow corner, and each of its units alone for the unit's own estimated paths. `make pnr` takes the small build whole and every unit of the large build through place and route, and ends with one table of the sign-off figures. The tools that run each step, and their versions, are listed in `tools/README.rst`.
+This is the command that CI runs through `.ci/run`, together with `make formal` and `make coverage`. Set `JOBS` to run tests and mutants side by side. `make long` runs the long throughput and commit runs of `dv/long.list`, which stay outside CI. `make synth` synthesizes the large build at the slow corner, and each of its units alone for the unit's own estimated paths. `make pnr` takes the small build whole and every unit of the large build through place and route, and ends with one table of the sign-off figures. The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
 | Folder | Contents |
 |---|---|
@@ -51,30 +51,44 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Measured results
 
+The figures below were taken on commit `b2cc8b6` for synthesis, layout and the long runs, and on commit `692d150` for CI. The RTL, the constraints, the layout settings, the scripts and the top-level testbench are the same on both, and later commits change only documents.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency from the aligned tick of the condition to `trig_accept_o` | exactly 40 ticks in both builds | 40 ticks on every accept, both builds, over random legal settings and across commits | `make test` (`tb_latency_large`, `tb_latency_small`) |
-| Throughput at 250 kHz Poisson, 2 µs window, record sink ready 75% | no record lost or duplicated | none lost or duplicated; the record port carries beats on 0.3% of ticks | `make test` (`tb_throughput_large`, `tb_throughput_small`) |
-| Commit cost | at most 44 dead ticks per commit | at most 44 Config ticks on each of 1,000 random commits under 100 kHz traffic in the small build and 10 in the large build; 37 for a commit held behind a chattering channel | `make test` (`tb_commits1000_small`, `tb_commits_large`, `tb_held_commit_large`) |
-| Records judged by the image their epoch names | every record over 1,000 commits | every record of the 1,000-commit run matches the model's prediction from that image | `make test` (`tb_commits1000_small`) |
+| Throughput at 250 kHz Poisson, 2 µs window, record sink ready 75% | no record lost or duplicated | none lost or duplicated over 10,559 requests and 7,028 accepts in the small build and 2,188 requests and 1,473 accepts in the large build. The record port carries beats on 0.3% of ticks | `make long` |
+| Commit cost | at most 44 dead ticks per commit | at most 44 Config ticks on each of 1,000 random commits under 100 kHz traffic in each build (257 requests and 120 accepts in the large build, 199 and 98 in the small), and on a commit held behind a chattering channel | `make long`, `make test` (`tb_held_commit_large`) |
+| Records judged by the image their epoch names | every record over 1,000 commits | every record of both 1,000-commit runs matches the model's prediction from that image | `make long` |
 | Accounting | live plus dead equals elapsed at every PPS | exact at every snapshot that the tests read | `make test` (`tb_accounting_small` and every snapshot check) |
-| Clock of the large build, slow corner | 480 MHz (2,083 ps) | +365 ps setup without wires, +14 ps in synthesis's estimate with wires, hold +27 ps without wires before clock-tree synthesis | `make synth` |
-| Units synthesized alone, estimate with wires | 480 MHz | least slack in vt_menu (+18 ps), vt_mon (+27 ps), vt_acd (+55 ps) and vt_cfg (+59 ps), every other unit +100 ps or more | `make synth` |
-| Size of the large build | | 327,110 cells, 80,386 of them registers, 59,368 µm² | `make synth` |
-| Small build, place and route whole | routed, no router DRC, no negative slack at WC and BC | 242,810 cells, all 243,871 nets routed, 0 DRC, WC setup +296 ps, BC hold +15 ps, routed netlist equivalent to the RTL, netlist leaves reset with every control output known and passes `latency` | `make pnr` |
-| Large build, units placed from one config | the same per unit | vt_in, vt_menu, vt_acd and vt_evt routed with 0 DRC and positive slack at both corners and proved equivalent; vt_mon not routed (see known issues) | `make pnr` |
-| Proofs | proved | 5 of 5: switch only on a quiet tick, switch within its bound, no record or message lost or duplicated (small and large), with a cover trace | `make formal` |
-| Mutants | every row killed, at most 2 waived | 28 killed, 2 waived with their reasons | `make mutants` |
-| Coverage of the RTL | 90% of lines and branches, every cover point | 98.2% of lines (1,826 of 1,860), 97.5% of branches (474 of 486), 116 of 121 cover points, no exclusions | `make coverage` |
-| CI | | 79 checks passed in 39 minutes on this 8-core machine | `.ci/run` |
+| Clock of the large build, slow corner | 480 MHz (2,083 ps) | +112 ps in synthesis's estimate with wires, +378 ps setup and +20 ps hold without wires before clock-tree synthesis | `make synth` |
+| Units synthesized alone, estimate with wires | 100 ps on every path | at least +101.8 ps on every unit (vt_mon +101.8 ps, vt_cfg +104.1 ps, every other unit more). Synthesis aims at 1,983 ps, because it otherwise spends all spare time on area | `make synth` |
+| Size of the large build | | 332,112 cells, 80,962 of them registers, 59,895 µm² | `make synth` |
+| Proofs | proved | 7 of 7: switch only on a quiet tick, switch within its bound, no record or message lost or duplicated (small and large), the 64-bit tick counter through its carry, each with a cover trace where it has one | `make formal` |
+| Mutants | every row killed, at most 2 waived | 28 killed, 2 waived with their reasons, out of 30 deliberate faults | `make mutants` |
+| Coverage of the RTL | 90% of lines and branches, every cover point | 98.5% of lines (1,805 of 1,833), 97.5% of branches (462 of 474), 124 of 124 cover points, and one cover point excluded with its reason (the tick counter's carry, proved instead) | `make coverage` |
+| CI on this 8-core machine | half an hour | 87 checks passed in 40 minutes, pinned to six of the eight CPUs while the run below held the other two | `.ci/run` |
+| CI pinned to two CPUs | well inside two hours | not measured whole: lint, elab, formal and test took 34 minutes (test 1,928 s), and the mutants had not finished when these figures were written | `.ci/run` |
+
+Place and route (`make pnr`, one run of 54 minutes on this machine) takes the small build whole and each unit of the large build from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays. Every block below, but vt_mon, has every net routed, no router violation, no negative setup or hold slack at WC and BC, and a routed netlist that the equivalence check proves equal to its RTL. The small build's synthesized netlist leaves reset from X with every control output known and passes the `latency` test.
+
+| Block | Cells | Area (µm²) | WC setup (ps) | BC hold (ps) | Router violations | Equivalence |
+|---|---|---|---|---|---|---|
+| small build | 174,912 | 30,329.0 | +153.7 | +17.8 | 0 | proved |
+| vt_in | 141,237 | 22,053.6 | +321.4 | +15.3 | 0 | proved |
+| vt_trk | 9,269 | 1,300.0 | +933.3 | +19.4 | 0 | proved |
+| vt_acd | 40,637 | 6,447.0 | +689.9 | +19.8 | 0 | proved |
+| vt_menu | 101,344 | 15,109.0 | +281.8 | +18.8 | 0 | proved |
+| vt_ro | 7,591 | 964.2 | +562.1 | +20.1 | 0 | proved |
+| vt_pu | 13,957 | 2,004.0 | +448.1 | +20.1 | 0 | proved |
+| vt_time | 1,007 | 142.5 | +573.9 | +23.0 | 0 | proved |
+| vt_evt | 15,261 | 2,037.0 | +445.5 | +25.4 | 0 | proved |
+| vt_cfg | 4,196 | 542.7 | +183.6 | +19.8 | 0 | proved |
+| vt_regs | 4,362 | 522.0 | +651.3 | +24.9 | 0 | proved |
+| vt_mon | not routed | | | | 616 | not run |
 
 ## Known issues
 
-- Five cover points are not reached, so `make coverage` fails its target and CI reports it without failing: a single-bit and a double-bit error in a looked-up table word, an injection restarted by a switch between its read and its write, the carry into the high half of the tick counter (2^32 ticks, about 9 s), and the cross of TKR low with ROI high in the accept messages, which cannot occur because ROI needs a triggering tower, and which the covergroup should leave out.
-- The rate monitor (vt_mon) does not route in the large build's unit layout: the router leaves 1,864 violations around its 12 register-file macros, which the automatic placer packs into the top rows. It needs a floorplan (macro placement, utilization or halo), which has not been tried.
-- The large build's units were placed from RTL a few commits older than main (before the shared image word), and the layout of every unit has to be run again on the current RTL. `make pnr` as a whole has not yet run end to end in one go.
-- Hold repair after layout adds many buffers, because the constraints apply the 50 ps clock uncertainty to hold as well as setup.
-- The CRC update in vt_cfg is the critical path of the large build and meets the clock by only 14 ps in synthesis's estimate with wires. A pipeline stage there would add one tick to the arm walk and change its specified timing.
-- `irq_o` is checked only for being low in reset. The interrupt sources are checked through `IRQ_STATUS` reads against the model, not tick by tick at the pin.
-- Where the specification bounds a time instead of fixing it (the end of an injection, the start of a fallback, the scrubber's schedule, the spread of the noisy-channel detector's writes), the tests do not compare register reads inside that span.
-- CI takes longer than its half-hour aim on a two-core machine, because most of its time goes into building the simulation models. It uses every core it finds.
+- The rate monitor (vt_mon) does not route in the large build's unit layout. Its 12 register-file macros each have about 200 pins on one M4 edge beside their own power straps, and with the two floorplans tried (40% utilization with a 10 by 4 µm halo, then 30% with a 10 by 2 µm halo kept free of cells) the router left 1,206 and then 391 violations, and 616 in the run of the table above. A third try at 20% with a 20 by 10 µm halo left 2,221. It needs a placement of each macro that keeps its pin edge clear of the straps, which the one layout config does not give. Its equivalence check cannot run without a routed netlist.
+- The specification bounds some ticks loosely, and the tests accept any tick inside the bound: the end of an injection, the start of a fallback, the scrubber's schedule and its interrupts, the check of a rollback that meets a bad last-good word, and the noisy-channel detector's writes. The detector's "up to about a thousand ticks" cannot hold for a run that proposes more than about 160 channels, and the tests never propose that many.
+- The reference model does not follow an injection that a switch restarts. That case is checked only in the vt_cfg unit testbench.
+- The model's self-test (`dv/model/selftest.c`) is built and run by hand, not by `make test`.

@@ -92,3 +92,4 @@ Place and route (`make pnr`, one run of 54 minutes on this machine) takes the sm
 - The specification bounds some ticks loosely, and the tests accept any tick inside the bound: the end of an injection, the start of a fallback, the scrubber's schedule and its interrupts, the check of a rollback that meets a bad last-good word, and the noisy-channel detector's writes. The detector's "up to about a thousand ticks" cannot hold for a run that proposes more than about 160 channels, and the tests never propose that many.
 - The reference model does not follow an injection that a switch restarts. That case is checked only in the vt_cfg unit testbench.
 - The model's self-test (`dv/model/selftest.c`) is built and run by hand, not by `make test`.
+- CI took 40 minutes on six CPUs, over its half-hour aim, and half of that time goes into the mutant builds. Its time pinned to two CPUs has not been measured whole.

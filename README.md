@@ -15,6 +15,36 @@ This tree is release 1.0 of the block, which the `VERSION` register reads as 0x0
 
 Every check of the release passes but one: `make pnr` fails because the rate monitor's unit layout does not route (see the known issues). The tree is therefore not tagged as a release yet.
 
+## Block diagram
+
+```
+ trk_i  acd_lo_i  acd_hi_i  ext_i      pps_i              APB4 (paddr_i, ...)
+   |       |         |        |          |                        |
+   v       v         v        v          v                        v
+ +--------------------------------+  +---------+            +-----------+
+ | vt_in   channel conditioning   |  | vt_time |            |  vt_regs  |--> irq_o
+ +--------------------------------+  +---------+            +-----------+
+   | tracker   | tiles      | external   tick, strobe             | image access, commands
+   v           v            |                                    v
+ +--------+  +--------+     |                              +-----------+
+ | vt_trk |  | vt_acd |     |                              |  vt_cfg   |==> image to every unit
+ +--------+  +--------+     |                              +-----------+
+   | towers    | shield     |                                    ^ mask proposals
+   v           v            v                                    |
+ +--------------------------------+        select          +-----------+
+ | vt_menu  requests, 16 engines  |----------------------->|  vt_mon   |<-- raw edges
+ +--------------------------------+                        +-----------+
+   | slot, context                                               ^ accept
+   v                                                             |
+ +--------------------------------+ accept  +-------+ pile-up +--------+
+ | vt_ro  accept stage, window,   |-------->| vt_pu |-------->| vt_evt |==> acc_t* messages
+ |        dead time, snapshots    |-+       +-------+         |        |==> rec_t* records
+ +--------------------------------+ |                         +--------+
+   ^ fe_busy_i, FIFO full           +--> trig_accept_o
+```
+
+Each unit keeps its own part of the staging, active and last-good images, which vt_cfg reads and writes over one image bus and switches in every unit on the same quiet tick. The accept also goes to vt_evt and vt_mon directly.
+
 ## Features
 
 - Channel conditioning: two-flop synchronizers, alignment delay of 0 to 15 ticks, a glitch filter of 1 to 3 ticks with fixed latency, output mask, leading edges, stretch by age comparison (tracker up to 511 ticks, shield and external up to 127) and stale flags.

@@ -473,5 +473,7 @@ A leading edge on aligned tick ``a`` counts in the interval of the first strobe 
 
 You read the last completed interval in the ``MON_LAST`` window and the one before in ``MON_PREV``. Word ``i`` of a window holds channel ``i`` for ``i`` below the number of channels, followed by the 16 engine selection counts and the 16 engine accept counts. Other words read as zero. A read whose access starts after the strobe tick sees the new interval. A channel word read while two strobes fall within two ticks of the read (one strobe for ``MON_PREV``) can return zero, so check ``SNAP_COUNT`` around a set of reads, as for the snapshot registers.
 
-The noisy-channel detector runs once when ``MON_CTRL`` enables it and once after every strobe while it stays enabled, and turning it off stops a run in progress. A run writes one mask bit about every 6 ticks, so it can take up to about a thousand ticks, and a strobe that comes during a run ends it and starts a new one on the new interval. It compares each channel's count in the last completed interval with the threshold of its class, and for every channel above it sets that channel's mask bit in the staging image, in ascending channel order. A threshold of 0 turns the detector off for its class. It never writes the active image, and it waits while staging is locked. Its writes change the staging CRC, so turn it off, or read staging back, before you compute the CRC of an image you are about to arm. ``MON_PROPOSALS`` counts the channels it has proposed, including any whose bit was already set.
+The noisy-channel detector runs once when ``MON_CTRL`` enables it and once after every strobe while it stays enabled, and turning it off stops a run in progress. A strobe that comes during a run ends it and starts a new one on the new interval. It compares each channel's count in the last completed interval with the threshold of its class, and for every channel above it sets that channel's mask bit in the staging image, in ascending channel order. A threshold of 0 turns the detector off for its class. It never writes the active image, and it waits while staging is locked. Its writes change the staging CRC, so turn it off, or read staging back, before you compute the CRC of an image you are about to arm. ``MON_PROPOSALS`` counts the channels it has proposed, including any whose bit was already set.
+
+A run starts on the strobe tick, or on the tick after the access tick of the ``MON_CTRL`` write that enables it. It writes at most one mask bit every 6 ticks, and staging holds each bit from the tick after its write. When nothing else uses staging, a run that starts on tick ``s`` and proposes ``P`` channels writes its last mask bit on tick ``s + 8 + 6P + (N - P) / 8`` at the latest, where the division is rounded down and ``N`` is the number of channels (584 in the large build, 136 in the small one). A run that proposes every channel therefore takes up to 3512 ticks in the large build and 824 in the small one. APB image accesses, monitor window reads, an arm or last-good walk, an injection and the staging lock can delay it further.
 

@@ -16,12 +16,31 @@ module tb_vt_mon;
   localparam int unsigned MaxTicks = 400_000;
   localparam int unsigned MaxErrors = 20;
 
+  // Configuration unit on an idle bus: a proposal taken on tick h is written to staging on
+  // h + 6, and the next one can be taken on that tick
+  localparam int unsigned PropPeriod = 6;
+  localparam int unsigned PropWriteLag = 6;
+
+  // A run offers its first channel 8 ticks after its start plus one tick for every word
+  // walked before that channel's word
+  localparam int unsigned RunSetup = 8;
+  localparam int unsigned RunSpan = RunSetup + PropPeriod * NumLines + 100;
+
   typedef enum int unsigned {
     RateSilent,
     RateMax,
     RateHigh,
     RateLow
   } rate_e;
+
+  // Channels made noisy by a phase
+  typedef enum int unsigned {
+    NoisyDrawn,
+    NoisyAll,
+    NoisyTop,
+    NoisyLast,
+    NoisyHalf
+  } noisy_e;
 
   typedef struct {
     longint      tick;
@@ -46,6 +65,9 @@ module tb_vt_mon;
     int unsigned select_pct;
     bit          complete;
     bit          reset_inside;
+    noisy_e      noisy;
+    bit          handshake_model;
+    bit          enable_gap;
   } phase_t;
 
   // Clock and reset
@@ -66,7 +88,7 @@ module tb_vt_mon;
   logic detect_enable;
   logic [NumInClasses-1:0][CounterWidth-1:0] threshold;
   logic lock;
-  logic prop_ready;
+  logic prop_ready[NumInst];
 
   // Outputs per instance
   logic rd_ready[NumInst];
@@ -94,7 +116,7 @@ module tb_vt_mon;
       .lock_i         (lock),
       .prop_valid_o   (prop_valid[0]),
       .prop_channel_o (prop_channel[0]),
-      .prop_ready_i   (prop_ready),
+      .prop_ready_i   (prop_ready[0]),
       .prop_count_o   (prop_count[0])
   );
 
@@ -118,7 +140,7 @@ module tb_vt_mon;
       .lock_i         (lock),
       .prop_valid_o   (prop_valid[1]),
       .prop_channel_o (prop_channel[1]),
-      .prop_ready_i   (prop_ready),
+      .prop_ready_i   (prop_ready[1]),
       .prop_count_o   (prop_count[1])
   );
 
@@ -176,7 +198,18 @@ module tb_vt_mon;
   int unsigned expect_prop[NumInst][$];
   longint prop_total[NumInst];
   longint scan_size[NumInst];
-  longint open_ticks = 0;
+  longint open_ticks[NumInst];
+
+  // Timing of runs against the configuration unit's handshake
+  int unsigned cfg_busy[NumInst];
+  bit run_timed[NumInst];
+  bit run_at_bound[NumInst];
+  bit run_on_enable[NumInst];
+  longint run_start[NumInst];
+  longint run_offset[NumInst];
+  int unsigned run_size[NumInst];
+  int unsigned run_taken[NumInst];
+  int run_channel[NumInst];
 
   // Scoreboard and coverage
   int unsigned errors = 0;
@@ -196,6 +229,11 @@ module tb_vt_mon;
   int unsigned scans_cut = 0;
   int unsigned resets_done = 0;
   longint max_rate_edges = 0;
+  int unsigned runs_timed = 0;
+  int unsigned runs_at_bound = 0;
+  int unsigned runs_on_enable = 0;
+  int unsigned longest_run = 0;
+  int unsigned longest_size = 0;
 
   task automatic fail(string message);
     errors++;
@@ -222,25 +260,43 @@ module tb_vt_mon;
       expect_prop[i].delete();
       prop_total[i] = 0;
       scan_size[i]  = 0;
+      open_ticks[i] = 0;
+      cfg_busy[i]   = 0;
+      run_timed[i]  = 1'b0;
     end
     for (int unsigned i = 0; i < HistDepth; i++) strobe_hist[i] = 1'b0;
     reads.delete();
     enable_prev = 1'b0;
-    open_ticks = 0;
     tick = 0;
     interval_start = 0;
   endtask
 
   task automatic draw_rates();
+    int unsigned first_noisy;
+
+    // Pick the lowest noisy channel of a phase with the top channels noisy
+    case (phase.noisy)
+      NoisyAll:  first_noisy = 0;
+      NoisyTop:  first_noisy = NumLines - rnd_range(NumLines / 2, NumLines - 9);
+      NoisyLast: first_noisy = NumLines - 1;
+      default:   first_noisy = NumLines;
+    endcase
+
     for (int unsigned c = 0; c < NumLines; c++) begin
-      case (rnd(
-          40
-      ))
-        0: rate[c] = RateMax;
-        1, 2, 3, 4: rate[c] = RateHigh;
-        5, 6, 7, 8, 9, 10: rate[c] = RateSilent;
-        default: rate[c] = RateLow;
-      endcase
+      if (phase.noisy == NoisyDrawn) begin
+        case (rnd(
+            40
+        ))
+          0: rate[c] = RateMax;
+          1, 2, 3, 4: rate[c] = RateHigh;
+          5, 6, 7, 8, 9, 10: rate[c] = RateSilent;
+          default: rate[c] = RateLow;
+        endcase
+      end else if (phase.noisy == NoisyHalf) begin
+        rate[c] = rnd(2) == 0 ? RateMax : RateSilent;
+      end else begin
+        rate[c] = c >= first_noisy ? RateMax : RateSilent;
+      end
       max_phase[c] = 1'(rnd(2));
     end
   endtask
@@ -315,12 +371,26 @@ module tb_vt_mon;
       lock_left = rnd_range(1, lock ? phase.lock_span : 2 * phase.lock_span);
     end
     lock_left--;
-    prop_ready = rnd(100) < phase.ready_pct;
+    prop_ready[0] = rnd(100) < phase.ready_pct;
+    prop_ready[1] = prop_ready[0];
     if (enable_left == 0) begin
       detect_enable = rnd(100) < phase.enable_pct;
       enable_left   = rnd_range(20, 2000);
     end
     enable_left--;
+
+    // Take proposals at the configuration unit's pace instead
+    if (phase.handshake_model) begin
+      for (int unsigned i = 0; i < NumInst; i++) begin
+        prop_ready[i] = cfg_busy[i] == 0;
+        if (cfg_busy[i] != 0) cfg_busy[i]--;
+      end
+    end
+
+    // Switch the detector off for a few ticks after the strobe, so a run starts on the enable
+    if (phase.enable_gap) begin
+      detect_enable = !(tick > interval_start + 8 && tick <= interval_start + 16);
+    end
   endtask
 
   // Check the answers and proposals of this tick
@@ -336,7 +406,9 @@ module tb_vt_mon;
       if (prop_valid[i] === 1'b1 && (lock || !detect_enable)) begin
         fail($sformatf("inst %0d proposal while locked or disabled", i));
       end
-      if (prop_valid[i] === 1'b1 && prop_ready) begin
+      if (prop_valid[i] === 1'b1 && prop_ready[i]) begin
+        if (phase.handshake_model) cfg_busy[i] = PropPeriod - 1;
+        if (run_timed[i]) check_run_timing(i);
         if (expect_prop[i].size() == 0) begin
           fail($sformatf("inst %0d unexpected proposal of channel %0d", i, prop_channel[i]));
         end else if (prop_channel[i] !== ChannelWidth'(expect_prop[i][0])) begin
@@ -395,19 +467,102 @@ module tb_vt_mon;
     end
   endtask
 
+  // Worst case of a run on an idle staging bus, from its start to the write of its last bit
+  function automatic longint run_bound(int unsigned size);
+    return longint'(RunSetup + PropPeriod * size + (NumLines - size) / Lanes);
+  endfunction
+
+  // Check one handshake of a timed run against the bound, and the run's end
+  task automatic check_run_timing(int unsigned i);
+    longint due;
+    longint duration;
+    longint bound;
+    int unsigned k = run_taken[i];
+
+    // Handshake k is due 8 ticks after the start, plus the words before the run's lowest
+    // possible channel, plus one period for every proposal before it
+    due = run_start[i] + run_offset[i] + longint'(PropPeriod * k);
+    if (tick > due) begin
+      fail($sformatf(
+           "inst %0d proposal %0d of %0d taken %0d ticks after the run's start, bound %0d",
+           i,
+           k,
+           run_size[i],
+           tick - run_start[i],
+           due - run_start[i]
+           ));
+    end
+    if (int'(prop_channel[i]) <= run_channel[i]) begin
+      fail($sformatf(
+           "inst %0d proposal of channel %0d after channel %0d", i, prop_channel[i], run_channel[i]
+           ));
+    end
+    run_channel[i] = int'(prop_channel[i]);
+    run_taken[i]++;
+    if (run_taken[i] != run_size[i]) return;
+
+    // Last bit written by the configuration unit
+    duration = tick + PropWriteLag - run_start[i];
+    bound = run_bound(run_size[i]);
+    if (duration > bound || (run_at_bound[i] && duration != bound)) begin
+      fail($sformatf(
+           "inst %0d run of %0d proposals wrote its last bit after %0d ticks, bound %0d%s",
+           i,
+           run_size[i],
+           duration,
+           bound,
+           run_at_bound[i] ? ", reached by the top channels" : ""
+           ));
+    end
+    if (i == 0) begin
+      runs_timed++;
+      if (run_at_bound[i]) runs_at_bound++;
+      if (run_on_enable[i]) runs_on_enable++;
+      if (duration > longest_run) begin
+        longest_run  = int'(duration);
+        longest_size = run_size[i];
+      end
+      $display("[tick %0d] run of %0d proposals from tick %0d done in %0d ticks, bound %0d", tick,
+               run_size[i], run_start[i], duration, bound);
+    end
+    run_timed[i] = 1'b0;
+  endtask
+
+  // Time a run from its start, the top channels being the slowest set of that size
+  task automatic start_run_timing(int unsigned i, bit on_enable);
+    int unsigned size = expect_prop[i].size();
+    if (run_timed[i]) begin
+      fail($sformatf(
+           "inst %0d run from tick %0d cut after %0d of %0d proposals",
+           i,
+           run_start[i],
+           run_taken[i],
+           run_size[i]
+           ));
+    end
+    run_timed[i] = phase.handshake_model && size != 0;
+    run_start[i] = tick;
+    run_size[i] = size;
+    run_taken[i] = 0;
+    run_channel[i] = -1;
+    run_offset[i] = longint'(RunSetup + (NumLines - size) / Lanes);
+    run_on_enable[i] = on_enable;
+    run_at_bound[i] = size != 0 && expect_prop[i][0] == NumLines - size;
+  endtask
+
   // Expected proposals of a scan of the last interval
   task automatic start_scan();
     for (int unsigned i = 0; i < NumInst; i++) begin
       if (expect_prop[i].size() != 0) begin
         if (i == 0) scans_cut++;
-        if (phase.complete && open_ticks > 4 * NumWords + 2 * scan_size[i] + 20)
+        if (phase.complete && open_ticks[i] > 4 * NumWords + 2 * scan_size[i] + 20)
           fail($sformatf(
                "inst %0d scan left %0d proposals after %0d open ticks",
                i,
                expect_prop[i].size(),
-               open_ticks
+               open_ticks[i]
                ));
-      end else if (i == 0 && open_ticks != 0) begin
+      end else if (i == 0 && open_ticks[i] != 0) begin
         scans_complete++;
       end
       expect_prop[i].delete();
@@ -416,9 +571,10 @@ module tb_vt_mon;
         limit = longint'(threshold[class_of(c)]);
         if (limit != 0 && saturate(chan_last[c], i) > limit) expect_prop[i].push_back(c);
       end
-      scan_size[i] = expect_prop[i].size();
+      scan_size[i]  = expect_prop[i].size();
+      open_ticks[i] = 0;
+      start_run_timing(i, !enable_prev);
     end
-    open_ticks = 0;
   endtask
 
   // Advance the model by this tick
@@ -483,12 +639,17 @@ module tb_vt_mon;
     end
 
     // Restart the detector on a strobe or when it is switched on
-    if (!lock && prop_ready && detect_enable) open_ticks++;
+    for (int unsigned i = 0; i < NumInst; i++) begin
+      if (!lock && prop_ready[i] && detect_enable) open_ticks[i]++;
+    end
     restart = detect_enable && (strobe || !enable_prev);
     if (restart) start_scan();
     if (!detect_enable) begin
-      for (int unsigned i = 0; i < NumInst; i++) expect_prop[i].delete();
-      open_ticks = 0;
+      for (int unsigned i = 0; i < NumInst; i++) begin
+        expect_prop[i].delete();
+        open_ticks[i] = 0;
+        run_timed[i]  = 1'b0;
+      end
     end
     enable_prev = detect_enable;
   endtask
@@ -516,7 +677,8 @@ module tb_vt_mon;
     @(posedge clk);
     #1;
     drive_inputs();
-    if (strobe) draw_thresholds(tick - interval_start + 1);
+    if (strobe && phase.noisy == NoisyDrawn) draw_thresholds(tick - interval_start + 1);
+    if (strobe && phase.noisy != NoisyDrawn) threshold = '{default: CounterWidth'(1)};
     #1;
     check_outputs();
     update_model();
@@ -577,6 +739,9 @@ module tb_vt_mon;
     p.select_pct = 60;
     p.complete = 1'b1;
     p.reset_inside = 1'b0;
+    p.noisy = NoisyDrawn;
+    p.handshake_model = 1'b0;
+    p.enable_gap = 1'b0;
     return p;
   endfunction
 
@@ -609,7 +774,7 @@ module tb_vt_mon;
     detect_enable = 1'b0;
     threshold = '0;
     lock = 1'b0;
-    prop_ready = 1'b1;
+    prop_ready = '{default: 1'b1};
     model_reset();
     draw_rates();
     repeat (3) @(negedge clk);
@@ -660,11 +825,35 @@ module tb_vt_mon;
     p = knobs("recovery", 4, 400, 1200, 0);
     run_phase(p);
 
+    // Noisy channels proposed at the configuration unit's pace, each run timed
+    p = knobs("every channel noisy", 3, RunSpan, RunSpan, 0);
+    p.read_pct = 0;
+    p.noisy = NoisyAll;
+    p.handshake_model = 1'b1;
+    run_phase(p);
+    p.name = "every channel noisy, run on the enable";
+    p.intervals = 2;
+    p.enable_gap = 1'b1;
+    run_phase(p);
+    p.name = "top channels noisy";
+    p.noisy = NoisyTop;
+    p.enable_gap = 1'b0;
+    run_phase(p);
+    run_phase(p);
+    p.name  = "last channel noisy";
+    p.noisy = NoisyLast;
+    run_phase(p);
+    p.name = "half the channels noisy";
+    p.noisy = NoisyHalf;
+    p.intervals = 3;
+    run_phase(p);
+
     // Coverage goals
     if (stale_reads == 0 || saturated_reads == 0 || engine_reads == 0 || adjacent_strobes == 0 ||
         close_strobes < 10 || edge_on_strobe == 0 || scans_complete == 0 || scans_cut == 0 ||
         written_word_reads == 0 ||
-        locked_with_work == 0 || resets_done == 0 || props_checked < 100) begin
+        locked_with_work == 0 || resets_done == 0 || props_checked < 100 || runs_timed < 8 ||
+        runs_at_bound < 4 || runs_on_enable == 0 || longest_size != NumLines) begin
       fail("coverage goal missed");
     end
     $display("reads %0d (%0d non-zero, %0d stale, %0d saturated, %0d engine), %0d ticks",
@@ -674,6 +863,9 @@ module tb_vt_mon;
              close_strobes, adjacent_strobes, edge_on_strobe, max_rate_edges);
     $display("proposals %0d, scans complete %0d cut %0d, locked ticks with work %0d",
              props_checked, scans_complete, scans_cut, locked_with_work);
+    $display(
+        "timed runs %0d (%0d at the bound, %0d on the enable), longest %0d ticks for %0d proposals",
+        runs_timed, runs_at_bound, runs_on_enable, longest_run, longest_size);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -68,6 +68,7 @@ module tb_vt_mon;
     noisy_e      noisy;
     bit          handshake_model;
     bit          enable_gap;
+    bit          cut_runs;
   } phase_t;
 
   // Clock and reset
@@ -205,6 +206,7 @@ module tb_vt_mon;
   bit run_timed[NumInst];
   bit run_at_bound[NumInst];
   bit run_on_enable[NumInst];
+  bit run_after_cut[NumInst];
   longint run_start[NumInst];
   longint run_offset[NumInst];
   int unsigned run_size[NumInst];
@@ -232,6 +234,7 @@ module tb_vt_mon;
   int unsigned runs_timed = 0;
   int unsigned runs_at_bound = 0;
   int unsigned runs_on_enable = 0;
+  int unsigned runs_after_cut = 0;
   int unsigned longest_run = 0;
   int unsigned longest_size = 0;
 
@@ -518,6 +521,7 @@ module tb_vt_mon;
       runs_timed++;
       if (run_at_bound[i]) runs_at_bound++;
       if (run_on_enable[i]) runs_on_enable++;
+      if (run_after_cut[i]) runs_after_cut++;
       if (duration > longest_run) begin
         longest_run  = int'(duration);
         longest_size = run_size[i];
@@ -531,7 +535,7 @@ module tb_vt_mon;
   // Time a run from its start, the top channels being the slowest set of that size
   task automatic start_run_timing(int unsigned i, bit on_enable);
     int unsigned size = expect_prop[i].size();
-    if (run_timed[i]) begin
+    if (run_timed[i] && phase.complete) begin
       fail($sformatf(
            "inst %0d run from tick %0d cut after %0d of %0d proposals",
            i,
@@ -540,6 +544,7 @@ module tb_vt_mon;
            run_size[i]
            ));
     end
+    run_after_cut[i] = run_timed[i];
     run_timed[i] = phase.handshake_model && size != 0;
     run_start[i] = tick;
     run_size[i] = size;
@@ -670,6 +675,9 @@ module tb_vt_mon;
       if (rnd(100) < phase.close_pct) close_left = rnd_range(1, 4);
       next_strobe = tick + rnd_range(phase.min_len, phase.max_len);
     end
+
+    // Cut every other run a few ticks in, while its reads and proposals are under way
+    if (phase.cut_runs && strobes % 2 == 1) next_strobe = tick + rnd_range(4, 200);
   endtask
 
   // Set the thresholds on the strobe tick so the whole scan compares against them
@@ -742,6 +750,7 @@ module tb_vt_mon;
     p.noisy = NoisyDrawn;
     p.handshake_model = 1'b0;
     p.enable_gap = 1'b0;
+    p.cut_runs = 1'b0;
     return p;
   endfunction
 
@@ -847,13 +856,21 @@ module tb_vt_mon;
     p.noisy = NoisyHalf;
     p.intervals = 3;
     run_phase(p);
+    p = knobs("every channel noisy, strobes during runs", 8, RunSpan, RunSpan, 0);
+    p.read_pct = 0;
+    p.noisy = NoisyAll;
+    p.handshake_model = 1'b1;
+    p.complete = 1'b0;
+    p.cut_runs = 1'b1;
+    run_phase(p);
 
     // Coverage goals
     if (stale_reads == 0 || saturated_reads == 0 || engine_reads == 0 || adjacent_strobes == 0 ||
         close_strobes < 10 || edge_on_strobe == 0 || scans_complete == 0 || scans_cut == 0 ||
         written_word_reads == 0 ||
         locked_with_work == 0 || resets_done == 0 || props_checked < 100 || runs_timed < 8 ||
-        runs_at_bound < 4 || runs_on_enable == 0 || longest_size != NumLines) begin
+        runs_at_bound < 4 || runs_on_enable == 0 || runs_after_cut == 0 ||
+        longest_size != NumLines) begin
       fail("coverage goal missed");
     end
     $display("reads %0d (%0d non-zero, %0d stale, %0d saturated, %0d engine), %0d ticks",
@@ -863,9 +880,9 @@ module tb_vt_mon;
              close_strobes, adjacent_strobes, edge_on_strobe, max_rate_edges);
     $display("proposals %0d, scans complete %0d cut %0d, locked ticks with work %0d",
              props_checked, scans_complete, scans_cut, locked_with_work);
-    $display(
-        "timed runs %0d (%0d at the bound, %0d on the enable), longest %0d ticks for %0d proposals",
-        runs_timed, runs_at_bound, runs_on_enable, longest_run, longest_size);
+    $display("timed runs %0d (%0d at the bound, %0d on the enable, %0d after a cut run)",
+             runs_timed, runs_at_bound, runs_on_enable, runs_after_cut);
+    $display("longest run %0d ticks for %0d proposals", longest_run, longest_size);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;

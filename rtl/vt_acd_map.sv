@@ -13,9 +13,6 @@ module vt_acd_map
     output logic     [NumMapWords-1:0]                double_o
 );
 
-  localparam int unsigned NumImages = 3;
-  localparam int unsigned WordIdxWidth = (NumMapWords > 1) ? $clog2(NumMapWords) : 1;
-
   // Encode a constant word for the reset image
   function automatic code_t encode(logic [DataWidth-1:0] data);
     logic [CheckWidth-1:0] check;
@@ -30,61 +27,25 @@ module vt_acd_map
 
   localparam code_t ResetCode = encode(DefaultMapWord);
 
-  img_addr_t                                   cfg_offset;
-  logic      [WordIdxWidth-1:0]                cfg_index;
-  logic                                        cfg_own;
-  logic                                        cfg_write;
-  logic      [   NumImages-1:0]                image_hit;
-  logic      [ NumMapWords-1:0][NumImages-1:0] map_image_write;
-  code_t     [ NumMapWords-1:0][NumImages-1:0] map_image;
-  code_t     [ NumMapWords-1:0]                map_active;
+  code_t [NumMapWords-1:0] map_active;
 
-  // Decode the bus address
-  assign cfg_offset = cfg_i.addr - ImgMapBase;
-  assign cfg_index = cfg_offset[WordIdxWidth-1:0];
-  assign cfg_own = img_in_range(cfg_i.addr, ImgMapBase, NumMapWords);
-  assign cfg_write = cfg_i.wr && cfg_own;
-
-  always_comb begin
-    for (int unsigned img = 0; img < NumImages; img++) begin
-      image_hit[img] = cfg_i.img == img_sel_e'(img);
-    end
-  end
-
-  // Write raw codes, copy data and check bits together
-  for (genvar word = 0; word < NumMapWords; word++) begin : gen_word
-    assign map_image_write[word] = (cfg_write && cfg_index == WordIdxWidth'(word)) ? image_hit : '0;
-
-    vt_img_word #(
-        .Width     (CodeWidth),
-        .ResetValue(ResetCode)
-    ) u_word (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .write_i  (map_image_write[word]),
-        .wdata_i  (cfg_i.wdata),
-        .commit_i (cfg_i.commit),
-        .restore_i(cfg_i.restore),
-        .image_o  (map_image[word])
-    );
-
-    assign map_active[word] = map_image[word][ImgActive];
-  end
-
-  // Select the raw word for a bus read
-  always_comb begin
-    read_word_o = '0;
-    for (int unsigned word = 0; word < NumMapWords; word++) begin
-      if (cfg_i.rd && cfg_own && cfg_index == WordIdxWidth'(word)) begin
-        unique case (cfg_i.img)
-          ImgStaging:  read_word_o = map_image[word][ImgStaging];
-          ImgActive:   read_word_o = map_image[word][ImgActive];
-          ImgLastGood: read_word_o = map_image[word][ImgLastGood];
-          default:     read_word_o = '0;
-        endcase
-      end
-    end
-  end
+  // Hold raw codes, data and check bits together
+  // The read word leaves unregistered, because the control bank of the unit merges and
+  // registers it.
+  vt_img_bank #(
+      .NumWords      (NumMapWords),
+      .Width         (CodeWidth),
+      .BaseAddr      (ImgMapBase),
+      .ResetValue    (ResetCode),
+      .ReadRegistered(1'b0)
+  ) u_bank (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .other_rdata_i('0),
+      .cfg_rdata_o  (read_word_o),
+      .active_o     (map_active)
+  );
 
   // Decode every active word
   for (genvar word = 0; word < NumMapWords; word++) begin : gen_decode
@@ -100,12 +61,6 @@ module vt_acd_map
     logic unused_single;
     assign unused_single = single;
   end
-
-  logic unused_offset;
-  assign unused_offset = ^cfg_offset;
-
-  // Check that no write meets a copy
-  `VT_ASSERT(NoWriteOnSwitch, (cfg_i.commit || cfg_i.restore) |-> !cfg_write)
 
   // Check the active image is always known
   `VT_ASSERT(ActiveKnown, !$isunknown(map_active))

@@ -6,30 +6,32 @@ module vt_img_bank
   import vt_pkg::*;
 #(
     parameter int unsigned NumWords = 1,
+    parameter int unsigned Width = DataWidth,
     parameter img_addr_t BaseAddr = '0,
-    parameter logic [DataWidth-1:0] DefinedBits = '1,
-    parameter logic [DataWidth-1:0] ResetValue = '0,
+    parameter logic [Width-1:0] DefinedBits = '1,
+    parameter logic [Width-1:0] ResetValue = '0,
     parameter bit ActiveNext = 1'b0,
+    parameter bit ReadRegistered = 1'b1,
     localparam int unsigned NumImages = 3,
     localparam int unsigned IndexWidth = (NumWords > 1) ? $clog2(NumWords) : 1
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  cfg_bus_t                               cfg_i,
-    input  code_t                                  other_rdata_i,
-    output code_t                                  cfg_rdata_o,
-    output logic     [NumWords-1:0][DataWidth-1:0] active_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  cfg_bus_t                           cfg_i,
+    input  code_t                              other_rdata_i,
+    output code_t                              cfg_rdata_o,
+    output logic     [NumWords-1:0][Width-1:0] active_o
 );
 
-  img_addr_t                                                offset;
-  logic      [IndexWidth-1:0]                               index;
-  logic                                                     own;
-  logic      [ NumImages-1:0]                               image_hit;
-  logic      [ DataWidth-1:0]                               write_word;
-  logic      [  NumWords-1:0][NumImages-1:0]                write;
-  logic      [  NumWords-1:0][NumImages-1:0][DataWidth-1:0] image;
-  code_t read_word_d, read_word_q;
-  code_t cfg_rdata_q;
+  img_addr_t                                            offset;
+  logic      [IndexWidth-1:0]                           index;
+  logic                                                 own;
+  logic      [  NumWords-1:0]                           word_hit;
+  logic      [ NumImages-1:0]                           image_hit;
+  logic      [     Width-1:0]                           write_word;
+  logic      [  NumWords-1:0][NumImages-1:0]            write;
+  logic      [  NumWords-1:0][NumImages-1:0][Width-1:0] image;
+  code_t                                                read_word_d;
 
   // Decode the bus address
   assign offset = cfg_i.addr - BaseAddr;
@@ -43,19 +45,19 @@ module vt_img_bank
   end
 
   // Keep the defined fields only
-  assign write_word = cfg_i.wdata[DataWidth-1:0] & DefinedBits;
+  assign write_word = cfg_i.wdata[Width-1:0] & DefinedBits;
 
   // Hold the images of every word
   // A copy overrides a write to the same image on the switch tick. The configuration master
   // drops scrubber writes at a switch, so the two never meet in normal operation.
   for (genvar word = 0; word < NumWords; word++) begin : gen_word
-    logic [DataWidth-1:0] active;
+    logic [Width-1:0] active;
 
-    assign write[word] = (cfg_i.wr && own && (NumWords == 1 || index == IndexWidth'(word))) ?
-        image_hit : '0;
+    assign word_hit[word] = own && (NumWords == 1 || index == IndexWidth'(word));
+    assign write[word] = (cfg_i.wr && word_hit[word]) ? image_hit : '0;
 
     vt_img_word #(
-        .Width     (DataWidth),
+        .Width     (Width),
         .ResetValue(ResetValue)
     ) u_word (
         .clk_i    (clk_i),
@@ -92,34 +94,52 @@ module vt_img_bank
     read_word_d = other_rdata_i;
     if (cfg_i.rd && own) begin
       unique case (cfg_i.img)
-        ImgStaging:  read_word_d[DataWidth-1:0] = image[index][ImgStaging];
-        ImgActive:   read_word_d[DataWidth-1:0] = image[index][ImgActive];
-        ImgLastGood: read_word_d[DataWidth-1:0] = image[index][ImgLastGood];
+        ImgStaging:  read_word_d[Width-1:0] = image[index][ImgStaging];
+        ImgActive:   read_word_d[Width-1:0] = image[index][ImgActive];
+        ImgLastGood: read_word_d[Width-1:0] = image[index][ImgLastGood];
         default:     read_word_d = '0;
       endcase
     end
   end
 
-  // Answer two ticks after the read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_word_q <= '0;
-      cfg_rdata_q <= '0;
-    end else begin
-      read_word_q <= read_word_d;
-      cfg_rdata_q <= read_word_q;
+  // Answer two ticks after the read, or pass the word on to a unit that registers it
+  if (ReadRegistered) begin : gen_read_flops
+    code_t read_word_q;
+    code_t cfg_rdata_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_word_q <= '0;
+        cfg_rdata_q <= '0;
+      end else begin
+        read_word_q <= read_word_d;
+        cfg_rdata_q <= read_word_q;
+      end
     end
+
+    assign cfg_rdata_o = cfg_rdata_q;
+
+    `VT_ASSERT_INIT(ReadLatencyMatches, CfgReadLatency == 2)
+    `VT_ASSERT(
+        ReadAnswered,
+        cfg_rdata_o != '0 |-> $past((cfg_i.rd && own) || other_rdata_i != '0, CfgReadLatency))
+  end else begin : gen_read_now
+    assign cfg_rdata_o = read_word_d;
+
+    `VT_ASSERT(ReadAnswered, cfg_rdata_o != '0 |-> (cfg_i.rd && own) || other_rdata_i != '0)
   end
 
-  assign cfg_rdata_o = cfg_rdata_q;
-
   // Unused bus bits
-  logic unused_cfg;
-  assign unused_cfg = ^{offset, cfg_i.wdata[CodeWidth-1:DataWidth]};
+  logic unused_offset;
+  assign unused_offset = ^offset;
+
+  if (Width < CodeWidth) begin : gen_unused_wdata
+    logic unused_wdata;
+    assign unused_wdata = ^cfg_i.wdata[CodeWidth-1:Width];
+  end
 
   `VT_ASSERT_INIT(WordsInImage, int'(BaseAddr) + NumWords <= ImgWords)
   `VT_ASSERT_INIT(ResetValueDefined, (ResetValue & ~DefinedBits) == '0)
-  `VT_ASSERT_INIT(ReadLatencyMatches, CfgReadLatency == 2)
 
   // Check bus operations
   `VT_ASSERT(CfgImageKnown, (cfg_i.wr || cfg_i.rd) |-> cfg_i.img != 2'd3)
@@ -130,8 +150,6 @@ module vt_img_bank
   // Check the strobes and the words
   `VT_ASSERT(OneImageWritten, $onehot0(write))
   `VT_ASSERT(UndefinedBitsZero, (image & {(NumWords * NumImages) {~DefinedBits}}) == '0)
-  `VT_ASSERT(ReadAnswered, cfg_rdata_o != '0 |-> $past((cfg_i.rd && own) || other_rdata_i != '0,
-                                                       CfgReadLatency))
 
   `VT_COVER(CommitSeen, cfg_i.commit)
   `VT_COVER(RestoreSeen, cfg_i.restore)

@@ -39,7 +39,6 @@ enum {
     INJECT_BOUND = 8,
     FALLBACK_BOUND = 16,
     SCRUB_LAG = 8,
-    DETECT_TICKS = 1000
 };
 
 enum {
@@ -134,7 +133,7 @@ struct span {
 };
 
 struct detect_run {
-    int open, stopped, count, written_lo, proposed_lo;
+    int open, stopped, unbounded, count, written_lo, proposed_lo;
     long long start, end;
     uint16_t channel[MAX_LINES];
     uint32_t old_word[MASK_WORDS_MAX];
@@ -232,7 +231,8 @@ static struct model {
     uint32_t mon_live[MON_WORDS], mon_bank[MON_BANKS][MON_WORDS];
     long long mon_strobe[MON_BANKS];
     uint16_t mon_rises[MAX_LINES];
-    int mon_rise_count, detect_pending;
+    int mon_rise_count, detect_pending, detect_waited;
+    long long detect_from;
     uint8_t mon_selection[32];
     uint32_t mon_ctrl, mon_threshold[4], mon_proposals;
 
@@ -920,23 +920,34 @@ static int irq_check(int level)
     return 1;
 }
 
+/* Detector run timing on an otherwise idle staging bus */
+enum {
+    DETECT_SETUP_TICKS = 8,
+    DETECT_WRITE_TICKS = 6,
+    DETECT_SCAN_PER_TICK = 8,
+    IMAGE_READ_TICKS = 5
+};
+
 /*
  * Noisy-channel detector runs. A run adds its proposed bits to staging in
  * ascending channel order, so a staging read returns the old word with a
- * prefix of the proposals, and the prefix never shrinks. It is complete
- * DETECT_TICKS after it starts, plus the ticks it waits on the lock.
+ * prefix of the proposals, and the prefix never shrinks. A run from tick s
+ * that proposes P channels holds its last bit from s + 9 + 6P + (N - P) / 8,
+ * plus one tick for every tick it waits on the lock.
  */
-static void detect_start(long long t, const uint16_t *channels, int count)
+static void detect_start(long long s, long long t, const uint16_t *channels, int count)
 {
     struct detect_run *r = &m.run;
 
-    if (r->open && r->end > t && (r->written_lo < r->count || r->proposed_lo < r->count))
+    if (r->open && (r->unbounded || r->end > t) && (r->written_lo < r->count || r->proposed_lo < r->count))
         model_error("detector run started on tick %lld while the run of tick %lld may still be writing", t,
                     r->start);
     r->open = 1;
     r->stopped = 0;
+    r->unbounded = 0;
     r->start = t;
-    r->end = t + DETECT_TICKS;
+    r->end = s + DETECT_SETUP_TICKS + 1 + DETECT_WRITE_TICKS * (long long)count +
+             (m.b.lines - count) / DETECT_SCAN_PER_TICK;
     r->count = count;
     memcpy(r->channel, channels, sizeof r->channel[0] * (size_t)count);
     for (int j = 0; j < m.b.mask_words; j++)
@@ -949,7 +960,25 @@ static void detect_start(long long t, const uint16_t *channels, int count)
 
 static int detect_open(long long t)
 {
-    return m.run.open && t >= m.run.start && (m.run.stopped || t < m.run.end);
+    return m.run.open && t >= m.run.start && (m.run.stopped || m.run.unbounded || t < m.run.end);
+}
+
+/*
+ * The specification gives no figure for the delay of a run by an APB
+ * image access, a monitor window read, a rollback or fallback walk or an
+ * injection. After any of them the model drops the run's end and checks
+ * only the order of its writes.
+ */
+static void detect_disturbed(long long t, const char *what)
+{
+    struct detect_run *r = &m.run;
+
+    if (!r->open || r->stopped || r->unbounded || t < r->start || t >= r->end)
+        return;
+    if (r->written_lo == r->count && r->proposed_lo == r->count)
+        return;
+    r->unbounded = 1;
+    trace("detector run of tick %lld delayed by %s, end not bounded", r->start, what);
 }
 
 static uint32_t detect_word(int word, int written)
@@ -1624,25 +1653,39 @@ static void monitor_step(long long t)
     memcpy(m.mon_bank[0], m.mon_live, sizeof m.mon_live);
     memset(m.mon_live, 0, sizeof m.mon_live);
     m.mon_strobe[0] = t;
-    if (m.mon_ctrl & 1)
+    if (m.mon_ctrl & 1) {
         m.detect_pending = 1;
+        m.detect_from = t;
+    }
 }
 
 /*
  * Run the noisy-channel detector on the first tick after the strobe on
  * which staging is unlocked, all channels at once. MON_PROPOSALS counts
  * every channel found above its threshold, also one whose bit was set.
+ * A run that waited on the lock counts from the tick it starts.
  */
 static void monitor_detect(void)
 {
     uint16_t channels[MAX_LINES];
     int count = 0;
+    long long from;
 
     if (m.run.open && !m.run.stopped && m.tick < m.run.end && m.locked)
         m.run.end++;
+    if (m.image_access == m.tick - 1)
+        detect_disturbed(m.tick - 1, "an APB image access");
+    if (m.walk == WALK_ROLLBACK || m.walk == WALK_FALLBACK)
+        detect_disturbed(m.tick, "a last-good walk");
+    if (m.inject_due >= 0)
+        detect_disturbed(m.tick, "an injection");
+    if (m.detect_pending && m.locked)
+        m.detect_waited = 1;
     if (!m.detect_pending || m.locked)
         return;
     m.detect_pending = 0;
+    from = m.detect_waited ? m.tick : m.detect_from;
+    m.detect_waited = 0;
     for (int c = 0; c < m.b.lines; c++) {
         uint32_t threshold = m.mon_threshold[m.channel_class[c]];
 
@@ -1650,7 +1693,7 @@ static void monitor_detect(void)
             continue;
         channels[count++] = (uint16_t)c;
     }
-    detect_start(m.tick, channels, count);
+    detect_start(from, m.tick, channels, count);
     for (int k = 0; k < count; k++) {
         m.data[STAGING][VT_IMG_MASK_BASE + channels[k] / 32] |= 1u << (channels[k] % 32);
         m.mon_proposals = saturate_add32(m.mon_proposals);
@@ -2283,8 +2326,10 @@ static int apb_write(int address, unsigned data, int strb)
     case VT_REG_IRQ_ENABLE: m.irq_enable_next = data & VT_IRQ_ALL; break;
     case VT_REG_MON_CTRL:
         /* switching the detector on runs it once on the last completed interval */
-        if ((data & 1) && !(m.mon_ctrl & 1))
+        if ((data & 1) && !(m.mon_ctrl & 1)) {
             m.detect_pending = 1;
+            m.detect_from = m.tick + 1;
+        }
         if (!(data & 1)) {
             m.detect_pending = 0;
             if (detect_open(m.tick + 1))
@@ -2303,7 +2348,11 @@ static int apb_write(int address, unsigned data, int strb)
 
 int vt_model_apb_read(int address, unsigned *data)
 {
+    unsigned addr = (unsigned)address & 0xFFFC;
     int error = apb_read(address, data);
+
+    if (addr >= VT_MON_LAST && addr < VT_MON_PREV + MON_WINDOW_BYTES)
+        detect_disturbed(m.tick, "a monitor window read");
 
     m.last_read = *data;
     trace("read 0x%04x -> 0x%08x%s", (unsigned)address & 0xFFFF, *data, error ? " error" : "");
@@ -2401,7 +2450,7 @@ static int read_check(int address, unsigned seen)
     int ok = 1;
 
     snprintf(m.allowed, sizeof m.allowed, "%08x", m.last_read);
-    if (image == STAGING && detect_open(t)) {
+    if (image == STAGING && (detect_open(t) || detect_open(t - IMAGE_READ_TICKS))) {
         int word = (int)((addr - VT_IMG_STAGING) >> 2) - VT_IMG_MASK_BASE;
         if (word >= 0 && word < m.b.mask_words)
             return detect_check_word(word, seen);

@@ -445,6 +445,107 @@ class vt_monitor_test extends vt_base_test;
   endtask
 endclass
 
+// Noisy-channel detector over a storm on most channels: a full run, then its mask armed and committed
+class vt_detect_storm_test extends vt_base_test;
+  function new(vt_env env);
+    super.new(env, "detect_storm");
+  endfunction
+
+  task read_masks(string base, output bit [31:0] words[MaskWords]);
+    for (int w = 0; w < MaskWords; w++) env.rd(env.c(base) + 4 * ('h040 + w), words[w]);
+  endtask
+
+  task run();
+    vt_image img = plain_image(100, 8'h01);
+    vt_image masked;
+    bit [31:0] proposals0, proposals, v;
+    bit [31:0] words[MaskWords];
+    int pulses[NumLines];
+    int noisy = 0;
+    longint base, strobe, done_by, access, accepts0;
+    bit slverr;
+
+    // Request on TKR with the spares enabled, and preset a few mask bits
+    img.set_menu(8'h01, 4'hF);
+    repeat (3) img.set_mask(env.rng.below(NumLines), 1'b1);
+    env.configure(img);
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_ALL") & ~(env.c("IRQ_STROBE") | env.c("IRQ_FLYWHEEL")));
+    irq_clear();
+    for (int cls = 0; cls < 4; cls++) env.wr(env.c("MON_THRESHOLD") + 4 * cls, 1, slverr);
+
+    // Turn the detector on over the empty interval and let that short run end
+    env.reg_wr("MON_CTRL", env.c("MON_DETECT_ENABLE"));
+    env.wait_ticks(8 + 9 + NumLines / 8 + 20);
+    env.reg_rd("MON_PROPOSALS", proposals0);
+
+    // Pulse every channel two or three times, a few only once, within one interval
+    base = env.tick + 20;
+    for (int c = 0; c < NumLines; c++) begin
+      pulses[c] = env.rng.chance(0.05) ? 1 : env.rng.range(2, 3);
+      if (pulses[c] > 1) noisy++;
+      for (int k = 0; k < pulses[c]; k++) env.pulse_at(c, base + 10 * k + env.rng.below(3), 2);
+    end
+    strobe = base + 60 + 3;
+    env.pps_at(base + 60, 3);
+    done_by = strobe + 8 + 6 * noisy + (NumLines - noisy) / 8;
+    env.note($sformatf("%0d of %0d channels noisy, strobe on %0d, last mask bit by %0d", noisy, NumLines,
+                       strobe, done_by));
+
+    // Poll only local registers until the run's bound has passed. Image and monitor window
+    // accesses delay a run by an amount the specification leaves open, so none is made here.
+    env.wait_tick(strobe);
+    while (env.tick < done_by) env.reg_rd("MON_PROPOSALS", v);
+    env.wait_ticks(2);
+    env.reg_rd("MON_PROPOSALS", proposals);
+    if (proposals - proposals0 != noisy)
+      env.err($sformatf("MON_PROPOSALS moved by %0d, %0d channels were pulsed above the threshold",
+                        proposals - proposals0, noisy));
+    read_masks("IMG_STAGING", words);
+    env.note($sformatf("run over, %0d proposals", proposals - proposals0));
+    env.check_snapshot();
+    for (int i = 0; i < NumLines + 32; i += 5) env.rd(env.c("MON_LAST") + 4 * i, v);
+
+    // Arm and commit staging as the detector left it, so the mask takes effect
+    env.reg_wr("MON_CTRL", 0);
+    irq_clear();
+    masked = env.staged.copy();
+    for (int w = 0; w < MaskWords; w++) begin
+      masked.word['h040 + w] = words[w];
+      env.staged.word['h040 + w] = words[w];
+    end
+    for (int c = 0; c < NumLines; c++)
+      if (masked.masked(c) != (pulses[c] > 1 || img.masked(c)))
+        env.err($sformatf("channel %0d mask %0d after %0d pulses", c, masked.masked(c), pulses[c]));
+    env.configure(masked);
+    read_masks("IMG_ACTIVE", words);
+    env.note($sformatf("mask committed in epoch %0d", env.epoch_seen));
+
+    // Send the storm again under the mask, two pulses on every channel, and close its interval
+    accepts0 = env.accepts;
+    base = env.tick + 20;
+    for (int c = 0; c < NumLines; c++)
+      for (int k = 0; k < 2; k++) env.pulse_at(c, base + 10 * k + env.rng.below(3), 2);
+    env.pps_at(base + 60, 3);
+    env.wait_tick(base + 200);
+    env.note($sformatf("%0d accepts from the masked storm", env.accepts - accepts0));
+
+    // Turn the detector on over that interval, so the run starts on the tick after the access
+    env.reg_rd("MON_PROPOSALS", proposals0);
+    access = env.tick + 4;
+    env.wr_at(access, env.c("MON_CTRL"), env.c("MON_DETECT_ENABLE"), slverr);
+    done_by = access + 1 + 8 + 6 * NumLines;
+    env.note($sformatf("detector on with every channel noisy, last mask bit by %0d", done_by));
+    while (env.tick < done_by) env.reg_rd("MON_PROPOSALS", v);
+    env.wait_ticks(2);
+    env.reg_rd("MON_PROPOSALS", proposals);
+    if (proposals - proposals0 != NumLines)
+      env.err($sformatf("MON_PROPOSALS moved by %0d over %0d noisy channels", proposals - proposals0, NumLines));
+    read_masks("IMG_STAGING", words);
+    env.reg_wr("MON_CTRL", 0);
+    env.drain();
+  endtask
+endclass
+
 // Corner cases, one scenario per test name
 class vt_corner_test extends vt_base_test;
   function new(vt_env env, string name);
@@ -1127,6 +1228,7 @@ endclass
 
 function automatic vt_test make_test(vt_env env, string name);
   vt_latency_test latency;
+  vt_detect_storm_test detect_storm;
   vt_throughput_test throughput;
   vt_commits_test commits;
   vt_accounting_test accounting;
@@ -1136,6 +1238,7 @@ function automatic vt_test make_test(vt_env env, string name);
   vt_corner_test corner;
   case (name)
     "latency": begin latency = new(env); return latency; end
+    "detect_storm": begin detect_storm = new(env); return detect_storm; end
     "throughput": begin throughput = new(env); return throughput; end
     "commits": begin commits = new(env); return commits; end
     "accounting": begin accounting = new(env); return accounting; end

@@ -19,10 +19,10 @@ Fallback that follows                             Verifying shows with the flag,
 Error found by the scrubber                       From the tick after the injection ends until the scrubber has had ``2E + 16`` ticks on which it may read (the fields of ``SCRUB_STATUS``, ``CFG_STATUS``, the corrected word, and the interrupt bit one tick later)
 Uncorrectable words counted by the scrubber       After ``n`` such ticks each word has been counted at least ``(n - 8) / 2E`` times, less one for each switch that may have dropped a read, and at most ``n / 2E + 1`` times
 Rollback over an uncorrectable last-good word     Error code 8, verifying clear and last-good invalid from 2 ticks after the walk reads the word until the tick a clean walk would end, and the interrupt bit one tick later
-Noisy-channel detector run                        A staging mask word reads as its old value with a prefix of the run's proposals in ascending channel order, never a shorter prefix than a read before. ``MON_PROPOSALS`` lies between its old value and the old value plus every proposal, and never falls. The run is complete 1,000 ticks after it starts, plus the ticks it waits on the lock
+Noisy-channel detector run                        A staging mask word reads as its old value with a prefix of the run's proposals in ascending channel order, never a shorter prefix than a read before. ``MON_PROPOSALS`` lies between its old value and the old value plus every proposal, and never falls. A run from tick ``s`` that proposes ``P`` of the ``N`` channels is complete from tick ``s + 9 + 6P + (N - P) / 8``, and a staging read counts from its setup tick. Each tick the run waits on the lock adds one
 ================================================  ==============================================================================================
 
-The scrubber's bound rests on the reading that it reads one ECC word on every tick on which the bus is idle, the two images in turn, so that every word is read once in every ``2E`` such ticks, and that a read shows in the registers within 8 ticks, which covers the result lag of the arm walk. The detector's bound reads "up to about a thousand ticks" as 1,000 ticks, and "one mask bit about every 6 ticks" sets no spacing. Each test reports how many of its reads fell inside an open span. The model refuses to judge what the specification does not bound, and the testbench counts each refusal as an error: a request formed while a fallback's switch tick is still open, an image access during an injection, an interrupt bit cleared inside its own span, and a detector run that starts while the one before may still be writing.
+The scrubber's bound rests on the reading that it reads one ECC word on every tick on which the bus is idle, the two images in turn, so that every word is read once in every ``2E`` such ticks, and that a read shows in the registers within 8 ticks, which covers the result lag of the arm walk. The detector's bound is the specification's latest tick of the last mask write, with the lock read as delaying a run by one tick for every tick it is held. The specification gives no figure for the delay that an APB image access, a monitor window read, a rollback or fallback walk or an injection adds to a run, so after one of them the model checks only the order of the run's writes and no longer its end. The ``detect_storm`` test makes none of these accesses while its run writes. Each test reports how many of its reads fell inside an open span. The model refuses to judge what the specification does not bound, and the testbench counts each refusal as an error: a request formed while a fallback's switch tick is still open, an image access during an injection, an interrupt bit cleared inside its own span, and a detector run that starts while the one before may still be writing.
 
 Top-level testbench
 -------------------
@@ -39,6 +39,7 @@ reset                      both   Reset in mid-traffic and mid-commit, with an A
 accounting                 small  Live plus dead equals elapsed at every PPS and flywheel strobe, with the strobe interrupts enabled and cleared
 backpressure               small  Both streams stalled until the queues fill: accepts stop with Fifo dead time and nothing is dropped
 monitor                    small  Rate counters after every strobe, and the noisy-channel detector's staging writes and proposal count read while its runs write
+detect_storm               both   Most channels pulsed above a threshold of 1 in one interval: the detector's run, polled through ``MON_PROPOSALS`` only, is complete at its bound, and its staging mask is then armed and committed and the storm repeated under it
 corner_commit_accept       large  A commit on the tick of an accept waits for the window
 corner_map_pipeline        large  A tower's map entry changed while its coincidence is in the pipeline
 corner_prescale            large  A prescale count restarts at every switch

@@ -171,6 +171,8 @@ tb_accounting_small      small  passed        7.2
 tb_reset_small           small  passed        7.0
 tb_backpressure_small    small  passed        6.9
 tb_monitor_small         small  passed        4.7
+tb_detect_storm_large    large  passed        6.0
+tb_detect_storm_small    small  passed        2.6
 =======================  =====  =======  ========
 
 Long runs

@@ -5,3 +5,5 @@ dv/unit/wrappers/tb_vt_ram_1r1w_bench.sv
 dv/unit/wrappers/tb_vt_ram_1rw_bench.sv
 dv/unit/wrappers/tb_vt_ram.sv
 dv/unit/wrappers/tb_vt_sync.sv
+dv/unit/wrappers/tb_vt_img_bank_bench.sv
+dv/unit/wrappers/tb_vt_img_bank.sv

@@ -434,7 +434,7 @@ module tb_vt_img_bank_bench
     // Take the simulator's seed unless one is given, and draw a stream of this bench's own
     seed = $urandom();
     void'($value$plusargs("seed=%d", seed));
-    rng_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed) ^ (longint'(Stream + 1) << 40);
+    rng_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed) ^ ((longint'(Stream) + 64'd1) << 40);
     $display("%s: seed %0d", name, seed);
 
     cfg = '0;

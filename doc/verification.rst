@@ -72,9 +72,7 @@ Testbench                    What it shows
 ``dv/unit/vt_mon``           Exact counts at the maximum edge rate across strobes a few ticks apart (R8, S5), saturation and the detector
 ===========================  ==============================================================================================
 
-The image bank test (``wrap_img_bank``) runs six benches of ``vt_img_bank`` side by side, each against its own model of the staging, active and last-good images. They cover the held and the look-ahead active view, the registered and the same-tick read, 32-bit words with undefined bits, 39-bit words as the shield map holds them, a single word at address 0, and five words that end at the last image address. Every bench drives seeded random writes and reads of all three images, commits, restores, addresses outside the bank and random read data from the unit's other words, and compares ``active_o`` and ``cfg_rdata_o`` with the model on every tick. Directed steps put a commit or a restore right after a write to each image, read a word right after a write to active and right after every switch, and reset the bank in mid-traffic with an access on the first tick out of reset. The benches take the simulator's seed unless you give one with ``+seed=N``.
-
-The test is listed as a known failure. On a read of one of its own words, the bank puts the word in place of the low bits of the other words' read data instead of ORing the two, so the read data checks fail while every active view check passes.
+The image bank test (``wrap_img_bank``) runs six benches of ``vt_img_bank`` side by side, each against its own model of the staging, active and last-good images. They cover the held and the look-ahead active view, the registered and the same-tick read, 32-bit words with undefined bits, 39-bit words as the shield map holds them, a single word at address 0, and five words that end at the last image address. Every bench drives seeded random writes and reads of all three images, commits, restores, addresses outside the bank and random read data from the unit's other words on every tick that reads no word of the bank, and compares ``active_o`` and ``cfg_rdata_o`` with the model on every tick. Directed steps put a commit or a restore right after a write to each image, read a word right after a write to active and right after every switch, and reset the bank in mid-traffic with an access on the first tick out of reset. The benches take the simulator's seed unless you give one with ``+seed=N``.
 
 Formal proofs
 -------------

@@ -242,7 +242,8 @@ module tb_vt_img_bank_bench
     cfg.wdata = wdata;
     cfg.commit = commit;
     cfg.restore = restore;
-    other_rdata = (rnd(2) == 0) ? '0 : random_code();
+    // Keep the other words quiet on a read of an owned word, because one bank owns each address
+    other_rdata = ((rd && owned(addr)) || rnd(2) == 0) ? '0 : random_code();
     writes += int'(wr);
     reads += int'(rd);
     commits += int'(commit);

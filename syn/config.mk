@@ -33,15 +33,14 @@ ifeq ($(DESIGN_NAME),vt_regs)
   export CORE_UTILIZATION = 30
 endif
 
-# Keep cells 10 um clear of the pin side of the rate monitor's 12 register files.
-# Each has some 200 pins at 0.144 um on one M4 edge, next to the macro's own M4
-# power straps. Packed into the top rows without room, they left the router with
-# over 1,000 violations along the pin edges. This floorplan still leaves some.
+# Place the rate monitor's 12 register files by hand, in back-to-back pairs with
+# each pin edge facing open rows. Each has some 200 pins at 0.144 um on one M4
+# edge. The pins are put on M4 tracks and halfway between M5 tracks, so that the
+# router reaches them by M4 wires, since vias that it dropped on pins under M5
+# tracks left hundreds of violations against the macros' own blockages.
 ifeq ($(DESIGN_NAME),vt_mon)
   export CORE_UTILIZATION = 30
-  export MACRO_PLACE_HALO = 10 2
-  export RTLMP_ARGS = -halo_width 10 -halo_height 2 -use_full_halo -keep_halos \
-    -target_util $(PLACE_DENSITY)
+  export MACRO_PLACEMENT_TCL = $(SYN_DIR)/vt_mon_macros.tcl
 endif
 
 # Repair hold with 20 ps to spare. The extracted wires of the routed layout give

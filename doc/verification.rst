@@ -218,6 +218,6 @@ Point                Kind        Reason
 Run time in CI
 --------------
 
-``.ci/run`` must finish well inside CI's two-hour limit on a two-core machine, and should take about half an hour on eight cores. Most of that time goes into compiling the Verilator models. The test runner compiles up to ``JOBS`` models at once and hands out their C++ jobs from one make jobserver with ``JOBS`` slots. It starts the large build's top-level model first, and that model takes the cores that the smaller ones leave. Each model's run-once code (reset values, static set-up and the coverage points) is compiled at ``-O0`` and the rest at ``TEST_OPT``. GCC at ``-O2`` spends more than ten minutes on the coverage set-up function of the large top-level model alone.
+``.ci/run`` must finish well inside CI's two-hour limit on a two-core machine, and should take about half an hour on eight cores. Most of that time goes into compiling the Verilator models. The test runner compiles up to ``JOBS`` models at once and hands out their C++ jobs from one make jobserver with ``JOBS`` slots. It starts the large build's top-level model first, and that model takes the cores that the smaller ones leave. Each model's run-once code (reset values, static set-up and the coverage points) is compiled at ``-O0`` and the rest at ``TEST_OPT``. GCC takes about ten minutes of CPU time over the coverage set-up function of the large top-level model at ``-O2``, and as long at ``-O1``, but under ten seconds at ``-O0``.
 
 ccache keeps the objects in ``build/ccache``. A mutant's model is built with the same options as the test models, so only the files that its fault changes are compiled again, which is one or two files for most rows. A fault that changes a model's class header rebuilds the whole model.

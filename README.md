@@ -27,23 +27,24 @@ Every check of the release passes but one: `make pnr` fails because the rate mon
    | tracker   | tiles      | external   tick, strobe             | image access, commands
    v           v            |                                    v
  +--------+  +--------+     |                              +-----------+
- | vt_trk |  | vt_acd |     |                              |  vt_cfg   |==> image to every unit
+ | vt_trk |  | vt_acd |     |                              |  vt_cfg   |==> image bus
  +--------+  +--------+     |                              +-----------+
    | towers    | shield     |                                    ^ mask proposals
    v           v            v                                    |
  +--------------------------------+        select          +-----------+
  | vt_menu  requests, 16 engines  |----------------------->|  vt_mon   |<-- raw edges
  +--------------------------------+                        +-----------+
-   | slot, context                                               ^ accept
-   v                                                             |
+   | slot, context
+   v
  +--------------------------------+ accept  +-------+ pile-up +--------+
  | vt_ro  accept stage, window,   |-------->| vt_pu |-------->| vt_evt |==> acc_t* messages
  |        dead time, snapshots    |-+       +-------+         |        |==> rec_t* records
- +--------------------------------+ |                         +--------+
-   ^ fe_busy_i, FIFO full           +--> trig_accept_o
+ +--------------------------------+ |           ^             +--------+
+   ^ fe_busy_i, FIFO full           |           | tile edges
+                                    +--> trig_accept_o
 ```
 
-Each unit keeps its own part of the staging, active and last-good images, which vt_cfg reads and writes over one image bus and switches in every unit on the same quiet tick. The accept also goes to vt_evt and vt_mon directly.
+The units vt_in, vt_trk, vt_acd, vt_menu, vt_ro and vt_pu each keep their own part of the staging, active and last-good images, which vt_cfg reads and writes over the image bus and switches in every unit on the same quiet tick. vt_cfg also blocks or holds request formation in vt_menu and gives vt_evt the epoch. The accept also goes to vt_evt and vt_mon directly, and vt_pu takes the low-threshold tile edges from vt_in. vt_time sends the tick count and the snapshot strobe to vt_ro, vt_evt, vt_mon and vt_regs, and vt_regs reads the rate counters of vt_mon and sets its detector.
 
 ## Features
 
@@ -71,7 +72,8 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 | Folder | Contents |
 |---|---|
 | `rtl/` | the RTL, one module per file, and the file lists of both builds |
-| `rtl/asap7/` | simulation models of the ASAP7 register-file macros that the RAM wrapper uses |
+| `rtl/asap7/` | simulation models of the ASAP7 RAM and register-file macros that the RAM wrappers use |
+| `lint/` | the lint waivers of Verilator and slang, each with its reason |
 | `sw/` | the register header |
 | `dv/` | the reference model, the top-level and unit testbenches, the test list and the mutant table |
 | `formal/` | the SymbiYosys proofs and their simulation checkers |

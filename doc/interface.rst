@@ -375,7 +375,7 @@ For tests you can inject errors. Writing ``INJ_CTRL`` with bit 31 set reads one 
 Registers
 ---------
 
-The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. A monitor window read takes 5 wait states. An image window read takes 4 wait states and a staging write 1, or up to 8 when an injection is under way. Window accesses refused for their address, strobe or direction answer without a wait state, while a staging write refused because staging is locked takes the 1 wait state of any staging write. A local register read returns the value the register holds on the setup tick (the tick before the access tick), and a local write takes effect on the tick after the access tick. The block ignores a setup phase that falls on a tick before tick 0, so an access phase that follows it on tick 0 is answered one tick late, with the value of tick 0. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored.
+The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. A monitor window read takes 5 wait states. An image window read takes 4 wait states and a staging write 1, or up to 8 when an injection is under way. Window accesses refused for their address, strobe or direction answer without a wait state, while a staging write refused because staging is locked takes the 1 wait state of any staging write. A local register read returns the value the register holds on the setup tick (the tick before the access tick), and a local write takes effect on the tick after the access tick. An image window access is issued on its access tick, or, while an injection runs, on the first tick on which none runs. A read returns the word as the image holds it on the tick after it is issued. A staging write is refused or taken by the lock state on the tick it is issued, and the word holds the written value from the tick after the one on which ``pready_o`` is high. The block ignores a setup phase that falls on a tick before tick 0, so an access phase that follows it on tick 0 is answered one tick late, with the value of tick 0. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored.
 
 =======  ===============  ======  ============  =========================================================================
 Offset   Name             Access  Reset         Fields
@@ -450,7 +450,7 @@ Case                                              Outcome
 Commit on the same tick as an accept              The accept opens a window, so the switch waits for the window to close. The record carries the old epoch.
 Commit during an arm walk                         Refused (not armed).
 Disarm versus the switch                          The switch wins when the disarm's command tick is the decision tick.
-Staging write versus the lock                     The lock state on the access tick decides. A locked write gets ``pslverr``.
+Staging write versus the lock                     The lock state on the tick the write is issued decides. A locked write gets ``pslverr``.
 Scrubber versus a switch                          The switch drops the scrubber's read-modify-write and any result of a read issued before it.
 Scrubber versus an injection or APB access        APB comes first. An injection drops a scrubber read-modify-write in flight.
 W1C versus a new interrupt on the same tick       The new interrupt wins and the bit stays set.
@@ -473,7 +473,7 @@ A leading edge on aligned tick ``a`` counts in the interval of the first strobe 
 
 You read the last completed interval in the ``MON_LAST`` window and the one before in ``MON_PREV``. Word ``i`` of a window holds channel ``i`` for ``i`` below the number of channels, followed by the 16 engine selection counts and the 16 engine accept counts. Other words read as zero. A read whose access starts after the strobe tick sees the new interval. A channel word read while two strobes fall within two ticks of the read (one strobe for ``MON_PREV``) can return zero, so check ``SNAP_COUNT`` around a set of reads, as for the snapshot registers.
 
-The noisy-channel detector runs once when ``MON_CTRL`` enables it and once after every strobe while it stays enabled, and turning it off stops a run in progress. A strobe that comes during a run ends it and starts a new one on the new interval. It compares each channel's count in the last completed interval with the threshold of its class, and for every channel above it sets that channel's mask bit in the staging image, in ascending channel order. A threshold of 0 turns the detector off for its class. It never writes the active image, and it waits while staging is locked. Its writes change the staging CRC, so turn it off, or read staging back, before you compute the CRC of an image you are about to arm. ``MON_PROPOSALS`` counts the channels it has proposed, including any whose bit was already set.
+The noisy-channel detector runs once when ``MON_CTRL`` enables it and once after every strobe while it stays enabled, and turning it off stops a run in progress. A strobe that comes during a run ends it and starts a new one on the new interval. It compares each channel's count in the last completed interval with the threshold of its class, and for every channel above it sets that channel's mask bit in the staging image, in ascending channel order. A threshold of 0 turns the detector off for its class. It never writes the active image, and it waits while staging is locked. Its writes change the staging CRC, so turn it off, or read staging back, before you compute the CRC of an image you are about to arm. ``MON_PROPOSALS`` counts the channels it has proposed, including any whose bit was already set. A proposal that it has counted is written to staging even when a strobe or turning the detector off ends its run, and the proposals of a run that it has not yet counted are dropped.
 
 A run starts on the strobe tick, or on the tick after the access tick of the ``MON_CTRL`` write that enables it. It writes at most one mask bit every 6 ticks, and staging holds each bit from the tick after its write. When nothing else uses staging, a run that starts on tick ``s`` and proposes ``P`` channels writes its last mask bit on tick ``s + 8 + 6P + (N - P) / 8`` at the latest, where the division is rounded down and ``N`` is the number of channels (584 in the large build, 136 in the small one). A run that proposes every channel therefore takes up to 3512 ticks in the large build and 824 in the small one. APB image accesses, monitor window reads, an arm or last-good walk, an injection and the staging lock can delay it further.
 

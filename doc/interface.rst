@@ -334,10 +334,10 @@ A command written in the APB access phase on tick ``w`` takes effect on tick ``w
 ===========  ===================================================================================================
 Command      Effect
 ===========  ===================================================================================================
-Arm          Accepted when nothing is arming, armed, verifying or pending, and no injection is running. Locks staging and walks it to compute the CRC. If the CRC equals ``CFG_CRC`` and no staging word is uncorrectable, the image is armed (arm-done interrupt). Otherwise it is not armed, staging is unlocked and the arm-fail interrupt is raised. ``CFG_LAST_CRC`` holds the computed value.
-Disarm       Cancels an arm walk, an armed image or a pending commit, and unlocks staging. A disarm whose command tick is the decision tick is refused and the switch goes ahead.
-Commit       ``CFG_KEY`` written with 0x5654434B while armed. The commit is pending from its command tick. Any other value, or a commit when not armed or while a switch is pending, is refused.
-Rollback     Refused when last-good is invalid, or while anything is arming, armed, verifying or pending. Otherwise every last-good ECC word is read and checked first. An uncorrectable word marks last-good invalid and cancels the rollback. Otherwise the restore is pending.
+Arm          Accepted when nothing is arming, armed, verifying or pending, and no injection is running, and otherwise refused as busy. Locks staging and walks it to compute the CRC. If the CRC equals ``CFG_CRC`` and no staging word is uncorrectable, the image is armed (arm-done interrupt). Otherwise it is not armed, staging is unlocked and the arm-fail interrupt is raised. ``CFG_LAST_CRC`` holds the computed value.
+Disarm       Cancels an arm walk, an armed image or a pending commit, and unlocks staging. A disarm whose command tick is the decision tick, or that meets a rollback or fallback, is refused as busy, and the switch goes ahead. A disarm with nothing to cancel is refused as not armed.
+Commit       ``CFG_KEY`` written with 0x5654434B while armed. The commit is pending from its command tick. Any other value is refused as a bad key. A commit while a switch is pending or a rollback or fallback is under way is refused as busy, and any other commit when not armed as not armed.
+Rollback     Refused as no valid last-good when last-good is invalid, or as busy while anything is arming, armed, verifying or pending. Otherwise every last-good ECC word is read and checked first. An uncorrectable word marks last-good invalid and cancels the rollback. Otherwise the restore is pending.
 ===========  ===================================================================================================
 
 Staging is locked from the arm's command tick until the arm fails, a disarm cancels it or the switch is applied. While it is locked, APB writes to staging complete with ``pslverr`` and no effect.
@@ -375,7 +375,7 @@ For tests you can inject errors. Writing ``INJ_CTRL`` with bit 31 set reads one 
 Registers
 ---------
 
-The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. A monitor window read takes 5 wait states. An image window read takes 4 wait states and a staging write 1, or up to 8 when an injection is under way. Window accesses refused for their address, strobe or direction answer without a wait state, while a staging write refused because staging is locked takes the 1 wait state of any staging write. A local register read returns the value the register holds on the setup tick (the tick before the access tick), and a local write takes effect on the tick after the access tick. An image window access is issued on its access tick, or, while an injection runs, on the first tick on which none runs. A read returns the word as the image holds it on the tick after it is issued. A staging write is refused or taken by the lock state on the tick it is issued, and the word holds the written value from the tick after the one on which ``pready_o`` is high. The block ignores a setup phase that falls on a tick before tick 0, so an access phase that follows it on tick 0 is answered one tick late, with the value of tick 0. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored.
+The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. A monitor window read takes 5 wait states. An image window read takes 4 wait states and a staging write 1. While an injection runs, an image window access waits for it to end, which adds up to 8 wait states, or up to 16 when a switch restarts the injection. Window accesses refused for their address, strobe or direction answer without a wait state, while a staging write refused because staging is locked takes the 1 wait state of any staging write. A local register read returns the value the register holds on the setup tick (the tick before the access tick), and a local write takes effect on the tick after the access tick. An image window access is issued on its access tick, or, while an injection runs, on the first tick on which none runs. A read returns the word as the image holds it on the tick after it is issued. A staging write is refused or taken by the lock state on the tick it is issued, and the word holds the written value from the tick after the one on which ``pready_o`` is high. The block ignores a setup phase that falls on a tick before tick 0, so an access phase that follows it on tick 0 is answered one tick late, with the value of tick 0. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored.
 
 =======  ===============  ======  ============  =========================================================================
 Offset   Name             Access  Reset         Fields

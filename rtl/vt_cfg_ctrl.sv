@@ -152,7 +152,7 @@ module vt_cfg_ctrl
     if (cmd_arm && !accept_arm) begin
       command_code = ErrBusy;
     end else if (cmd_disarm && !accept_disarm) begin
-      command_code = ErrBadCommand;
+      command_code = (state_seen == StIdle) ? ErrNotArmed : ErrBusy;
     end else if (cmd_rollback && !lastgood_usable) begin
       command_code = ErrNoLastGood;
     end else if (cmd_rollback && !accept_rollback) begin

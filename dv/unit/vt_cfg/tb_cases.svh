@@ -297,7 +297,8 @@ task automatic case_command_matrix();
         CDisarm: begin
           command(hdr("VT_CMD_DISARM"));
           if (state inside {SArming, SArmed, SPending, SHold}) after = SIdle;
-          else expect_error = "VT_ERR_BAD_COMMAND";
+          else if (state == SIdle) expect_error = "VT_ERR_NOT_ARMED";
+          else expect_error = "VT_ERR_BUSY";
         end
         CRollback: begin
           command(hdr("VT_CMD_ROLLBACK"));
@@ -384,8 +385,8 @@ task automatic case_disarm_race();
     if (late == 0) begin
       check(switches == 1 && last_switch == now + 3,
             "switch wins over a disarm on the decision tick");
-      check(error_code() == hdr("VT_ERR_BAD_COMMAND") && irq_status() [IrqCmdErr],
-            "late disarm refused");
+      check(error_code() == hdr("VT_ERR_BUSY") && irq_status() [IrqCmdErr],
+            "late disarm refused as busy");
       check(irq_status() [IrqSwitch], "switch interrupt");
     end else begin
       check(switches == 0, "disarm before the decision tick cancels");

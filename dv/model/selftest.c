@@ -615,6 +615,71 @@ static void test_interrupts(void)
     check(vt_model_irq() == 3, "and must have risen once the scrubber passed both images");
 }
 
+/*
+ * Rollback access on tick 500, so its decision tick is 682, and an
+ * injection into the active engine 3 word on 681: the copy on 683 falls
+ * between the model's read and write, so the flip is lost if the write
+ * landed first and kept if the injection restarted on the restored word.
+ */
+static long long restart_scenario(void)
+{
+    struct change engine3 = { 0x033, 0x00070002u };
+    long long w = 681;
+
+    scenario(0);
+    commit(0, &engine3, 1, 0);
+    advance(440);
+    vt_model_apb_write(0x030, 0x300, 0xF);
+    advance(500);
+    vt_model_apb_write(0x010, 3, 0xF);
+    advance(w);
+    vt_model_apb_write(0x038, 0x80000000u | 1u << 12 | 0x033, 0xF);
+    return w;
+}
+
+static void test_restart(void)
+{
+    unsigned value;
+    long long w;
+
+    printf("Injection restarted by a switch\n");
+    w = restart_scenario();
+    advance(w + 2);
+    vt_model_apb_read(0x038, &value);
+    check(vt_model_read_check(0x038, 0x80001033) == 1, "INJ_CTRL[31] still 1 on the tick before the copy");
+    advance(w + 16);
+    vt_model_apb_read(0x038, &value);
+    check(vt_model_read_check(0x038, 0x80001033) == 1, "so it may read 1 up to w + 15");
+    advance(w + 17);
+    vt_model_apb_read(0x038, &value);
+    check(vt_model_read_check(0x038, 0x80001033) == 0, "but not on w + 16");
+    advance(w + 20);
+    vt_model_apb_read(0x1800 + 4 * 0x033, &value);
+    check(vt_model_read_check(0x1800 + 4 * 0x033, 0x300) == 1 && value == 0x300,
+          "the restarted write lands on the restored word");
+    vt_model_apb_read(0x2000 + 4 * 0x033, &value);
+    check(vt_model_read_check(0x2000 + 4 * 0x033, 0) == 1, "last-good keeps its word");
+
+    w = restart_scenario();
+    advance(w + 2);
+    vt_model_apb_read(0x038, &value);
+    check(vt_model_read_check(0x038, 0x00001033) == 1, "INJ_CTRL[31] may read 0 on w + 1");
+    advance(w + 20);
+    vt_model_apb_read(0x1800 + 4 * 0x033, &value);
+    check(vt_model_read_check(0x1800 + 4 * 0x033, 0x300) == 0 && value == 0,
+          "then the write landed before the copy and the flip is lost");
+
+    w = restart_scenario();
+    advance(w + 20);
+    vt_model_apb_read(0x1800 + 4 * 0x033, &value);
+    check(vt_model_read_check(0x1800 + 4 * 0x033, 0x00070302) == 0, "a write into the old word after the copy fails");
+    check(vt_model_read_check(0x1800 + 4 * 0x033, 0) == 1, "unpolled, the active word may read as either outcome");
+    vt_model_apb_read(0x1800 + 4 * 0x033, &value);
+    check(value == 0 && vt_model_read_check(0x1800 + 4 * 0x033, 0x300) == 0,
+          "and the model follows the one it read");
+    check(vt_model_error()[0] == 0, "no refusal from the model");
+}
+
 static void test_speed(void)
 {
     clock_t start;
@@ -651,6 +716,7 @@ int main(void)
     test_rollback();
     test_monitor();
     test_interrupts();
+    test_restart();
     test_speed();
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;

@@ -37,6 +37,7 @@ enum {
 /* Bounds where the specification gives no exact tick */
 enum {
     INJECT_BOUND = 8,
+    RESTART_BOUND = 16,
     FALLBACK_BOUND = 16,
     SCRUB_LAG = 8,
     DETECT_TICKS = 1000
@@ -67,6 +68,9 @@ enum { COMMAND_NONE, COMMAND_CMD, COMMAND_KEY };
 enum { SPAN_MAX = 256, IRQ_SPANS = 10, ERROR_QUEUE = 16, SLOTS = 8, MASK_WORDS_MAX = 19 };
 enum { SPAN_SET, SPAN_XOR, SPAN_ADD };
 enum { CLOSE_FIXED, CLOSE_PARENT, CLOSE_IDLE, CLOSE_NOMINAL, CLOSE_QUIET };
+
+/* Outcomes of an injection that a switch meets: written before the copy, or restarted on the new image */
+enum { OUTCOME_BEFORE, OUTCOME_RESTARTED };
 
 /* Model events that name the tick of a span, as key = event * 4096 + image * 512 + address */
 enum { EVENT_LAND = 1, EVENT_SCRUB_FIX, EVENT_ACTIVE_FLAG, EVENT_LASTGOOD_LOST, EVENT_WALK_END, EVENT_SWITCH };
@@ -147,6 +151,13 @@ struct slot {
     long long delay, ticks_min, ticks_max;
 };
 struct record { uint64_t beat[8]; long long due; };
+
+/* Word of an injection met by a switch, with its final value in each image under either outcome */
+struct restart {
+    int open, fix, image, address, possible, nominal;
+    long long copy;
+    uint64_t value[2][3];
+};
 
 static struct model {
     int small;
@@ -241,6 +252,7 @@ static struct model {
     int spans;
     struct detect_run run;
     struct slot slot[SLOTS];
+    struct restart restart;
     char allowed[512];
     uint32_t last_read;
     int allowed_range, bounded_reads;
@@ -1492,6 +1504,190 @@ static void inject_apply(void)
         m.cfg_dirty = 1;
 }
 
+/* The open span of the last injection on INJ_CTRL, or -1 */
+static int injection_span(void)
+{
+    for (int i = m.spans - 1; i >= 0; i--)
+        if (!m.span[i].done && m.span[i].addr == VT_REG_INJ_CTRL)
+            return i;
+    return -1;
+}
+
+/* Check bits above the data bits, so one value carries a whole stored word */
+static uint64_t stored_word(int image, int address)
+{
+    return (uint64_t)m.check[image][address] << 32 | m.data[image][address];
+}
+
+static void restart_write(int outcome)
+{
+    struct restart *r = &m.restart;
+
+    for (int image = 0; image < 3; image++) {
+        uint64_t value = r->value[outcome][image];
+        if (value == r->value[!outcome][image])
+            continue;
+        m.data[image][r->address] = (uint32_t)value;
+        m.check[image][r->address] = (uint8_t)(value >> 32);
+    }
+    m.cfg_dirty = 1;
+}
+
+/* Follow the outcome that a read has shown, and drop the model's own write if it was the other */
+static void restart_choose(int outcome)
+{
+    struct restart *r = &m.restart;
+
+    r->open = 0;
+    r->possible = 1 << outcome;
+    if (outcome == r->nominal)
+        return;
+    trace("injection %s the switch, as read", outcome == OUTCOME_BEFORE ? "landed before" : "restarted after");
+    restart_write(outcome);
+    r->nominal = outcome;
+    if (m.inject_due >= 0) {
+        m.inject_due = -1;
+        m.inj_ctrl &= ~VT_INJ_START;
+        spans_key(EVENT_LAND * 4096 + r->image * 512 + r->address, m.tick);
+    }
+}
+
+/*
+ * A switch whose copy is on edge t meets an injection started on access
+ * tick w. The write may land before the copy anywhere in its span, and a
+ * copy that falls between the read and the write, or on the write's own
+ * tick, restarts it on the new image, so it then ends by w + 16. The model
+ * restarts when its own write is not yet in. Where the two outcomes leave
+ * different words, the word reads as either until a read shows which one.
+ * Returns 1 when the model's write must land before the copy.
+ */
+static int inject_switch(long long t, int kind)
+{
+    struct restart *r = &m.restart;
+    int i = injection_span(), landed = m.inject_due < 0, possible = 0, differ = 0;
+    int image = (int)((m.inj_ctrl & VT_INJ_IMAGE_MASK) >> VT_INJ_IMAGE_SHIFT);
+    int address = (int)((m.inj_ctrl & VT_INJ_ADDR_MASK) >> VT_INJ_ADDR_SHIFT);
+    uint64_t before[3], flip;
+    long long w;
+
+    if (r->open) {
+        model_error("switch on tick %lld while the outcome of a restarted injection is not known", t - 1);
+        r->open = 0;
+    }
+    if (i < 0 || t <= m.span[i].lo - 1)
+        return 0;
+    w = m.span[i].lo - 1;
+
+    /* decide which outcomes the span still allows */
+    if (span_lo(i) <= t - 1)
+        possible |= 1 << OUTCOME_BEFORE;
+    if (span_hi(i) >= t) {
+        possible |= 1 << OUTCOME_RESTARTED;
+        if (m.span[i].hi < w + RESTART_BOUND)
+            m.span[i].hi = w + RESTART_BOUND;
+    }
+    memset(r, 0, sizeof *r);
+    r->image = image;
+    r->address = address;
+    r->copy = t;
+    r->possible = possible;
+    r->nominal = landed || !(possible & 1 << OUTCOME_RESTARTED) ? OUTCOME_BEFORE : OUTCOME_RESTARTED;
+    if (!landed && r->nominal == OUTCOME_RESTARTED) {
+        trace("injection restarted by the switch");
+        m.inject_due = t + INJECT_TICKS - 1;
+    }
+    if (image > LASTGOOD || m.kind[address] == HOLE)
+        return !landed && r->nominal == OUTCOME_BEFORE;
+
+    /* final words under each outcome, from the words before the injection */
+    flip = m.inj_data & m.field_mask[address];
+    if (m.kind[address] == ECC)
+        flip |= (uint64_t)(m.inj_check & VT_INJ_CHECK_MASK) << 32;
+    for (int k = 0; k < 3; k++)
+        before[k] = stored_word(k, address);
+    if (landed)
+        before[image] ^= flip;
+    for (int outcome = 0; outcome < 2; outcome++) {
+        uint64_t *after = r->value[outcome];
+        memcpy(after, before, sizeof before);
+        if (outcome == OUTCOME_BEFORE)
+            after[image] ^= flip;
+        if (kind == SWITCH_COMMIT) {
+            after[LASTGOOD] = after[ACTIVE];
+            after[ACTIVE] = after[STAGING];
+        } else
+            after[ACTIVE] = after[LASTGOOD];
+        if (outcome == OUTCOME_RESTARTED)
+            after[image] ^= flip;
+    }
+    for (int k = 0; k < 3; k++)
+        differ |= r->value[0][k] != r->value[1][k];
+    if (!differ)
+        return !landed && r->nominal == OUTCOME_BEFORE;
+
+    /* the injected word's own span no longer applies across the copy */
+    for (int k = 0; k < m.spans; k++)
+        if (m.span[k].key == EVENT_LAND * 4096 + image * 512 + address)
+            m.span[k].done = 1;
+    if (m.kind[address] == ECC)
+        model_error("switch on tick %lld meets an injection into an ECC word, whose effects are then not bounded",
+                    t - 1);
+    else if (possible == 3)
+        r->open = 1;
+    else if (!(possible & 1 << r->nominal))
+        r->fix = 1;
+    return !landed && r->nominal == OUTCOME_BEFORE;
+}
+
+/* Put the words of the only allowed outcome in place after the copy */
+static void restart_fix(void)
+{
+    struct restart *r = &m.restart;
+
+    if (!r->fix)
+        return;
+    r->fix = 0;
+    r->nominal = r->possible & 1 << OUTCOME_BEFORE ? OUTCOME_BEFORE : OUTCOME_RESTARTED;
+    restart_write(r->nominal);
+}
+
+/* A window read of the injected word after the injection: either outcome's word */
+static int restart_check_word(int image, uint32_t seen)
+{
+    struct restart *r = &m.restart;
+    size_t used = 0;
+
+    m.allowed[0] = 0;
+    for (int k = 0; k < 2; k++)
+        if (r->possible & 1 << k)
+            used += (size_t)snprintf(m.allowed + used, sizeof m.allowed - used, "%s%08x", used ? " " : "",
+                                     (uint32_t)r->value[k][image]);
+    for (int k = 0; k < 2; k++)
+        if ((r->possible & 1 << k) && (uint32_t)r->value[k][image] == seen) {
+            restart_choose(k);
+            return 1;
+        }
+    return 0;
+}
+
+/* INJ_CTRL[31] held on tick t: still 1 on the tick before the copy shows a restart, 0 by then shows none */
+static int restart_check_done(long long t, uint32_t seen)
+{
+    struct restart *r = &m.restart;
+    int outcome;
+
+    if ((seen & VT_INJ_START) && t >= r->copy - 1)
+        outcome = OUTCOME_RESTARTED;
+    else if (!(seen & VT_INJ_START) && t <= r->copy - 1)
+        outcome = OUTCOME_BEFORE;
+    else
+        return 1;
+    if (!(r->possible & 1 << outcome))
+        return 0;
+    restart_choose(outcome);
+    return 1;
+}
+
 /*
  * Scrub timing is bounded, not exact. The model reads one ECC word per idle
  * tick, active and last-good in turn, also while last-good is invalid, and
@@ -1827,6 +2023,8 @@ static void request_form(long long t)
         return;
 
     m.pileup[t & (PILEUP_DEPTH - 1)] = 1;
+    if (m.restart.open && m.restart.value[0][ACTIVE] != m.restart.value[1][ACTIVE])
+        model_error("request formed on tick %lld while the injected active word is not known", t);
     if (m.hold)
         return;
     m.last_formed = t;
@@ -1980,6 +2178,7 @@ static void registers_hold(void);
 static void edge_update(long long t)
 {
     long long previous = t - 1;
+    int switching;
 
     for (int i = 0; i < m.spans; i++)
         if (m.span[i].addr == VT_REG_IRQ_STATUS && (m.span[i].mask & m.irq_clear) && span_open(i, t))
@@ -2012,15 +2211,18 @@ static void edge_update(long long t)
         scrub_advance(previous);
     }
 
-    /* land an injection first, so a switch copy on the same edge wins */
-    if (m.inject_due == t) {
+    /* settle an injection that the switch meets, then land the model's own write before the copy */
+    switching = m.decision >= 0 && m.decision == previous && m.pending != SWITCH_NONE;
+    if ((switching && inject_switch(t, m.pending)) || m.inject_due == t) {
         trace("injection lands");
         inject_apply();
     }
 
     if (m.decision >= 0 && m.decision == previous) {
-        if (m.pending != SWITCH_NONE)
+        if (switching) {
             switch_apply(t);
+            restart_fix();
+        }
         m.decision = -1;
     }
 
@@ -2270,6 +2472,8 @@ static int apb_write(int address, unsigned data, int strb)
             unsigned target = (data & VT_INJ_IMAGE_MASK) >> VT_INJ_IMAGE_SHIFT;
             if (m.inject_due >= 0 || target > LASTGOOD || (target == STAGING && m.locked))
                 return 1;
+            if (m.restart.open)
+                model_error("injection started while the outcome of a restarted injection is not known");
         }
         m.inj_ctrl = (data & (VT_INJ_ADDR_MASK | VT_INJ_IMAGE_MASK)) | (m.inj_ctrl & VT_INJ_START);
         if (data & VT_INJ_START) {
@@ -2408,6 +2612,11 @@ static int read_check(int address, unsigned seen)
     }
     if (addr == VT_REG_MON_PROPOSALS && detect_open(t))
         return detect_check_proposals(seen);
+    if (m.restart.open && image >= 0 && (int)((addr - window_base(image)) >> 2) == m.restart.address &&
+        m.restart.value[0][image] != m.restart.value[1][image])
+        return restart_check_word(image, seen);
+    if (m.restart.open && addr == VT_REG_INJ_CTRL)
+        return spans_check(addr, t, m.last_read, seen, 0) && restart_check_done(t, seen);
     if (addr == VT_REG_SCRUB_STATUS && m.slot[0].used) {
         long long low, high, failed = (m.last_read & VT_SCRUB_FAILED_MASK) >> VT_SCRUB_FAILED_SHIFT;
         long long got = (seen & VT_SCRUB_FAILED_MASK) >> VT_SCRUB_FAILED_SHIFT;

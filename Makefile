@@ -67,7 +67,7 @@ lint:
 # Verilator builds the tests' models with coverage on, so make coverage reuses them
 test:
 	@$(if $(filter verilator,$(SIM)),,$(if $(SIM_CMD_$(SIM)),,echo "unknown simulator $(SIM)"; exit 1;)) \
-	dv/run_tests --opt=$(TEST_OPT) --work $(BUILD_DIR)/test$(if $(filter verilator,$(SIM)), --jobs $(JOBS) --coverage,-$(SIM) \
+	dv/run_tests --selftest --opt=$(TEST_OPT) --work $(BUILD_DIR)/test$(if $(filter verilator,$(SIM)), --jobs $(JOBS) --coverage,-$(SIM) \
 	  --jobs $(SIM_JOBS_$(SIM)) --sim-cmd '$(SIM_CMD_$(SIM))')
 
 long:

@@ -472,6 +472,7 @@ class vt_corner_test extends vt_base_test;
       "corner_commands": refused_commands();
       "corner_table_single": table_single();
       "corner_table_double": table_double();
+      "corner_inject_switch": inject_switch();
       default: env.err({"no corner named ", name});
     endcase
     env.drain();
@@ -1102,6 +1103,90 @@ class vt_corner_test extends vt_base_test;
     a = env.probe_tower(Towers - 1, env.tick + 10);
     env.wait_tick(a + good.window() + 20);
     expect_record("request after the fallback", 0, 2, e0 + 1, 0);
+  endtask
+
+  // Start an injection on access tick w and have the switch, held behind the window of an accept, come on
+  // w + offset. The commit or rollback is made inside the window. Without polling, the words are read once
+  // the injection's longest span is over.
+  task inject_at_switch(vt_image next, string image, int word, int offset, bit poll = 1);
+    bit [31:0] v;
+    bit [31:0] seen[3];
+    longint a, d, w, done;
+    bit slverr, running;
+    int e0;
+    env.epoch(e0);
+    if (next != null) prepare(next);
+    env.reg_wr("INJ_DATA", 32'h0000_0300);
+    env.reg_wr("INJ_CHECK", 0);
+    if (next != null) begin
+      a = env.probe_ext(0, env.tick + 20);
+      d = a + env.active.window();
+      commit_at(next, a + 10);
+    end else begin
+      // the rollback's check ends inside the window
+      longint r = env.tick + 30;
+      env.wr_at(r, env.c("CFG_CMD"), env.c("CMD_ROLLBACK"), slverr);
+      a = env.probe_ext(0, r + EccWords - 50);
+      d = a + env.active.window();
+      env.active = env.lastgood.copy();
+    end
+
+    // inject and poll until done
+    w = d - offset;
+    env.wr_at(w, env.c("INJ_CTRL"), env.put("INJ_CTRL_ADDR", word) | env.put("INJ_CTRL_IMAGE", env.c(image)) |
+              env.put("INJ_CTRL_START", 1), slverr);
+    if (slverr) env.err("injection start got pslverr");
+    env.injecting = 1;
+    running = 0;
+    if (poll) begin
+      do begin
+        env.reg_rd("INJ_CTRL", v);
+        if (env.tick >= d + 1 && (v & env.c("INJ_CTRL_START")) != 0) running = 1;
+      end while ((v & env.c("INJ_CTRL_START")) != 0 && env.tick < w + 40);
+    end else begin
+      env.wait_tick(w + 20);
+      env.reg_rd("INJ_CTRL", v);
+      if ((v & env.c("INJ_CTRL_START")) != 0) env.err("injection not done 20 ticks after its access");
+    end
+    done = env.tick;
+    env.injecting = 0;
+    env.wait_switch(e0);
+
+    // read the word in every image
+    env.rd(env.c("IMG_STAGING") + 4 * word, seen[0]);
+    env.rd(env.c("IMG_ACTIVE") + 4 * word, seen[1]);
+    env.rd(env.c("IMG_LASTGOOD") + 4 * word, seen[2]);
+    if (running) image = {image, ", still running on the decision tick"};
+    env.note($sformatf("%s injection on %0d, switch on %0d, done by %0d: staging %h, active %h, last-good %h",
+                       image, w, d, done, seen[0], seen[1], seen[2]));
+    irq_clear();
+  endtask
+
+  // Injections whose read and write a switch falls between: into active and into last-good at commits,
+  // into last-good at a rollback, and into active again with the words read unpolled
+  task inject_switch();
+    vt_image img = plain_image(100, 8'h04);
+    vt_image next;
+    int word = 'h033;
+    // engine 3 is never selected, so the injected word leaves requests alone
+    img.set_engine(3, 2, 7, 0);
+    env.configure(img);
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_ALL"));
+    irq_clear();
+    next = img.copy();
+    next.set_engine(3, 5, 9, 0);
+    inject_at_switch(next, "IMAGE_ACTIVE", word, 1);
+    next = next.copy();
+    next.set_engine(3, 11, 4, 0);
+    inject_at_switch(next, "IMAGE_LASTGOOD", word, 2);
+    inject_at_switch(null, "IMAGE_LASTGOOD", word, 1);
+    next = next.copy();
+    next.set_engine(3, 13, 6, 0);
+    inject_at_switch(next, "IMAGE_ACTIVE", word, 2, 0);
+    env.wait_ticks(50);
+    env.strict_accepts = 1;
+    void'(env.probe_ext(0, env.tick + 10));
+    env.wait_ticks(200);
   endtask
 
   // A PPS right after a flywheel strobe keeps both intervals

@@ -6,7 +6,7 @@ The block is checked by a top-level testbench against a transaction-level refere
 Reference model
 ---------------
 
-The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` and ``irq_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing and the bound of an injection). Build it with any C compiler together with the model and run it. It is not part of ``make test``.
+The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` and ``irq_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the bound of an injection and an injection restarted by a switch). ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
 
 Where the specification gives a bound instead of a tick, the model keeps its own pick inside the bound, and for every register field that the event changes it keeps a span of ticks. Before the span the field must hold its old value, from the end of the span its new value, and inside the span either. A read inside a span must return one of the values that the open spans allow, and ``irq_o`` must lie between the level of the bits that are certainly set and the level of those that may be set. A read or an ``irq_o`` level that shows on which side of its span an event is pins the span, so a field that goes back to its old value, or reaches its new value after its bound, fails. The spans, and the readings that the testbench takes where the specification's words are loose, are listed below. ``w`` is the access tick of the injection and ``E`` the number of ECC words.
 
@@ -19,10 +19,11 @@ Fallback that follows                             Verifying shows with the flag,
 Error found by the scrubber                       From the tick after the injection ends until the scrubber has had ``2E + 16`` ticks on which it may read (the fields of ``SCRUB_STATUS``, ``CFG_STATUS``, the corrected word, and the interrupt bit one tick later)
 Uncorrectable words counted by the scrubber       After ``n`` such ticks each word has been counted at least ``(n - 8) / 2E`` times, less one for each switch that may have dropped a read, and at most ``n / 2E + 1`` times
 Rollback over an uncorrectable last-good word     Error code 8, verifying clear and last-good invalid from 2 ticks after the walk reads the word until the tick a clean walk would end, and the interrupt bit one tick later
+Switch inside an injection                        A switch whose copy comes after ``w`` and by ``w + 8`` may meet the write before the copy or restart the injection on the new image, so ``INJ_CTRL[31]`` may read 1 until ``w + 15``. The injected word reads in each image as either outcome leaves it. ``INJ_CTRL[31]`` still 1 on the tick before the copy shows a restart, 0 by then shows a write before it, and otherwise the first window read that tells them apart decides
 Noisy-channel detector run                        A staging mask word reads as its old value with a prefix of the run's proposals in ascending channel order, never a shorter prefix than a read before. ``MON_PROPOSALS`` lies between its old value and the old value plus every proposal, and never falls. The run is complete 1,000 ticks after it starts, plus the ticks it waits on the lock
 ================================================  ==============================================================================================
 
-The scrubber's bound rests on the reading that it reads one ECC word on every tick on which the bus is idle, the two images in turn, so that every word is read once in every ``2E`` such ticks, and that a read shows in the registers within 8 ticks, which covers the result lag of the arm walk. The detector's bound reads "up to about a thousand ticks" as 1,000 ticks, and "one mask bit about every 6 ticks" sets no spacing. Each test reports how many of its reads fell inside an open span. The model refuses to judge what the specification does not bound, and the testbench counts each refusal as an error: a request formed while a fallback's switch tick is still open, an image access during an injection, an interrupt bit cleared inside its own span, and a detector run that starts while the one before may still be writing.
+The scrubber's bound rests on the reading that it reads one ECC word on every tick on which the bus is idle, the two images in turn, so that every word is read once in every ``2E`` such ticks, and that a read shows in the registers within 8 ticks, which covers the result lag of the arm walk. The detector's bound reads "up to about a thousand ticks" as 1,000 ticks, and "one mask bit about every 6 ticks" sets no spacing. Each test reports how many of its reads fell inside an open span. The model refuses to judge what the specification does not bound, and the testbench counts each refusal as an error: a request formed while a fallback's switch tick is still open, an image access during an injection, an interrupt bit cleared inside its own span, a detector run that starts while the one before may still be writing, a switch that meets an injection into an ECC word of active or last-good, a request formed while the active image's injected word may still be either outcome, and a switch or injection made while any such outcome is open.
 
 Top-level testbench
 -------------------
@@ -58,6 +59,7 @@ corner_pps_flywheel        large  A PPS just after a flywheel strobe keeps both 
 corner_commands            large  Refused commands leave their error codes and interrupts, a rollback then goes through, and a rollback over an upset last-good word is polled through its check
 corner_table_single        both   A single-bit error in the table word of a request is corrected in line, stays while the scrubber is off, and is then scrubbed and counted once
 corner_table_double        both   A double-bit error in the table word of a request: the stored entry selects the engine, the record is flagged, and the fallback lands when the window closes
+corner_inject_switch       both   Injections into active and last-good whose read and write a commit or a rollback falls between, each switch held behind a window to land one or two ticks after the injection's access. The injected word is then read in every image, once without polling ``INJ_CTRL``
 =========================  =====  ==================================================================================
 
 Unit testbenches

@@ -1578,26 +1578,26 @@ static int inject_switch(long long t, int kind)
         return 0;
     w = m.span[i].lo - 1;
 
-    /* decide which outcomes the span still allows */
+    /* decide which outcomes the span still allows, nothing to follow once the write is certainly in */
     if (span_lo(i) <= t - 1)
         possible |= 1 << OUTCOME_BEFORE;
-    if (span_hi(i) >= t) {
-        possible |= 1 << OUTCOME_RESTARTED;
-        if (m.span[i].hi < w + RESTART_BOUND)
-            m.span[i].hi = w + RESTART_BOUND;
-    }
+    if (span_hi(i) < t)
+        return !landed;
+    possible |= 1 << OUTCOME_RESTARTED;
+    if (m.span[i].hi < w + RESTART_BOUND)
+        m.span[i].hi = w + RESTART_BOUND;
     memset(r, 0, sizeof *r);
     r->image = image;
     r->address = address;
     r->copy = t;
     r->possible = possible;
-    r->nominal = landed || !(possible & 1 << OUTCOME_RESTARTED) ? OUTCOME_BEFORE : OUTCOME_RESTARTED;
-    if (!landed && r->nominal == OUTCOME_RESTARTED) {
+    r->nominal = landed ? OUTCOME_BEFORE : OUTCOME_RESTARTED;
+    if (!landed) {
         trace("injection restarted by the switch");
         m.inject_due = t + INJECT_TICKS - 1;
     }
     if (image > LASTGOOD || m.kind[address] == HOLE)
-        return !landed && r->nominal == OUTCOME_BEFORE;
+        return 0;
 
     /* final words under each outcome, from the words before the injection */
     flip = m.inj_data & m.field_mask[address];
@@ -1623,7 +1623,7 @@ static int inject_switch(long long t, int kind)
     for (int k = 0; k < 3; k++)
         differ |= r->value[0][k] != r->value[1][k];
     if (!differ)
-        return !landed && r->nominal == OUTCOME_BEFORE;
+        return 0;
 
     /* the injected word's own span no longer applies across the copy */
     for (int k = 0; k < m.spans; k++)
@@ -1636,7 +1636,7 @@ static int inject_switch(long long t, int kind)
         r->open = 1;
     else if (!(possible & 1 << r->nominal))
         r->fix = 1;
-    return !landed && r->nominal == OUTCOME_BEFORE;
+    return 0;
 }
 
 /* Put the words of the only allowed outcome in place after the copy */

@@ -31,7 +31,7 @@ FORMAT_CHECK = verible-verilog-format --verify --inplace
 
 help:
 	@echo "make lint      format check, Verilator -Wall and slang on both builds"
-	@echo "make test      run dv/tests.list (SIM=verilator, or the team simulator by name)"
+	@echo "make test      model self-test and dv/tests.list (SIM=verilator, or the team simulator by name)"
 	@echo "make long      long throughput and commit runs of dv/long.list, outside CI"
 	@echo "make elab      design rule check of both builds at elaboration"
 	@echo "make synth     synthesis of the large build and of each unit at the slow corner"

@@ -1156,9 +1156,9 @@ class vt_corner_test extends vt_base_test;
     env.rd(env.c("IMG_STAGING") + 4 * word, seen[0]);
     env.rd(env.c("IMG_ACTIVE") + 4 * word, seen[1]);
     env.rd(env.c("IMG_LASTGOOD") + 4 * word, seen[2]);
-    if (running) image = {image, ", still running on the decision tick"};
     env.note($sformatf("%s injection on %0d, switch on %0d, done by %0d: staging %h, active %h, last-good %h",
                        image, w, d, done, seen[0], seen[1], seen[2]));
+    if (running) env.note("the injection was still running on the decision tick");
     irq_clear();
   endtask
 

@@ -31,7 +31,7 @@ FORMAT_CHECK = verible-verilog-format --verify --inplace
 
 help:
 	@echo "make lint      format check, Verilator -Wall and slang on both builds"
-	@echo "make test      run dv/tests.list (SIM=verilator, or the team simulator by name)"
+	@echo "make test      model self-test and dv/tests.list (SIM=verilator, or the team simulator by name)"
 	@echo "make long      long throughput and commit runs of dv/long.list, outside CI"
 	@echo "make elab      design rule check of both builds at elaboration"
 	@echo "make synth     synthesis of the large build and of each unit at the slow corner"
@@ -67,7 +67,7 @@ lint:
 # Verilator builds the tests' models with coverage on, so make coverage reuses them
 test:
 	@$(if $(filter verilator,$(SIM)),,$(if $(SIM_CMD_$(SIM)),,echo "unknown simulator $(SIM)"; exit 1;)) \
-	dv/run_tests --opt=$(TEST_OPT) --work $(BUILD_DIR)/test$(if $(filter verilator,$(SIM)), --jobs $(JOBS) --coverage,-$(SIM) \
+	dv/run_tests --selftest --opt=$(TEST_OPT) --work $(BUILD_DIR)/test$(if $(filter verilator,$(SIM)), --jobs $(JOBS) --coverage,-$(SIM) \
 	  --jobs $(SIM_JOBS_$(SIM)) --sim-cmd '$(SIM_CMD_$(SIM))')
 
 long:

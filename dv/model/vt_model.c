@@ -1335,19 +1335,21 @@ static void active_error(long long t)
 }
 
 /*
- * Refusal codes are checked in this order: a bad key before a pending
- * switch before not armed, and no valid last-good before busy. A disarm
- * with nothing to cancel is refused as not armed, and one that meets a
- * rollback or fallback as busy.
+ * Refusal codes are checked in this order: a bad key before a switch
+ * under way before not armed, and no valid last-good before busy. A
+ * commit during an arm walk is refused as not armed, and one during a
+ * last-good walk as busy. A disarm with nothing to cancel is refused as
+ * not armed, and one that meets a rollback or fallback as busy.
  */
 static void command_execute(long long t)
 {
     int busy = m.walk != WALK_NONE || m.armed || m.pending != SWITCH_NONE;
+    int restoring = m.walk == WALK_ROLLBACK || m.walk == WALK_FALLBACK;
 
     if (m.command == COMMAND_KEY) {
         if (m.command_value != VT_COMMIT_KEY)
             refuse(VT_ERR_BAD_KEY);
-        else if (m.pending != SWITCH_NONE)
+        else if (m.pending != SWITCH_NONE || restoring)
             refuse(VT_ERR_BUSY);
         else if (!m.armed)
             refuse(VT_ERR_NOT_ARMED);

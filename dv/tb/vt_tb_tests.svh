@@ -1009,34 +1009,53 @@ class vt_corner_test extends vt_base_test;
     env.wait_ticks(100);
   endtask
 
+  // Write a command that must be refused, then check its code and the command-error interrupt
+  task refused(string what, string name, bit [31:0] value, int code);
+    env.reg_wr(name, value);
+    env.wait_ticks(4);
+    read_status_expect(what, "CFG_STATUS_ERROR", code);
+    expect_irq(what, "IRQ_CMD_ERR", 1);
+    irq_clear();
+  endtask
+
   // Refused commands, each leaving its error code, then a rollback that goes through
   task refused_commands();
     vt_image img = plain_image(100, 8'h0D);
     vt_image next;
     bit [31:0] status;
+    bit slverr;
+    longint a, d, w;
     int e0;
 
     env.reg_wr("IRQ_ENABLE", env.c("IRQ_ALL"));
-    env.reg_wr("CFG_CMD", 7);
-    env.wait_ticks(4);
-    read_status_expect("unknown command", "CFG_STATUS_ERROR", 3);
-    irq_clear();
-    env.reg_wr("CFG_KEY", env.c("COMMIT_KEY"));
-    env.wait_ticks(4);
-    read_status_expect("commit without arm", "CFG_STATUS_ERROR", 5);
+    refused("unknown command", "CFG_CMD", 7, 3);
+    refused("commit without arm", "CFG_KEY", env.c("COMMIT_KEY"), 5);
+    refused("disarm with nothing armed", "CFG_CMD", env.c("CMD_DISARM"), 5);
 
-    // CRC mismatch, then a good arm, a second arm while armed and a wrong key
+    // CRC mismatch, then a good arm, a second arm while armed, a rollback and a wrong key
     env.stage(img);
     env.arm(status, img.crc() ^ 32'h1);
     read_status_expect("arm with a wrong CRC", "CFG_STATUS_ERROR", 1);
     irq_clear();
     env.arm(status, img.crc());
+    refused("arm while armed", "CFG_CMD", env.c("CMD_ARM"), 6);
+    refused("rollback while armed", "CFG_CMD", env.c("CMD_ROLLBACK"), 6);
+    refused("wrong key", "CFG_KEY", 32'h5654_434A, 4);
+    env.reg_wr("CFG_CMD", env.c("CMD_DISARM"));
+    env.wait_ticks(4);
+    read_status_expect("disarm", "CFG_STATUS_ARMED", 0);
+
+    // commit during the arm walk
+    env.note("commit during an arm walk");
     env.reg_wr("CFG_CMD", env.c("CMD_ARM"));
-    env.wait_ticks(4);
-    read_status_expect("arm while armed", "CFG_STATUS_ERROR", 6);
-    env.reg_wr("CFG_KEY", 32'h5654_434A);
-    env.wait_ticks(4);
-    read_status_expect("wrong key", "CFG_STATUS_ERROR", 4);
+    env.wait_ticks(20);
+    refused("commit during an arm walk", "CFG_KEY", env.c("COMMIT_KEY"), 5);
+    read_status_expect("commit during an arm walk", "CFG_STATUS_ARMING", 1);
+    do begin
+      env.wait_ticks(16);
+      env.read_status(status);
+    end while ((status & env.c("CFG_STATUS_ARMING")) != 0);
+    read_status_expect("arm after the refused commit", "CFG_STATUS_ARMED", 1);
     env.reg_wr("CFG_CMD", env.c("CMD_DISARM"));
     env.wait_ticks(4);
     read_status_expect("disarm", "CFG_STATUS_ARMED", 0);
@@ -1049,9 +1068,41 @@ class vt_corner_test extends vt_base_test;
     env.stage(img, 1);
     env.configure(img);
 
-    // rollback to the default image goes through
+    // second commit while one is pending, then a disarm on the decision tick
+    // The probe's window holds the commit, so the decision tick is the first tick after the window.
+    env.note("commit held by a window, disarm on its decision tick");
+    next = plain_image(300, 8'h0D);
+    prepare(next);
+    a = env.probe_ext(0, env.tick + 10);
+    d = a + img.window();
+    env.wait_tick(a + 4);
+    env.reg_wr("CFG_KEY", env.c("COMMIT_KEY"));
+    refused("commit while a commit is pending", "CFG_KEY", env.c("COMMIT_KEY"), 6);
+    read_status_expect("commit while a commit is pending", "CFG_STATUS_PENDING", 1);
+    env.wr_at(d - 1, env.c("CFG_CMD"), env.c("CMD_DISARM"), slverr);
+    env.wait_ticks(4);
+    read_status_expect("disarm on the decision tick", "CFG_STATUS_ERROR", 6);
+    expect_irq("disarm on the decision tick", "IRQ_CMD_ERR", 1);
+    irq_clear();
+    settle();
+    env.take(next);
+
+    // commands during the rollback's last-good walk and while its restore is held by a window
+    env.note("commands during a rollback");
     env.epoch(e0);
-    env.reg_wr("CFG_CMD", env.c("CMD_ROLLBACK"));
+    w = env.tick + 4;
+    env.wr_at(w, env.c("CFG_CMD"), env.c("CMD_ROLLBACK"), slverr);
+    env.wait_ticks(20);
+    refused("disarm during a last-good walk", "CFG_CMD", env.c("CMD_DISARM"), 6);
+    refused("commit during a last-good walk", "CFG_KEY", env.c("COMMIT_KEY"), 6);
+    refused("arm during a last-good walk", "CFG_CMD", env.c("CMD_ARM"), 6);
+    read_status_expect("last-good walk", "CFG_STATUS_VERIFYING", 1);
+    a = env.probe_ext(0, w + 100);
+    env.wait_tick(a + 60);
+    read_status_expect("restore held by the window", "CFG_STATUS_PENDING", 1);
+    refused("disarm while a restore is pending", "CFG_CMD", env.c("CMD_DISARM"), 6);
+    refused("commit while a restore is pending", "CFG_KEY", env.c("COMMIT_KEY"), 6);
+    refused("rollback while a restore is pending", "CFG_CMD", env.c("CMD_ROLLBACK"), 6);
     env.wait_switch(e0);
     env.take(env.lastgood);
     env.strict_accepts = 1;
@@ -1071,6 +1122,8 @@ class vt_corner_test extends vt_base_test;
     end
     read_status_expect("rollback over an upset last-good word", "CFG_STATUS_ERROR", 8);
     read_status_expect("rollback over an upset last-good word", "CFG_STATUS_LG_VALID", 0);
+    irq_clear();
+    refused("rollback with no valid last-good", "CFG_CMD", env.c("CMD_ROLLBACK"), 7);
   endtask
 
   // Build a TKR-only image whose entry 1 holds engines 0 and 2, each engine with a mode of its own

@@ -56,7 +56,7 @@ corner_stretch_shrink      large  A stretch started under the old image ends at 
 corner_hold_pileup         large  A hold inside a long window still flags in-window pile-up (S3)
 corner_unmask_veto         large  A tile unmasked by the new image vetoes a track right after the block (S4)
 corner_pps_flywheel        large  A PPS just after a flywheel strobe keeps both intervals, with the strobe interrupts polled across both (S5)
-corner_commands            large  Refused commands leave their error codes and interrupts, a rollback then goes through, and a rollback over an upset last-good word is polled through its check
+corner_commands            both   Refused commands leave their error codes and interrupts, a rollback then goes through, and a rollback over an upset last-good word is polled through its check
 corner_table_single        both   A single-bit error in the table word of a request is corrected in line, stays while the scrubber is off, and is then scrubbed and counted once
 corner_table_double        both   A double-bit error in the table word of a request: the stored entry selects the engine, the record is flagged, and the fallback lands when the window closes
 =========================  =====  ==================================================================================

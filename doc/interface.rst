@@ -337,7 +337,7 @@ Command      Effect
 Arm          Accepted when nothing is arming, armed, verifying or pending, and no injection is running, and otherwise refused as busy. Locks staging and walks it to compute the CRC. If the CRC equals ``CFG_CRC`` and no staging word is uncorrectable, the image is armed (arm-done interrupt). Otherwise it is not armed, staging is unlocked and the arm-fail interrupt is raised. ``CFG_LAST_CRC`` holds the computed value.
 Disarm       Cancels an arm walk, an armed image or a pending commit, and unlocks staging. A disarm whose command tick is the decision tick, or that meets a rollback or fallback, is refused as busy, and the switch goes ahead. A disarm with nothing to cancel is refused as not armed.
 Commit       ``CFG_KEY`` written with 0x5654434B while armed. The commit is pending from its command tick. Any other value is refused as a bad key. A commit while a switch is pending or a rollback or fallback is under way is refused as busy, and any other commit when not armed as not armed.
-Rollback     Refused as no valid last-good when last-good is invalid, or as busy while anything is arming, armed, verifying or pending. Otherwise every last-good ECC word is read and checked first. An uncorrectable word marks last-good invalid and cancels the rollback. Otherwise the restore is pending.
+Rollback     Refused as no valid last-good when last-good is invalid, or as busy while anything is arming, armed, verifying or pending. Otherwise every last-good ECC word is read and checked first. An uncorrectable word marks last-good invalid, cancels the rollback and sets the last error to uncorrectable last-good word, with the last-good ECC interrupt and no command error. Otherwise the restore is pending.
 ===========  ===================================================================================================
 
 Staging is locked from the arm's command tick until the arm fails, a disarm cancels it or the switch is applied. While it is locked, APB writes to staging complete with ``pslverr`` and no effect.

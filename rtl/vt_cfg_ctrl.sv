@@ -281,7 +281,6 @@ module vt_cfg_ctrl
         fallback_d = 1'b0;
         if (!fallback_q) begin
           error_d = ErrLastGoodEcc;
-          irq_d[IrqCmdErr] = 1'b1;
         end
       end
     end

@@ -532,7 +532,8 @@ task automatic case_rollback();
   idle(2);
   check(!cfg_status[4], "last-good invalid");
   check(error_code() == hdr("VT_ERR_LASTGOOD_ECC"), "last-good ECC error");
-  check(irq_status() [IrqLastGoodEcc] && irq_status() [IrqCmdErr], "last-good interrupts");
+  check(irq_status() [IrqLastGoodEcc] && !irq_status() [IrqCmdErr],
+        "last-good interrupt without a command error");
   check(switches == 1, "no switch after a failed check");
   command(hdr("VT_CMD_ROLLBACK"));
   idle(2);

@@ -130,53 +130,61 @@ Simulator run
 
 The tests also run in the simulator, which is four-state, so every register starts at X instead of the random value that Verilator gives it. You run the whole list with ``make test`` and ``SIM`` set to the simulator's name, as given in ``tools/README.rst``. The simulator takes one job. To run a subset, you call ``dv/run_tests --only`` with the command template of ``tools/tools.mk``, as the Makefile does.
 
-Every test of ``dv/tests.list`` passed in the simulator, with the property checkers bound into the top-level tests. The unit tests do not take the checkers. Times are wall-clock seconds per test, elaboration included, on a shared 8-core machine.
+Every test of ``dv/tests.list`` passed in the simulator on the release's RTL and testbench, with the property checkers bound into the top-level tests, and so did the model's self-test, which ``make test`` runs first. The unit tests do not take the checkers. Times are wall-clock seconds per test, elaboration included, on a shared 8-core machine.
 
 =======================  =====  =======  ========
 Test                     Build  Outcome  Time (s)
 =======================  =====  =======  ========
 wrap_sync                large  passed        0.1
-wrap_ram                 large  passed        0.3
+wrap_ram                 large  passed        0.4
 wrap_fifo                large  passed        0.3
-wrap_fifo_small          small  passed        0.3
-wrap_secded              large  passed        0.2
-vt_in                    large  passed        4.2
+wrap_fifo_small          small  passed        0.4
+wrap_secded              large  passed        0.3
+wrap_img_bank            large  passed        1.0
+vt_in                    large  passed        4.9
 vt_in_small              small  passed        0.9
-vt_cfg                   large  passed        3.2
-vt_cfg_small             small  passed        2.1
-vt_mon                   large  passed        7.8
-vt_mon_small             small  passed        3.5
-tb_latency_large         large  passed       15.6
-tb_throughput_large      large  passed       12.9
-tb_commits_large         large  passed       10.8
-tb_reset_large           large  passed       11.2
-tb_commit_accept_large   large  passed        5.8
-tb_map_pipeline_large    large  passed        8.2
-tb_prescale_large        large  passed        6.1
-tb_window_edge_large     large  passed        6.4
-tb_stale_switch_large    large  passed        5.8
-tb_delay_change_large    large  passed        5.1
-tb_consecutive_large     large  passed        5.3
-tb_held_commit_large     large  passed        8.4
-tb_locked_staging_large  large  passed       13.5
-tb_active_dbe_large      large  passed        8.5
-tb_double_error_large    large  passed        8.9
-tb_scrub_large           large  passed        8.7
-tb_stretch_shrink_large  large  passed        6.9
-tb_hold_pileup_large     large  passed        8.1
-tb_unmask_veto_large     large  passed        6.8
-tb_pps_flywheel_large    large  passed        9.5
-tb_commands_large        large  passed        7.7
-tb_latency_small         small  passed        6.0
-tb_throughput_small      small  passed        8.2
-tb_commits_small         small  passed        5.6
-tb_commits1000_small     small  passed       25.8
-tb_accounting_small      small  passed        7.2
-tb_reset_small           small  passed        7.0
-tb_backpressure_small    small  passed        6.9
-tb_monitor_small         small  passed        4.7
-tb_detect_storm_large    large  passed        6.0
-tb_detect_storm_small    small  passed        2.6
+vt_cfg                   large  passed        2.1
+vt_cfg_small             small  passed        1.3
+vt_mon                   large  passed        8.0
+vt_mon_small             small  passed        2.0
+tb_latency_large         large  passed        7.2
+tb_throughput_large      large  passed        6.9
+tb_commits_large         large  passed        6.2
+tb_reset_large           large  passed        5.9
+tb_commit_accept_large   large  passed        5.3
+tb_map_pipeline_large    large  passed        7.3
+tb_prescale_large        large  passed        4.4
+tb_window_edge_large     large  passed        4.1
+tb_stale_switch_large    large  passed        5.1
+tb_delay_change_large    large  passed        4.3
+tb_consecutive_large     large  passed        3.9
+tb_held_commit_large     large  passed        5.4
+tb_locked_staging_large  large  passed       10.2
+tb_active_dbe_large      large  passed        5.6
+tb_double_error_large    large  passed        6.4
+tb_scrub_large           large  passed        5.2
+tb_stretch_shrink_large  large  passed        4.3
+tb_hold_pileup_large     large  passed        5.0
+tb_unmask_veto_large     large  passed        3.9
+tb_pps_flywheel_large    large  passed        4.8
+tb_commands_large        large  passed        5.3
+tb_table_single_large    large  passed        4.5
+tb_table_double_large    large  passed        4.1
+tb_inject_switch_large   large  passed        4.4
+tb_latency_small         small  passed        4.9
+tb_throughput_small      small  passed        6.2
+tb_commits_small         small  passed        3.7
+tb_commits1000_small     small  passed       17.1
+tb_accounting_small      small  passed        4.6
+tb_reset_small           small  passed        3.8
+tb_backpressure_small    small  passed        3.8
+tb_monitor_small         small  passed        4.2
+tb_table_single_small    small  passed        3.0
+tb_table_double_small    small  passed        2.7
+tb_commands_small        small  passed        3.1
+tb_detect_storm_large    large  passed        6.4
+tb_detect_storm_small    small  passed        3.0
+tb_inject_switch_small   small  passed        2.8
 =======================  =====  =======  ========
 
 Long runs
@@ -193,15 +201,15 @@ commits1000_large        large  1,000 random commits under 100 kHz traffic
 commits1000_long_small   small  the same with another seed
 =======================  =====  ===============================================================
 
-Every run of the release passed, with as many messages and records as accepts and no error. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.08%. The runs took about 25 minutes side by side with ``JOBS=4``.
+Every run of the release passed, with as many messages and records as accepts and no error. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.08%. The release's runs took 22 minutes side by side with ``JOBS=2``, beside the layout runs.
 
 =======================  ==========  ========  =======  =======  ========
 Run                      Ticks       Requests  Accepts  Commits  Run time
 =======================  ==========  ========  =======  =======  ========
-throughput_long_small    20,160,962  10,559    7,028    0        1,071 s
-throughput_long_large    4,225,138   2,188     1,473    0        1,012 s
-commits1000_large        1,297,529   257       120      1,000    388 s
-commits1000_long_small   929,754     199       98       1,000    82 s
+throughput_long_small    20,160,962  10,559    7,028    0        642 s
+throughput_long_large    4,225,138   2,188     1,473    0        997 s
+commits1000_large        1,297,529   257       120      1,000    327 s
+commits1000_long_small   929,754     199       98       1,000    32 s
 =======================  ==========  ========  =======  =======  ========
 
 Mutants

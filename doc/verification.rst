@@ -201,7 +201,7 @@ commits1000_large        large  1,000 random commits under 100 kHz traffic
 commits1000_long_small   small  the same with another seed
 =======================  =====  ===============================================================
 
-Every run of the release passed, with as many messages and records as accepts and no error. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.08%. The release's runs took 22 minutes side by side with ``JOBS=2``, beside the layout runs.
+Every run of the release passed, with as many messages and records as accepts and no error. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.08%. The release's runs took 20 minutes side by side with ``JOBS=2``, beside the layout runs.
 
 =======================  ==========  ========  =======  =======  ========
 Run                      Ticks       Requests  Accepts  Commits  Run time

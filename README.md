@@ -13,7 +13,7 @@ This tree is release 1.0 of the block, which the `VERSION` register reads as 0x0
 - the reference model, the top-level and unit testbenches, the proofs and the mutant table,
 - the synthesis and layout scripts with their constraints, and the figures below.
 
-Every check of the release passes but one: `make pnr` fails because the rate monitor's unit layout does not route (see the known issues). The tree is therefore not tagged as a release yet.
+Every check of the release passes: `make lint test elab coverage formal mutants` through `.ci/run`, and `make synth`, `make pnr` and `make long` outside CI. The release is tagged `v1.0`.
 
 ## Block diagram
 
@@ -83,7 +83,7 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Measured results
 
-The figures below were taken on commit `b2cc8b6` for synthesis, layout and the long runs, and on commit `692d150` for CI. The RTL, the constraints, the layout settings, the scripts and the top-level testbench are the same on both, and later commits change only documents.
+The figures below were taken on commit `0a4f090`. Later commits change only documents.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -92,36 +92,37 @@ The figures below were taken on commit `b2cc8b6` for synthesis, layout and the l
 | Commit cost | at most 44 dead ticks per commit | at most 44 Config ticks on each of 1,000 random commits under 100 kHz traffic in each build (257 requests and 120 accepts in the large build, 199 and 98 in the small), and on a commit held behind a chattering channel | `make long`, `make test` (`tb_held_commit_large`) |
 | Records judged by the image their epoch names | every record over 1,000 commits | every record of both 1,000-commit runs matches the model's prediction from that image | `make long` |
 | Accounting | live plus dead equals elapsed at every PPS | exact at every snapshot that the tests read | `make test` (`tb_accounting_small` and every snapshot check) |
-| Clock of the large build, slow corner | 480 MHz (2,083 ps) | +112 ps in synthesis's estimate with wires, +378 ps setup and +20 ps hold without wires before clock-tree synthesis | `make synth` |
-| Units synthesized alone, estimate with wires | 100 ps on every path | at least +101.8 ps on every unit (vt_mon +101.8 ps, vt_cfg +104.1 ps, every other unit more). Synthesis aims at 1,983 ps, because it otherwise spends all spare time on area | `make synth` |
-| Size of the large build | | 332,112 cells, 80,962 of them registers, 59,895 µm² | `make synth` |
+| Clock of the large build, slow corner | 480 MHz (2,083 ps) | +109 ps in synthesis's estimate with wires, +415 ps setup and +17 ps hold without wires before clock-tree synthesis | `make synth` |
+| Units synthesized alone, estimate with wires | 100 ps on every path | at least +101.8 ps on every unit (vt_mon +101.8 ps, vt_cfg +108.7 ps, every other unit more). Synthesis aims at 1,983 ps, because it otherwise spends all spare time on area | `make synth` |
+| Size of the large build | | 334,942 cells, 80,962 of them registers, 60,311 µm² | `make synth` |
 | Proofs | proved | 7 of 7: switch only on a quiet tick, switch within its bound, no record or message lost or duplicated (small and large), the 64-bit tick counter through its carry, each with a cover trace where it has one | `make formal` |
 | Mutants | every row killed, at most 2 waived | 28 killed, 2 waived with their reasons, out of 30 deliberate faults | `make mutants` |
-| Coverage of the RTL | 90% of lines and branches, every cover point | 98.5% of lines (1,805 of 1,833), 97.5% of branches (462 of 474), 124 of 124 cover points, and one cover point excluded with its reason (the tick counter's carry, proved instead) | `make coverage` |
-| CI on this 8-core machine | half an hour | 87 checks passed in 40 minutes, pinned to six of the eight CPUs while the run below held the other two | `.ci/run` |
-| CI pinned to two CPUs | well inside two hours | not measured whole: lint, elab, formal and test took 34 minutes (test 1,928 s), and the mutants had not finished when these figures were written | `.ci/run` |
+| Coverage of the RTL | 90% of lines and branches, every cover point | 98.7% of lines (1,794 of 1,818), 97.5% of branches (460 of 472), 124 of 124 cover points, and one cover point excluded with its reason (the tick counter's carry, proved instead) | `make coverage` |
+| CI pinned to two CPUs | well inside two hours | 94 checks passed in 44 minutes (lint 30 s, elab 2 s, formal 106 s beside them, test 1,303 s, mutants 1,103 s, coverage 150 s) | `.ci/run` |
 
-Place and route (`make pnr`, one run of 54 minutes on this machine) takes the small build whole and each unit of the large build from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays. Every block below, but vt_mon, has every net routed, no router violation, no negative setup or hold slack at WC and BC, and a routed netlist that the equivalence check proves equal to its RTL. The small build's synthesized netlist leaves reset from X with every control output known and passes the `latency` test.
+Every test of `dv/tests.list` also passed in the simulator with the property checkers bound, as `doc/verification.rst` records.
+
+Place and route (`make pnr`, one run of 48 minutes on this machine) takes the small build whole and each unit of the large build from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays. Every block below has every net routed, no router violation, no negative setup or hold slack at WC and BC, and a routed netlist that the equivalence check proves equal to its RTL. The small build's synthesized netlist leaves reset from X with every control output known and passes the `latency` test.
 
 | Block | Cells | Area (µm²) | WC setup (ps) | BC hold (ps) | Router violations | Equivalence |
 |---|---|---|---|---|---|---|
-| small build | 174,912 | 30,329.0 | +153.7 | +17.8 | 0 | proved |
+| small build | 179,104 | 30,507.4 | +100.2 | +16.4 | 0 | proved |
 | vt_in | 141,237 | 22,053.6 | +321.4 | +15.3 | 0 | proved |
-| vt_trk | 9,269 | 1,300.0 | +933.3 | +19.4 | 0 | proved |
-| vt_acd | 40,637 | 6,447.0 | +689.9 | +19.8 | 0 | proved |
+| vt_trk | 8,992 | 1,289.4 | +997.9 | +19.4 | 0 | proved |
+| vt_acd | 40,122 | 6,382.3 | +610.3 | +19.7 | 0 | proved |
 | vt_menu | 101,344 | 15,109.0 | +281.8 | +18.8 | 0 | proved |
-| vt_ro | 7,591 | 964.2 | +562.1 | +20.1 | 0 | proved |
-| vt_pu | 13,957 | 2,004.0 | +448.1 | +20.1 | 0 | proved |
+| vt_ro | 7,591 | 971.0 | +514.7 | +20.1 | 0 | proved |
+| vt_pu | 13,940 | 2,008.6 | +456.0 | +20.1 | 0 | proved |
 | vt_time | 1,007 | 142.5 | +573.9 | +23.0 | 0 | proved |
 | vt_evt | 15,261 | 2,037.0 | +445.5 | +25.4 | 0 | proved |
-| vt_cfg | 4,196 | 542.7 | +183.6 | +19.8 | 0 | proved |
+| vt_cfg | 4,209 | 546.6 | +226.9 | +20.5 | 0 | proved |
 | vt_regs | 4,362 | 522.0 | +651.3 | +24.9 | 0 | proved |
-| vt_mon | not routed | | | | 616 | not run |
+| vt_mon | 100,913 | 17,576.0 | +163.0 | +10.8 | 0 | proved |
+
+The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in back-to-back pairs with each pin edge facing its own channel of cells and every pin on an M4 track halfway between M5 tracks. The automatic macro placement left its pins off the tracks, and the router could not clear the pin edges.
 
 ## Known issues
 
-- The rate monitor (vt_mon) does not route in the large build's unit layout. Its 12 register-file macros each have about 200 pins on one M4 edge beside their own power straps, and with the two floorplans tried (40% utilization with a 10 by 4 µm halo, then 30% with a 10 by 2 µm halo kept free of cells) the router left 1,206 and then 391 violations, and 616 in the run of the table above. A third try at 20% with a 20 by 10 µm halo left 2,221. It needs a placement of each macro that keeps its pin edge clear of the straps, which the one layout config does not give. Its equivalence check cannot run without a routed netlist.
-- The specification bounds some ticks loosely, and the tests accept any tick inside the bound: the end of an injection, the start of a fallback, the scrubber's schedule and its interrupts, the check of a rollback that meets a bad last-good word, and the noisy-channel detector's writes. The detector's "up to about a thousand ticks" cannot hold for a run that proposes more than about 160 channels, and the tests never propose that many.
-- The reference model does not follow an injection that a switch restarts. That case is checked only in the vt_cfg unit testbench.
-- The model's self-test (`dv/model/selftest.c`) is built and run by hand, not by `make test`.
-- CI took 40 minutes on six CPUs, over its half-hour aim, and half of that time goes into the mutant builds. Its time pinned to two CPUs has not been measured whole.
+- The specification bounds some ticks loosely, and the tests accept any tick inside the bound: the end of an injection, the start of a fallback, the scrubber's schedule and its interrupts, and the check of a rollback that meets a bad last-good word. It gives no figure for how long an APB image access, a monitor window read, a walk or an injection delays a noisy-channel detector run, so after one of them the model checks only the order of the run's writes. The `detect_storm` tests make none of them during a run.
+- The specification refuses an arm made while an injection is still running, but no test makes one. The model cannot tell on which tick within its bound an injection ends, and the vt_cfg unit testbench waits out every injection.
+- The model refuses to judge a strobe that comes while a detector run may still be writing, so the top-level tests keep strobes apart from runs. The vt_mon unit testbench cuts runs with strobes.

@@ -83,7 +83,7 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Measured results
 
-The figures below were taken on commit `0a4f090`. Later commits change only documents.
+The figures below were taken on commit `0a4f090`, and the eight-core CI run on `496f81a`, which changes only documents. Later commits change only documents too.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -98,6 +98,7 @@ The figures below were taken on commit `0a4f090`. Later commits change only docu
 | Proofs | proved | 7 of 7: switch only on a quiet tick, switch within its bound, no record or message lost or duplicated (small and large), the 64-bit tick counter through its carry, each with a cover trace where it has one | `make formal` |
 | Mutants | every row killed, at most 2 waived | 28 killed, 2 waived with their reasons, out of 30 deliberate faults | `make mutants` |
 | Coverage of the RTL | 90% of lines and branches, every cover point | 98.7% of lines (1,794 of 1,818), 97.5% of branches (460 of 472), 124 of 124 cover points, and one cover point excluded with its reason (the tick counter's carry, proved instead) | `make coverage` |
+| CI on this 8-core machine | half an hour | 94 checks passed in 13 minutes with nothing else running (lint 19 s, elab 2 s, formal 74 s beside them, test 350 s, mutants 272 s, coverage 93 s) | `.ci/run` |
 | CI pinned to two CPUs | well inside two hours | 94 checks passed in 44 minutes (lint 30 s, elab 2 s, formal 106 s beside them, test 1,303 s, mutants 1,103 s, coverage 150 s) | `.ci/run` |
 
 Every test of `dv/tests.list` also passed in the simulator with the property checkers bound, as `doc/verification.rst` records.

@@ -89,18 +89,12 @@ module tb_vt_img_bank;
       .errors_o(errors[5])
   );
 
-  initial begin
-    int total;
-    wait (&done);
-    total = 0;
-    foreach (errors[bench]) total += errors[bench];
-    if (total == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", total);
-      $fatal(1, "image bank test failed");
-    end
-    $finish;
-  end
+  tb_verdict #(
+      .NumBenches(NumBenches),
+      .Name      ("image bank")
+  ) u_verdict (
+      .done_i  (done),
+      .errors_i(errors)
+  );
 
 endmodule

@@ -1,3 +1,4 @@
+dv/unit/wrappers/tb_verdict.sv
 dv/unit/wrappers/tb_vt_fifo_bench.sv
 dv/unit/wrappers/tb_vt_fifo.sv
 dv/unit/wrappers/tb_vt_secded.sv

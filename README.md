@@ -83,7 +83,7 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Measured results
 
-The figures below were taken on commit `0a4f090`, and the eight-core CI run on `496f81a`, which changes only documents. Later commits change only documents too.
+The figures below were taken on commit `0a4f090`, and the eight-core CI run on `496f81a`, which changes only documents. Later commits change documents, and share one verdict module between the wrapper tests and one log check in the test runner, with nothing checked changed. `.ci/run` passed again on them (94 checks).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|

@@ -2,6 +2,10 @@
 
 package vt_pkg;
 
+  // Release read in the VERSION register
+  localparam int unsigned ReleaseMajor = 1;
+  localparam int unsigned ReleaseMinor = 1;
+
   // Build size
 `ifdef VT_BUILD_SMALL
   localparam int unsigned NumTowers = 4;
@@ -104,6 +108,56 @@ package vt_pkg;
   typedef logic [EngineWidth-1:0] engine_t;
   typedef logic [ModeWidth-1:0] mode_t;
 
+  // Track-direction filter
+`ifdef VT_BUILD_SMALL
+  localparam int unsigned GridColumns = 2;
+`else
+  localparam int unsigned GridColumns = 4;
+`endif
+  localparam int unsigned GridRows = NumTowers / GridColumns;
+  localparam int unsigned GridSpan = (GridColumns > GridRows) ? GridColumns : GridRows;
+  localparam int unsigned NumDistClasses = GridSpan * (GridSpan + 1) / 2 - 1;
+  localparam int unsigned NumTowerPairs = NumTowers * (NumTowers - 1) / 2;
+  localparam int unsigned SettleWidth = 4;
+  localparam int unsigned MaxSettle = 15;
+  localparam int unsigned SampleWidth = 16;
+  localparam int unsigned FilterMaskWidth = 4;
+
+  // Ticks after the request tick on which vt_l2 presents the request's filter class
+  localparam int unsigned FilterClassTick = 20;
+
+  typedef enum logic [1:0] {
+    FilterNoTrack = 2'd0,
+    FilterSingle  = 2'd1,
+    FilterAligned = 2'd2,
+    FilterCrossed = 2'd3
+  } filter_class_e;
+
+  typedef logic [SampleWidth-1:0] sample_t;
+
+  function automatic int unsigned tower_column(int unsigned tower);
+    return tower % GridColumns;
+  endfunction
+
+  function automatic int unsigned tower_row(int unsigned tower);
+    return tower / GridColumns;
+  endfunction
+
+  // Distance class of two different towers on the grid
+  function automatic int unsigned dist_class(int unsigned tower_a, int unsigned tower_b);
+    int unsigned dc;
+    int unsigned dr;
+    int unsigned far;
+    int unsigned near;
+    dc = (tower_column(tower_a) > tower_column(tower_b)) ? tower_column(tower_a) -
+        tower_column(tower_b) : tower_column(tower_b) - tower_column(tower_a);
+    dr = (tower_row(tower_a) > tower_row(tower_b)) ? tower_row(tower_a) - tower_row(tower_b) :
+        tower_row(tower_b) - tower_row(tower_a);
+    far = (dc > dr) ? dc : dr;
+    near = (dc > dr) ? dr : dc;
+    return far * (far + 1) / 2 - 1 + near;
+  endfunction
+
   // Readout and pile-up
   localparam int unsigned WindowWidth = 16;
   localparam int unsigned MinWindow = 64;
@@ -194,6 +248,8 @@ package vt_pkg;
   localparam img_addr_t ImgPuCtrl = 9'h001;
   localparam img_addr_t ImgAcdCtrl = 9'h002;
   localparam img_addr_t ImgMenuCtrl = 9'h003;
+  localparam img_addr_t ImgL2Ctrl = 9'h004;
+  localparam img_addr_t ImgL2LimitBase = 9'h006;
   localparam img_addr_t ImgInClassBase = 9'h010;
   localparam img_addr_t ImgTrkBase = 9'h020;
   localparam img_addr_t ImgEngineBase = 9'h030;
@@ -208,18 +264,62 @@ package vt_pkg;
     return (int'(addr) >= int'(base)) && (int'(addr) < int'(base) + int'(count));
   endfunction
 
+  // Word ranges of the image, each held by one unit
+  typedef struct packed {
+    img_addr_t   base;
+    int unsigned count;
+  } img_range_t;
+
+  localparam int unsigned NumImgRanges = 13;
+
+  localparam img_range_t ImgRanges[NumImgRanges] = '{
+      '{ImgRoCtrl, 1},
+      '{ImgPuCtrl, 1},
+      '{ImgAcdCtrl, 1},
+      '{ImgMenuCtrl, 1},
+      '{ImgL2Ctrl, 1},
+      '{ImgL2LimitBase, NumDistClasses},
+      '{ImgInClassBase, NumInClasses},
+      '{ImgTrkBase, NumTowers},
+      '{ImgEngineBase, NumEngines},
+      '{ImgMaskBase, NumMaskWords},
+      '{ImgDelayBase, NumDelayWords},
+      '{ImgTableBase, NumTableWords},
+      '{ImgMapBase, NumMapWords}
+  };
+
   function automatic logic img_is_ecc(img_addr_t addr);
     return img_in_range(addr, ImgTableBase, NumTableWords) ||
         img_in_range(addr, ImgMapBase, NumMapWords);
   endfunction
 
   function automatic logic img_is_defined(img_addr_t addr);
-    return (addr == ImgRoCtrl) || (addr == ImgPuCtrl) || (addr == ImgAcdCtrl) ||
-           (addr == ImgMenuCtrl) || img_in_range(addr, ImgInClassBase, NumInClasses) ||
-        img_in_range(addr, ImgTrkBase, NumTowers) || img_in_range(
-        addr, ImgEngineBase, NumEngines) || img_in_range(addr, ImgMaskBase, NumMaskWords) ||
-        img_in_range(addr, ImgDelayBase, NumDelayWords) || img_is_ecc(addr);
+    logic defined;
+    defined = 1'b0;
+    for (int unsigned range = 0; range < NumImgRanges; range++) begin
+      defined |= img_in_range(addr, ImgRanges[range].base, ImgRanges[range].count);
+    end
+    return defined;
   endfunction
+
+  // No word held by two units, and every range inside the image
+  function automatic logic img_ranges_disjoint();
+    for (int unsigned word = 0; word < ImgWords; word++) begin
+      int unsigned owners;
+      owners = 0;
+      for (int unsigned range = 0; range < NumImgRanges; range++) begin
+        owners +=
+            int'(img_in_range(img_addr_t'(word), ImgRanges[range].base, ImgRanges[range].count));
+      end
+      if (owners > 1) return 1'b0;
+    end
+    for (int unsigned range = 0; range < NumImgRanges; range++) begin
+      if (int'(ImgRanges[range].base) + ImgRanges[range].count > ImgWords) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  localparam bit ImgLayoutDisjoint = img_ranges_disjoint();
 
   // Image word fields
   typedef struct packed {
@@ -260,17 +360,33 @@ package vt_pkg;
   } trk_ctrl_t;
 
   typedef struct packed {
-    logic [10:0]              reserved;
-    logic                     inhibit;
-    mode_t                    mode;
-    logic [PrescaleWidth-1:0] prescale;
+    logic [6:0]                 reserved;
+    logic [FilterMaskWidth-1:0] filter_mask;
+    logic                       inhibit;
+    mode_t                      mode;
+    logic [PrescaleWidth-1:0]   prescale;
   } engine_ctrl_t;
+
+  typedef struct packed {
+    logic [11:0]            reserved;
+    logic [SettleWidth-1:0] settle;
+    sample_t sample;
+  } l2_ctrl_t;
+
+  typedef struct packed {
+    logic [19:0]             reserved_12;
+    logic [PairIdxWidth-1:0] max_diff;
+    logic [3:0]              reserved_4;
+    logic [PairIdxWidth-1:0] min_diff;
+  } l2_limit_t;
 
   // Default image
   localparam logic [31:0] DefaultRoCtrl = 32'h000F_03C0;
   localparam logic [31:0] DefaultPuCtrl = 32'h0000_0000;
   localparam logic [31:0] DefaultAcdCtrl = 32'h0000_0001;
   localparam logic [31:0] DefaultMenuCtrl = 32'h0000_0F01;
+  localparam logic [31:0] DefaultL2Ctrl = 32'h0000_0000;
+  localparam logic [31:0] DefaultL2Limit = 32'h0000_0F00;
   localparam logic [31:0] DefaultInClass = 32'h001F_F210;
   localparam logic [31:0] DefaultTrkCtrl = 32'h0006_0000;
   localparam logic [31:0] DefaultEngineCtrl = 32'h0000_0000;
@@ -318,22 +434,28 @@ package vt_pkg;
   } evt_ctx_t;
 
   // Decision slot presented to the accept stage
+  // A removed request is a filter hit that was not sampled. It never passes.
   typedef struct packed {
-    logic    req;
-    logic    pass;
-    engine_t engine;
-    mode_t   mode;
-    logic    ecc_err;
-    logic    cfg_dead;
-    logic    pile_req;
+    logic          req;
+    logic          pass;
+    logic          removed;
+    logic sample;
+    filter_class_e filter_class;
+    engine_t       engine;
+    mode_t         mode;
+    logic          ecc_err;
+    logic          cfg_dead;
+    logic          pile_req;
   } menu_slot_t;
 
   // Accepted event handed to vt_evt and vt_pu
   typedef struct packed {
-    engine_t  engine;
-    mode_t    mode;
-    logic     ecc_err;
-    evt_ctx_t ctx;
+    engine_t       engine;
+    mode_t         mode;
+    logic          ecc_err;
+    logic sample;
+    filter_class_e filter_class;
+    evt_ctx_t      ctx;
   } accept_info_t;
 
   // Pile-up result, valid with its done strobe
@@ -355,6 +477,7 @@ package vt_pkg;
 
   localparam int unsigned NumTickClasses = 5;
   localparam int unsigned NumLostCauses = 3;
+  localparam int unsigned NumSnapWords = 11;
 
   // Counter snapshot taken at a strobe
   typedef struct packed {
@@ -367,6 +490,7 @@ package vt_pkg;
     logic [CounterWidth-1:0] lost_window;
     logic [CounterWidth-1:0] lost_busy;
     logic [CounterWidth-1:0] lost_fifo;
+    logic [CounterWidth-1:0] filtered;
   } snapshot_t;
 
   // Configuration commands

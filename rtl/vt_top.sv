@@ -41,6 +41,11 @@ module vt_top
   localparam int unsigned MonAddrWidth = 12;
   localparam int unsigned ChannelWidth = $clog2(NumLines);
 
+  // Stop elaboration when two units hold one image word
+  if (!ImgLayoutDisjoint) begin : gen_image_overlap
+    $error("vt_top: two units hold the same image word");
+  end
+
   logic rst_n;
 
   // Configuration bus

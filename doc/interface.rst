@@ -1,7 +1,7 @@
 Vulpecula-TRG interface specification
 =====================================
 
-Vulpecula-TRG is the first-level trigger of a pair-conversion gamma-ray telescope. Every tick it samples the discriminator lines of the tracker towers, the anticoincidence shield and the external inputs, conditions each line, forms tracker and shield primitives, folds them into an 8-bit condition word and decides through a menu of 16 engines whether to accept. An accept leaves on ``trig_accept_o`` exactly 40 ticks after the tick on which its condition first held. Each accept produces a two-beat accept message at once and an eight-beat summary record when its readout window closes. Configuration is held in three images (staging, active and last-good), and the active image changes only on a quiet tick, so every event is judged by one image.
+Vulpecula-TRG is the first-level trigger of a pair-conversion gamma-ray telescope. Every tick it samples the discriminator lines of the tracker towers, the anticoincidence shield and the external inputs, conditions each line, forms tracker and shield primitives, folds them into an 8-bit condition word and decides through a menu of 16 engines, with a track-direction filter over the triggering towers, whether to accept. An accept leaves on ``trig_accept_o`` exactly 40 ticks after the tick on which its condition first held. Each accept produces a two-beat accept message at once and an eight-beat summary record when its readout window closes. Configuration is held in three images (staging, active and last-good), and the active image changes only on a quiet tick, so every event is judged by one image.
 
 This page states everything that can be seen at the ports and registers. The reference model and the tests are written from it.
 
@@ -137,6 +137,32 @@ Each engine has a 16-bit prescale value ``N``, a 4-bit readout mode and an inhib
 
 A decision that reads a table word with an uncorrectable error carries the ECC flag, and uses the data bits as stored.
 
+Track-direction filter
+----------------------
+
+The filter looks at the first pairs of every tower that triggers shortly after a request and gives the request one of four filter classes. An engine can then remove, or only sample, the requests of chosen classes. With the default image nothing is removed.
+
+The towers sit on a square grid of ``G`` columns, 4 in the large build and 2 in the small one. Tower ``t`` is in column ``t mod G`` and row ``t div G``.
+
+The tower set of a request on aligned tick ``a`` is every tower that triggers on some aligned tick from ``a`` to ``a + C``, where ``C`` is the settle span (0 to 15). The first pair of a tower in the set is the first pair that it reports on the first of those ticks on which it triggers. With ``C = 0`` the set is the tower vector of tick ``a``. A later tower that rises inside the span forms a request of its own, whose set starts on its own aligned tick and holds the first tower as long as that tower still triggers.
+
+Every two towers ``i`` and ``j`` of the set form a pair. Let ``dc`` and ``dr`` be the differences of their columns and rows, ``far = max(dc, dr)`` and ``near = min(dc, dr)``. The pair's distance class is ``k = far (far + 1) / 2 - 1 + near``, which runs from 0 to 8 in the large build and from 0 to 1 in the small one. Let ``dl`` be the absolute difference of the two first pairs. The pair is aligned when ``min(k) <= dl <= max(k)``, with both limits taken from image word ``0x006 + k``. Limits with ``min(k) > max(k)`` make every pair of that distance crossed.
+
+=====  ============  ===============================================
+Class  Name          Tower set
+=====  ============  ===============================================
+0      no track      empty
+1      single tower  one tower
+2      aligned       two or more towers, every pair aligned
+3      crossed       two or more towers, some pair not aligned
+=====  ============  ===============================================
+
+Each engine has a 4-bit filter mask. A request that its engine's prescaler passes is a filter hit when bit ``c`` of the mask is set, where ``c`` is the request's filter class. The sample count is 0 after reset and after every switch, and it counts hits in request order, whatever the class of their accept ticks. A hit on which the sample value ``M`` is not 0 and the count is ``M - 1`` is sampled: it stays a passing request, carries the sample flag, and the count returns to 0. Every other hit is removed, and the count adds one (it stays 0 when ``M`` is 0). So ``M = 0`` removes every hit, ``M = 1`` samples every hit, and ``M = 3`` samples the third, sixth and ninth hits after a switch.
+
+A removed request is not a passing request. It is never accepted and never counted as lost, and it changes the class of no tick. It still counts as a pile-up request for other accepts, and it is counted in the ``filtered`` counter on its accept tick, whatever the class of that tick. The rate monitor counts its selection as for any other request.
+
+The filter class is given for every request in its record. The tower set of a formed request is always judged under one image, because no switch comes within 28 ticks of a formed request and the set ends by aligned tick ``a + 15``.
+
 Accept stage and dead time
 --------------------------
 
@@ -152,7 +178,7 @@ Config     request formation was blocked or held on request tick ``t - 28``
 Live       none of the above
 =========  ==================================================================================
 
-A request that is formed, selects an engine and passes its prescaler is accepted when its accept tick is Live, and ``trig_accept_o`` is high on that tick only. A passing request on a Window, Busy or Fifo tick is lost and counted by that cause. Requests are never formed on Config ticks.
+A request that is formed, selects an engine, passes its prescaler and is not removed by the filter is a passing request. It is accepted when its accept tick is Live, and ``trig_accept_o`` is high on that tick only. A passing request on a Window, Busy or Fifo tick is lost and counted by that cause. Requests are never formed on Config ticks.
 
 A busy level captured on tick ``k`` is the busy level of tick ``k + 3``. Each of the four busy lines has an enable bit in the image. The class of tick ``t`` and the window length of an accept on ``t`` are taken from the image in use on tick ``t``.
 
@@ -160,12 +186,12 @@ A tick ``t`` is a Fifo tick when the number of accepts before ``t``, less the nu
 
 The readout window of an accept on tick ``A`` covers ticks ``A`` to ``A + L - 1``, both ends inclusive, where ``L`` is the window length of 64 to 65,535 ticks (values below 64 act as 64). No accept can fall inside it, so a request whose accept tick is ``A + L - 1`` is lost and one whose accept tick is ``A + L`` can be accepted.
 
-Eight 32-bit counters run all the time and saturate: live, the four dead classes, and the lost requests by window, busy and fifo. On every snapshot strobe they are captured together with the strobe's tick count and restart, so the capture on strobe tick ``s`` covers the ticks after the previous strobe up to and including ``s`` (the first interval starts on tick 0). In every interval live plus the four dead counts equals the ticks elapsed, exactly. Two captures are kept: the last interval and the one before it, so that two strobes close together never lose a full interval.
+Nine 32-bit counters run all the time and saturate: live, the four dead classes, the lost requests by window, busy and fifo, and the requests removed by the filter (``filtered``). On every snapshot strobe they are captured together with the strobe's tick count and restart, so the capture on strobe tick ``s`` covers the ticks after the previous strobe up to and including ``s`` (the first interval starts on tick 0). In every interval live plus the four dead counts equals the ticks elapsed, exactly. Two captures are kept: the last interval and the one before it, so that two strobes close together never lose a full interval.
 
 Pile-up
 -------
 
-Pile-up is judged in accept time. A pile-up request belongs to accept time ``t`` when a request was formed, or would have been formed but for a configuration hold, on request tick ``t - 28``. The accepted request itself belongs to ``A``. Rises during the post-switch block form nothing and never count.
+Pile-up is judged in accept time. A pile-up request belongs to accept time ``t`` when a request was formed, or would have been formed but for a configuration hold, on request tick ``t - 28``. The accepted request itself belongs to ``A``. A request removed by the filter is a pile-up request like any other. Rises during the post-switch block form nothing and never count.
 
 ==============  ===========================================================================
 Field           Value for an accept on tick ``A`` with window length ``L``
@@ -217,10 +243,11 @@ Beat  Bits       Field
 5     31:0       prompt tiles hit low, tiles 64 to 95
 5     63:32      late tiles 0 to 31
 6     63:0       late tiles 32 to 95
-7     63:0       zero
+7     33:32      filter class
+7     34         sample flag
 ====  =========  ==============================================
 
-The prompt tiles, tower vector, first pairs, multiplicity, CNO tag and stale layers are those of the request's aligned tick. The ECC flag is set when the decision read an uncorrectable map or table word.
+The prompt tiles, tower vector, first pairs, multiplicity, CNO tag and stale layers are those of the request's aligned tick. The ECC flag is set when the decision read an uncorrectable map or table word. The filter class is the request's own, and the sample flag is set when the filter sampled the request.
 
 Both streams follow AXI4-Stream. ``tvalid`` is low in reset, and ``tdata`` and ``tlast`` stay stable while ``tvalid`` is high and ``tready`` low.
 
@@ -259,6 +286,12 @@ The table and the map are ECC words. They carry seven check bits, which are comp
    * - 0x003
      - 1
      - menu: [7:0] request mask, [11:8] spare enables of lines 4 to 7
+   * - 0x004
+     - 1
+     - filter: [15:0] sample value ``M``, [19:16] settle span ``C``
+   * - 0x006
+     - distance classes
+     - distance class ``k`` in word ``0x006 + k``: [3:0] minimum ``dl``, [11:8] maximum ``dl``
    * - 0x010
      - 4
      - class 0 tracker, 1 shield low, 2 shield high, 3 external: [8:0] stretch ``S`` (bits [8:7] are stored but ignored for classes 1 to 3), [10:9] filter length ``F``, [20:12] stale threshold ``H``
@@ -267,7 +300,7 @@ The table and the map are ECC words. They carry seven check bits, which are comp
      - tower ``t``: [15:0] layer mask (1 masks the pair), [16] OR mode, [19:17] run length ``n``
    * - 0x030
      - 16
-     - engine ``e``: [15:0] prescale ``N``, [19:16] readout mode, [20] inhibit
+     - engine ``e``: [15:0] prescale ``N``, [19:16] readout mode, [20] inhibit, [24:21] filter mask
    * - 0x040
      - ceil(lines / 32)
      - channel ``c`` masked when bit ``c % 32`` of word ``0x040 + c / 32`` is set
@@ -281,7 +314,7 @@ The table and the map are ECC words. They carry seven check bits, which are comp
      - towers x ceil(tiles / 32)
      - tower ``t``, tile ``i`` in bit ``i % 32`` of word ``0x180 + t * ceil(tiles / 32) + i / 32`` (ECC)
 
-The mask words span 0x040 to 0x052 and the delay words 0x080 to 0x0C8 in the large build, and 0x040 to 0x044 and 0x080 to 0x090 in the small build. The map spans 0x180 to 0x1AF in the large build and 0x180 to 0x183 in the small build. In all, the image has 308 words in the large build and 182 in the small build, of which 176 and 132 are ECC words.
+The class limits span 0x006 to 0x00E in the large build and 0x006 to 0x007 in the small build. The mask words span 0x040 to 0x052 and the delay words 0x080 to 0x0C8 in the large build, and 0x040 to 0x044 and 0x080 to 0x090 in the small build. The map spans 0x180 to 0x1AF in the large build and 0x180 to 0x183 in the small build. In all, the image has 318 words in the large build and 185 in the small build, of which 176 and 132 are ECC words.
 
 After reset all three images hold the default image, last-good is valid and the epoch is 0.
 
@@ -292,6 +325,8 @@ readout                       0x000F03C0 (``L`` = 960, all busy lines enabled)
 pile-up                       0
 shield                        1
 menu                          0x00000F01 (request on TKR, all spares enabled)
+filter                        0 (``M`` = 0, ``C`` = 0)
+class limits                  0x00000F00 (every pair aligned)
 class words                   0x001FF210 (``S`` = 16, ``F`` = 1, ``H`` = 511)
 tower words                   0x00060000 (AND mode, ``n`` = 3)
 engine words                  0
@@ -342,14 +377,14 @@ Rollback     Refused as no valid last-good when last-good is invalid, or as busy
 
 Staging is locked from the arm's command tick until the arm fails, a disarm cancels it or the switch is applied. While it is locked, APB writes to staging complete with ``pslverr`` and no effect.
 
-The arm walk reads one image word per tick in ascending address order, holes skipped. With no APB image access during it, ``CFG_STATUS`` and ``CFG_LAST_CRC`` show its result (armed, or the error) from tick ``w + N + 8``, where ``w`` is the arm's access tick and ``N`` is the number of image words (308 large, 182 small). The last-good walk of a rollback reads the ECC words the same way, and the restore is pending from tick ``w + E + 6``, where ``E`` is the number of ECC words (176 large, 132 small), so the switch can come on that tick. Every APB image access made during a walk delays it by one tick, and an injection by two. The bound of a switch is sampled when it becomes pending.
+The arm walk reads one image word per tick in ascending address order, holes skipped. With no APB image access during it, ``CFG_STATUS`` and ``CFG_LAST_CRC`` show its result (armed, or the error) from tick ``w + N + 8``, where ``w`` is the arm's access tick and ``N`` is the number of image words (318 large, 185 small). The last-good walk of a rollback reads the ECC words the same way, and the restore is pending from tick ``w + E + 6``, where ``E`` is the number of ECC words (176 large, 132 small), so the switch can come on that tick. Every APB image access made during a walk delays it by one tick, and an injection by two. The bound of a switch is sampled when it becomes pending.
 
 Quiet tick and switch
 ~~~~~~~~~~~~~~~~~~~~~
 
 A tick is quiet when no request was formed on any of the 28 ticks before it and no readout window is open on it (an accept ``A < t`` with ``t <= A + L - 1``). The quiet test reads nothing ahead of request formation, so a noisy channel cannot delay a switch.
 
-The decision tick ``D`` is the first quiet tick on which a switch is pending. On ``D`` the images are copied in every unit, and the new active image is in use from tick ``D + 1``. A commit copies active into last-good and staging into active. A rollback or fallback copies last-good into active. The epoch adds one on every switch and shows the new value from tick ``D + 1``. Prescalers restart.
+The decision tick ``D`` is the first quiet tick on which a switch is pending. On ``D`` the images are copied in every unit, and the new active image is in use from tick ``D + 1``. A commit copies active into last-good and staging into active. A rollback or fallback copies last-good into active. The epoch adds one on every switch and shows the new value from tick ``D + 1``. The prescalers and the sample count restart.
 
 Requests are blocked on request ticks ``D`` to ``D + 8``, so the first request after a switch compares two condition words computed wholly under the new image. Rises inside that span form no request and no pile-up request, and the accept ticks ``D + 28`` to ``D + 36`` are Config ticks unless a higher class applies.
 
@@ -382,7 +417,7 @@ Offset   Name             Access  Reset         Fields
 =======  ===============  ======  ============  =========================================================================
 0x000    ID               RO      0x56544731
 0x004    BUILD            RO      build         [7:0] towers, [15:8] layer pairs, [23:16] tiles, [31:24] external lines
-0x008    VERSION          RO      0x00000100    [7:0] minor release, [15:8] major release (release 1.0)
+0x008    VERSION          RO      0x00000101    [7:0] minor release, [15:8] major release (release 1.1)
 0x010    CFG_CMD          WO                    1 arm, 2 disarm, 3 rollback, any other value is refused
 0x014    CFG_KEY          WO                    0x5654434B commits, any other value is refused
 0x018    CFG_CRC          RW      0             expected CRC-32 of staging
@@ -399,8 +434,8 @@ Offset   Name             Access  Reset         Fields
 0x048    FLY_PERIOD       RW      480000480     flywheel period ``W`` in ticks
 0x04C    TIME_STATUS      RO      0             [0] the last strobe came from the flywheel
 0x050    SNAP_COUNT       RO      0             strobes since reset, wrapping
-0x060    SNAP_LAST        RO      0             ten words, see below
-0x0A0    SNAP_PREV        RO      0             ten words, the interval before
+0x060    SNAP_LAST        RO      0             eleven words, see below
+0x0A0    SNAP_PREV        RO      0             eleven words, the interval before
 0x0E0    EVT_SEQ          RO      0             next sequence number
 0x0E4    EVT_LEVEL        RO      0             [3:0] and [11:8] the message and record counts of the Fifo test
 0x0F0    IRQ_STATUS       W1C     0             one bit per source, see below
@@ -417,7 +452,7 @@ Offset   Name             Access  Reset         Fields
 
 The last-error codes are 0 none, 1 CRC mismatch, 2 uncorrectable staging word, 3 bad command, 4 bad key, 5 not armed, 6 busy (a walk or switch is already under way), 7 no valid last-good, 8 uncorrectable last-good word.
 
-Each snapshot set holds, in order: tick count of the strobe [31:0] and [63:32], live, dead window, dead busy, dead fifo, dead config, lost window, lost busy, lost fifo. The strobe that fills SNAP_LAST first moves SNAP_LAST to SNAP_PREV. Read ``SNAP_COUNT`` before and after the set to detect a strobe between the reads.
+Each snapshot set holds, in order: tick count of the strobe [31:0] and [63:32], live, dead window, dead busy, dead fifo, dead config, lost window, lost busy, lost fifo, filtered. The strobe that fills SNAP_LAST first moves SNAP_LAST to SNAP_PREV. Read ``SNAP_COUNT`` before and after the set to detect a strobe between the reads.
 
 Image window reads return the stored 32 data bits without correction, and holes read as zero.
 

@@ -24,6 +24,7 @@ rtl/vt_acd_map.sv
 rtl/vt_acd.sv
 rtl/vt_pu.sv
 rtl/vt_time.sv
+rtl/vt_l2.sv
 rtl/vt_menu_image.sv
 rtl/vt_menu_engine.sv
 rtl/vt_menu_ring.sv

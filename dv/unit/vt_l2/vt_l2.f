@@ -1,0 +1,1 @@
+dv/unit/vt_l2/tb_vt_l2.sv

@@ -67,7 +67,9 @@ module vt_cfg_ctrl
   function automatic img_addr_t next_word(img_addr_t addr);
     img_addr_t next;
     next = addr + 1'b1;
-    if (addr == ImgMenuCtrl) begin
+    if (addr == ImgL2Ctrl) begin
+      next = ImgL2LimitBase;
+    end else if (addr == img_addr_t'(int'(ImgL2LimitBase) + NumDistClasses - 1)) begin
       next = ImgInClassBase;
     end else if (addr == img_addr_t'(int'(ImgInClassBase) + NumInClasses - 1)) begin
       next = ImgTrkBase;

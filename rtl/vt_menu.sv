@@ -5,21 +5,23 @@
 module vt_menu
   import vt_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  cfg_bus_t                cfg_i,
-    output code_t                   cfg_rdata_o,
-    input  trk_prim_t               trk_prim_i,
-    input  acd_prim_t               acd_prim_i,
-    input  logic       [NumExt-1:0] ext_line_i,
-    input  logic                    block_i,
-    input  logic                    hold_i,
-    output menu_slot_t              slot_o,
-    output logic                    select_o,
-    output engine_t                 select_engine_o,
-    output evt_ctx_t                ctx_o,
-    output logic                    busy_o,
-    output logic                    table_derr_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  cfg_bus_t                   cfg_i,
+    output code_t                      cfg_rdata_o,
+    input  trk_prim_t                  trk_prim_i,
+    input  acd_prim_t                  acd_prim_i,
+    input  logic          [NumExt-1:0] ext_line_i,
+    input  logic                       block_i,
+    input  logic                       hold_i,
+    input  filter_class_e              filter_class_i,
+    input  sample_t                    sample_value_i,
+    output menu_slot_t                 slot_o,
+    output logic                       select_o,
+    output engine_t                    select_engine_o,
+    output evt_ctx_t                   ctx_o,
+    output logic                       busy_o,
+    output logic                       table_derr_o
 );
 
   localparam int unsigned ExtDelay = PrimOutTick - InOutTick;
@@ -129,6 +131,8 @@ module vt_menu
       .table_i        (table_word),
       .engine_i       (engine),
       .restart_i      (cfg_i.commit || cfg_i.restore),
+      .filter_class_i (filter_class_i),
+      .sample_value_i (sample_value_i),
       .slot_o         (slot_o),
       .select_o       (select_o),
       .select_engine_o(select_engine_o),

@@ -5,28 +5,31 @@
 module vt_menu_engine
   import vt_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  cond_t                            cond_i,
-    input  logic                             form_i,
-    input  logic                             pile_req_i,
-    input  logic                             cfg_dead_i,
-    input  logic                             map_err_i,
-    input  code_t        [NumTableWords-1:0] table_i,
-    input  engine_ctrl_t [   NumEngines-1:0] engine_i,
-    input  logic                             restart_i,
-    output menu_slot_t                       slot_o,
-    output logic                             select_o,
-    output engine_t                          select_engine_o,
-    output logic                             ring_read_o,
-    output logic                             busy_o,
-    output logic                             table_derr_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  cond_t                             cond_i,
+    input  logic                              form_i,
+    input  logic                              pile_req_i,
+    input  logic                              cfg_dead_i,
+    input  logic                              map_err_i,
+    input  code_t         [NumTableWords-1:0] table_i,
+    input  engine_ctrl_t  [   NumEngines-1:0] engine_i,
+    input  logic                              restart_i,
+    input  filter_class_e                     filter_class_i,
+    input  sample_t                           sample_value_i,
+    output menu_slot_t                        slot_o,
+    output logic                              select_o,
+    output engine_t                           select_engine_o,
+    output logic                              ring_read_o,
+    output logic                              busy_o,
+    output logic                              table_derr_o
 );
 
   // Place the stages in ticks after the request tick
   localparam int unsigned DecisionTick = 4;
   localparam int unsigned SlotTick = RequestToAccept - 1;
   localparam int unsigned DelayStages = SlotTick - DecisionTick;
+  localparam int unsigned FilterStage = FilterClassTick - DecisionTick;
 
   // Split the word index between the two lookup stages
   localparam int unsigned WordIndexWidth = $clog2(NumTableWords);
@@ -40,6 +43,7 @@ module vt_menu_engine
   typedef logic [PrescaleWidth-1:0] prescale_t;
   typedef logic [DataWidth-1:0] data_t;
   typedef logic [CheckWidth-1:0] syndrome_t;
+  typedef logic [FilterMaskWidth-1:0] filter_mask_t;
 
   // Carry the request flags through every stage
   typedef struct packed {
@@ -52,6 +56,8 @@ module vt_menu_engine
   `VT_ASSERT_INIT(EntriesFillWord, EntryWidth == NumEngines)
   `VT_ASSERT_INIT(IndexFitsCond, WordIndexWidth + 1 == CondWidth)
   `VT_ASSERT_INIT(DelayFits, DecisionTick < SlotTick)
+  `VT_ASSERT_INIT(FilterInsideDelay, DecisionTick <= FilterClassTick && FilterStage < DelayStages)
+  `VT_ASSERT_INIT(MaskCoversClasses, FilterMaskWidth == 2 ** $bits(filter_class_e))
 
   flags_t form_flags;
 
@@ -167,6 +173,8 @@ module vt_menu_engine
   prescale_t prescale_q;
   mode_t mode_d;
   mode_t mode_q;
+  filter_mask_t filter_mask_d;
+  filter_mask_t filter_mask_q;
   logic grant_err_q;
   flags_t grant_flags_q;
 
@@ -183,9 +191,11 @@ module vt_menu_engine
   always_comb begin
     prescale_d = '0;
     mode_d = '0;
+    filter_mask_d = '0;
     for (int unsigned engine = 0; engine < NumEngines; engine++) begin
       prescale_d |= grant_d[engine] ? engine_i[engine].prescale : '0;
       mode_d |= grant_d[engine] ? engine_i[engine].mode : '0;
+      filter_mask_d |= grant_d[engine] ? engine_i[engine].filter_mask : '0;
     end
   end
 
@@ -194,12 +204,14 @@ module vt_menu_engine
       grant_q <= '0;
       prescale_q <= '0;
       mode_q <= '0;
+      filter_mask_q <= '0;
       grant_err_q <= 1'b0;
       grant_flags_q <= '0;
     end else begin
       grant_q <= grant_d;
       prescale_q <= prescale_d;
       mode_q <= mode_d;
+      filter_mask_q <= filter_mask_d;
       grant_err_q <= table_err_q;
       grant_flags_q <= set_flags_q;
     end
@@ -257,21 +269,73 @@ module vt_menu_engine
   // A selection is a granted engine before the prescaler, so it is kept apart from pass.
   menu_slot_t [DelayStages:0] slot_q;
   logic [DelayStages:0] select_q;
+  filter_mask_t [FilterStage:0] filter_mask_pipe_q;
+  menu_slot_t gated;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q   <= '0;
-      select_q <= '0;
+      slot_q             <= '0;
+      select_q           <= '0;
+      filter_mask_pipe_q <= '0;
     end else begin
-      slot_q[0]   <= decision_d;
-      select_q[0] <= grant_q != '0;
+      slot_q[0]             <= decision_d;
+      select_q[0]           <= grant_q != '0;
+      filter_mask_pipe_q[0] <= filter_mask_q;
       for (int unsigned stage = 1; stage <= DelayStages; stage++) begin
-        slot_q[stage]   <= slot_q[stage-1];
+        slot_q[stage]   <= (stage == FilterStage + 1) ? gated : slot_q[stage-1];
         select_q[stage] <= select_q[stage-1];
+      end
+      for (int unsigned stage = 1; stage <= FilterStage; stage++) begin
+        filter_mask_pipe_q[stage] <= filter_mask_pipe_q[stage-1];
       end
     end
   end
 
+  // Judge the passing request against its filter class
+  // The class of a request formed on tick T arrives on tick T + FilterClassTick, while the
+  // decision sits in stage FilterStage.
+  menu_slot_t filter_slot;
+  filter_mask_t filter_mask;
+  logic filter_hit;
+  logic sample_enabled;
+  logic sample_due;
+  logic sampled;
+  sample_t sample_count_q;
+  sample_t sample_count_next;
+
+  assign filter_slot = slot_q[FilterStage];
+  assign filter_mask = filter_mask_pipe_q[FilterStage];
+  assign filter_hit = filter_slot.pass && filter_mask[filter_class_i];
+  assign sample_enabled = sample_value_i != '0;
+  assign sample_count_next = sample_count_q + 1'b1;
+  assign sample_due = sample_enabled && (sample_count_next == sample_value_i);
+  assign sampled = filter_hit && sample_due;
+
+  always_comb begin
+    gated = filter_slot;
+    if (filter_slot.req) begin
+      gated.filter_class = filter_class_i;
+    end
+    if (filter_hit) begin
+      gated.pass = sampled;
+      gated.removed = !sampled;
+      gated.sample = sampled;
+    end
+  end
+
+  // Count the hits between samples
+  // Restart takes priority, though no request is in flight when it comes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_count_q <= '0;
+    end else if (restart_i) begin
+      sample_count_q <= '0;
+    end else if (filter_hit) begin
+      sample_count_q <= (sample_due || !sample_enabled) ? '0 : sample_count_next;
+    end
+  end
+
+  // Present the slot
   assign slot_o = slot_q[DelayStages];
   assign select_o = select_q[DelayStages];
   assign select_engine_o = slot_q[DelayStages].engine;
@@ -320,5 +384,23 @@ module vt_menu_engine
   `VT_COVER(TableDoubleError, table_derr_o)
   `VT_COVER(PrescaledPass, pass && prescale_q != '0)
   `VT_COVER(SelectWithoutPass, select_o && !slot_o.pass)
+
+  // Check the filter gate
+  `VT_ASSERT(RemovedNeverPasses, slot_o.removed |-> !slot_o.pass && slot_o.req)
+  `VT_ASSERT(SampleStillPasses, slot_o.sample |-> slot_o.pass)
+  `VT_ASSERT(RemovedOrSampled, !(slot_o.removed && slot_o.sample))
+  `VT_ASSERT(ClassOnlyWithRequest, !slot_o.req |-> slot_o.filter_class == FilterNoTrack)
+  `VT_ASSERT(CountBelowSample, sample_enabled |-> sample_count_q < sample_value_i)
+  `VT_ASSERT(CountIdleWithoutSample, !sample_enabled |-> sample_count_q == '0)
+  `VT_ASSERT(FilterClassKnown, filter_slot.req |-> !$isunknown(filter_class_i))
+  `VT_COVER(FilterRemoval, slot_o.removed)
+  `VT_COVER(FilterSample, slot_o.sample)
+  `VT_COVER(HitWithoutSample, filter_hit && !sample_enabled)
+  `VT_COVER(CountRestartMidway, restart_i && sample_count_q != '0)
+  `VT_COVER(SampleAfterCount, sampled && sample_count_q != '0)
+  `VT_COVER(HitOnNoTrack, filter_hit && filter_class_i == FilterNoTrack)
+  `VT_COVER(HitOnSingle, filter_hit && filter_class_i == FilterSingle)
+  `VT_COVER(HitOnAligned, filter_hit && filter_class_i == FilterAligned)
+  `VT_COVER(HitOnCrossed, filter_hit && filter_class_i == FilterCrossed)
 
 endmodule

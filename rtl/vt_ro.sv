@@ -45,6 +45,7 @@ module vt_ro
   logic passing;
   logic accept_d, accept_q;
   logic [NumLostCauses-1:0] lost_d, lost_q;
+  logic filtered_d, filtered_q;
   accept_info_t info_q;
   window_t window_len_q;
   logic pile_req_q;
@@ -112,6 +113,9 @@ module vt_ro
     lost_d[LostFifo]   = passing && (class_d == TickFifo);
   end
 
+  // Count the request removed by the filter, whatever the class of its tick
+  assign filtered_d = slot_i.req && slot_i.removed;
+
   // Count down the open window
   // window_left_q is the number of window ticks after the current one. An accept loads L-1
   // for the accept tick itself, so the window covers A+1 to A+L-1 behind it.
@@ -135,6 +139,7 @@ module vt_ro
       class_q       <= TickLive;
       accept_q      <= 1'b0;
       lost_q        <= '0;
+      filtered_q    <= 1'b0;
       pile_req_q    <= 1'b0;
     end else begin
       window_left_q <= window_left_d;
@@ -142,6 +147,7 @@ module vt_ro
       class_q       <= class_d;
       accept_q      <= accept_d;
       lost_q        <= lost_d;
+      filtered_q    <= filtered_d;
       pile_req_q    <= slot_i.pile_req;
     end
   end
@@ -149,11 +155,13 @@ module vt_ro
   // Register the accepted event
   always_ff @(posedge clk_i) begin
     if (passing) begin
-      info_q.engine  <= slot_i.engine;
-      info_q.mode    <= slot_i.mode;
-      info_q.ecc_err <= slot_i.ecc_err;
-      info_q.ctx     <= ctx_i;
-      window_len_q   <= window_len;
+      info_q.engine       <= slot_i.engine;
+      info_q.mode         <= slot_i.mode;
+      info_q.ecc_err      <= slot_i.ecc_err;
+      info_q.sample       <= slot_i.sample;
+      info_q.filter_class <= slot_i.filter_class;
+      info_q.ctx          <= ctx_i;
+      window_len_q        <= window_len;
     end
   end
 
@@ -163,6 +171,7 @@ module vt_ro
       .rst_ni(rst_ni),
       .class_i(class_q),
       .lost_i(lost_q),
+      .filtered_i(filtered_q),
       .strobe_i(strobe_i),
       .strobe_time_i(strobe_time_i),
       .snap_last_o(snap_last_o),
@@ -183,11 +192,16 @@ module vt_ro
   `VT_ASSERT(WindowLengthLegal, trig_accept_o |-> window_len_o >= window_t'(MinWindow))
   `VT_ASSERT(NoRequestOnConfigTick, slot_i.req |-> !slot_i.cfg_dead)
   `VT_ASSERT(PassOnlyWithRequest, slot_i.pass |-> slot_i.req)
+  `VT_ASSERT(RemovedNeverPasses, slot_i.removed |-> !slot_i.pass)
+  `VT_ASSERT(RemovedNotLost, filtered_q |-> lost_q == '0 && !trig_accept_o)
   `VT_ASSERT(AcceptInfoKnown, trig_accept_o |-> !$isunknown(accept_info_o))
   `VT_COVER(AcceptAfterFullWindow, trig_accept_o && $past(window_o))
   `VT_COVER(LostToWindow, lost_q[LostWindow])
   `VT_COVER(LostToBusy, lost_q[LostBusy])
   `VT_COVER(LostToFifo, lost_q[LostFifo])
   `VT_COVER(ConfigTick, class_q == TickConfig)
+  `VT_COVER(FilteredOnLiveTick, filtered_q && class_q == TickLive)
+  `VT_COVER(FilteredOnDeadTick, filtered_q && class_q != TickLive)
+  `VT_COVER(SampledAccept, trig_accept_o && accept_info_o.sample)
 
 endmodule

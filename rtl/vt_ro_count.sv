@@ -9,14 +9,16 @@ module vt_ro_count
     input  logic                            rst_ni,
     input  tick_class_e                     class_i,
     input  logic        [NumLostCauses-1:0] lost_i,
+    input  logic                            filtered_i,
     input  logic                            strobe_i,
     input  time_t                           strobe_time_i,
     output snapshot_t                       snap_last_o,
     output snapshot_t                       snap_prev_o
 );
 
-  localparam int unsigned NumCounters = NumTickClasses + NumLostCauses;
+  localparam int unsigned NumCounters = NumTickClasses + NumLostCauses + 1;
   localparam int unsigned LostBase = NumTickClasses;
+  localparam int unsigned Filtered = LostBase + NumLostCauses;
   localparam int unsigned LostWindow = 0;
   localparam int unsigned LostBusy = 1;
   localparam int unsigned LostFifo = 2;
@@ -39,6 +41,7 @@ module vt_ro_count
     for (int unsigned i = 0; i < NumLostCauses; i++) begin
       increment[LostBase+i] = lost_i[i];
     end
+    increment[Filtered] = filtered_i;
   end
 
   // Count with saturation and restart after a strobe
@@ -66,14 +69,15 @@ module vt_ro_count
   // Capture the closing interval
   always_comb begin
     capture.strobe_time = strobe_time_i;
-    capture.live        = total[TickLive];
-    capture.dead_window = total[TickWindow];
-    capture.dead_busy   = total[TickBusy];
-    capture.dead_fifo   = total[TickFifo];
-    capture.dead_config = total[TickConfig];
+    capture.live        = total[int'(TickLive)];
+    capture.dead_window = total[int'(TickWindow)];
+    capture.dead_busy   = total[int'(TickBusy)];
+    capture.dead_fifo   = total[int'(TickFifo)];
+    capture.dead_config = total[int'(TickConfig)];
     capture.lost_window = total[LostBase+LostWindow];
     capture.lost_busy   = total[LostBase+LostBusy];
     capture.lost_fifo   = total[LostBase+LostFifo];
+    capture.filtered    = total[Filtered];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -122,6 +126,8 @@ module vt_ro_count
   `VT_ASSERT(
       LostOnlyOnItsClass,
       (!lost_i[LostWindow] || class_i == TickWindow) && (!lost_i[LostBusy] || class_i == TickBusy) && (!lost_i[LostFifo] || class_i == TickFifo))
+  `VT_ASSERT_INIT(OneWordPerCounter, NumCounters + 2 == NumSnapWords)
   `VT_COVER(StrobeOnLostRequest, strobe_i && lost_i != '0)
+  `VT_COVER(StrobeOnFilteredRequest, strobe_i && filtered_i)
 
 endmodule

@@ -59,6 +59,14 @@ module vt_evt
     logic [MaxTowers-1:0]      tower;
   } summary_beat_t;
 
+  // Eighth beat of a record
+  typedef struct packed {
+    logic [28:0]   zero_63_35;
+    logic sample;
+    filter_class_e filter_class;
+    logic [31:0]   zero_31_0;
+  } filter_beat_t;
+
   typedef struct packed {
     head_beat_t head;
     time_t      accept_time;
@@ -72,11 +80,15 @@ module vt_evt
     RecBeatTiles   = 3'd4,
     RecBeatMixed   = 3'd5,
     RecBeatLate    = 3'd6,
-    RecBeatZero    = 3'd7
+    RecBeatFilter  = 3'd7
   } rec_beat_e;
 
   // Fields latched at the accept
+  // The filter fields sit above the head so that the sequence number keeps its place in the
+  // queue entry.
   typedef struct packed {
+    logic sample;
+    filter_class_e                          filter_class;
     head_beat_t                             head;
     time_t                                  accept_time;
     logic                                   ecc_err;
@@ -95,6 +107,7 @@ module vt_evt
 
   localparam int unsigned HeadWidth = $bits(head_beat_t);
   localparam int unsigned SummaryWidth = $bits(summary_beat_t);
+  localparam int unsigned FilterBeatWidth = $bits(filter_beat_t);
   localparam int unsigned MsgWidth = $bits(msg_entry_t);
   localparam int unsigned RecWidth = $bits(rec_entry_t);
 
@@ -120,6 +133,7 @@ module vt_evt
   logic [MaxTiles-1:0] tile_lo_field;
   logic [MaxTiles-1:0] late_field;
   summary_beat_t summary;
+  filter_beat_t filter_fields;
 
   // Number the accepts
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,6 +187,8 @@ module vt_evt
   // on the done tick replaces it on the same edge that pushes the record.
   always_ff @(posedge clk_i) begin
     if (accept_i) begin
+      pending_q.sample       <= accept_info_i.sample;
+      pending_q.filter_class <= accept_info_i.filter_class;
       pending_q.head         <= accept_head;
       pending_q.accept_time  <= time_i;
       pending_q.ecc_err      <= accept_info_i.ecc_err;
@@ -244,6 +260,13 @@ module vt_evt
     summary.tower[NumTowers-1:0]       = rec_head.event_fields.tower;
   end
 
+  // Fill the filter beat
+  always_comb begin
+    filter_fields              = '0;
+    filter_fields.sample       = rec_head.event_fields.sample;
+    filter_fields.filter_class = rec_head.event_fields.filter_class;
+  end
+
   // Format the record beats
   always_comb begin
     case (rec_beat_e'(rec_beat))
@@ -255,6 +278,7 @@ module vt_evt
       RecBeatMixed:
       rec_beat_data = {late_field[MaxTiles-TileSplit-1:0], tile_lo_field[MaxTiles-1:TileSplit]};
       RecBeatLate: rec_beat_data = late_field[MaxTiles-1:MaxTiles-TileSplit];
+      RecBeatFilter: rec_beat_data = beat_t'(filter_fields);
       default: rec_beat_data = '0;
     endcase
   end
@@ -269,7 +293,9 @@ module vt_evt
     rec_level_o[RecLevelWidth-1:0] = rec_level;
   end
 
-  `VT_ASSERT_INIT(BeatsFitWidth, SummaryWidth == BeatWidth && HeadWidth == BeatWidth)
+  `VT_ASSERT_INIT(
+      BeatsFitWidth,
+      SummaryWidth == BeatWidth && HeadWidth == BeatWidth && FilterBeatWidth == BeatWidth)
   `VT_ASSERT_INIT(LevelsFitPort, MsgLevelWidth <= LevelWidth && RecLevelWidth <= LevelWidth)
 
   // Check the event flow

@@ -71,7 +71,7 @@ module vt_regs
 );
 
   localparam logic [DataWidth-1:0] IdValue = 32'h5654_4731;
-  localparam logic [DataWidth-1:0] VersionValue = {16'h0000, 8'd1, 8'd0};
+  localparam logic [DataWidth-1:0] VersionValue = {16'h0000, 8'(ReleaseMajor), 8'(ReleaseMinor)};
   localparam logic [DataWidth-1:0] BuildValue = {
     8'(NumExt), 8'(NumTiles), 8'(NumPairs), 8'(NumTowers)
   };
@@ -116,7 +116,7 @@ module vt_regs
 
   localparam word_t SnapLastBase = 7'h18;
   localparam word_t SnapPrevBase = 7'h28;
-  localparam word_t SnapWords = 7'd10;
+  localparam word_t SnapWords = word_t'(NumSnapWords);
   localparam word_t MonThresholdBase = 7'h44;
   localparam word_t MonThresholdWords = word_t'(NumInClasses);
   localparam int unsigned ClassWidth = $clog2(NumInClasses);
@@ -129,6 +129,10 @@ module vt_regs
   // Monitor windows sit at 0x4000 (last) and 0x6000 (previous), 8 KiB each
   localparam int unsigned MonitorShift = MonAddrWidth + 2;
   localparam logic [AddrWidth-MonitorShift-1:0] MonitorWindows = 2'd1;
+
+  // Keep the snapshot sets apart
+  `VT_ASSERT_INIT(SnapSetsApart,
+                  SnapLastBase + SnapWords <= SnapPrevBase && SnapPrevBase + SnapWords <= RegEvtSeq)
 
   // Read the snapshot sets as words
   function automatic logic [DataWidth-1:0] snap_word(snapshot_t snap, word_t index);
@@ -144,6 +148,7 @@ module vt_regs
       7'd7: value = snap.lost_window;
       7'd8: value = snap.lost_busy;
       7'd9: value = snap.lost_fifo;
+      7'd10: value = snap.filtered;
       default: value = '0;
     endcase
     return value;

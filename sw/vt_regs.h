@@ -8,10 +8,14 @@
 #define VT_NUM_TOWERS 4u
 #define VT_NUM_PAIRS 8u
 #define VT_NUM_TILES 32u
+#define VT_GRID_COLUMNS 2u
+#define VT_NUM_DIST_CLASSES 2u
 #else
 #define VT_NUM_TOWERS 16u
 #define VT_NUM_PAIRS 12u
 #define VT_NUM_TILES 96u
+#define VT_GRID_COLUMNS 4u
+#define VT_NUM_DIST_CLASSES 9u
 #endif
 #define VT_NUM_EXT 8u
 #define VT_NUM_BUSY 4u
@@ -73,13 +77,13 @@
 
 /* Reset values */
 #define VT_ID_VALUE 0x56544731u
-#define VT_VERSION_VALUE 0x00000100u
+#define VT_VERSION_VALUE 0x00000101u
 #define VT_CFG_BOUND_RESET 0x400u
 #define VT_CFG_STATUS_RESET 0x10u
 #define VT_SCRUB_CTRL_RESET 0x1u
 #define VT_FLY_PERIOD_RESET 480000480u
 
-/* VERSION, release 1.0 */
+/* VERSION, release 1.1 */
 #define VT_VERSION_MINOR_SHIFT 0u
 #define VT_VERSION_MAJOR_SHIFT 8u
 #define VT_VERSION_FIELD_MASK 0xFFu
@@ -162,6 +166,8 @@
 #define VT_SNAP_LOST_WINDOW 0x1Cu
 #define VT_SNAP_LOST_BUSY 0x20u
 #define VT_SNAP_LOST_FIFO 0x24u
+#define VT_SNAP_FILTERED 0x28u
+#define VT_NUM_SNAP_WORDS 11u
 
 /* EVT_LEVEL */
 #define VT_EVT_MSG_LEVEL_SHIFT 0u
@@ -192,6 +198,8 @@
 #define VT_IMG_PU_CTRL 0x001u
 #define VT_IMG_ACD_CTRL 0x002u
 #define VT_IMG_MENU_CTRL 0x003u
+#define VT_IMG_L2_CTRL 0x004u
+#define VT_IMG_L2_LIMIT_BASE 0x006u
 #define VT_IMG_IN_CLASS_BASE 0x010u
 #define VT_IMG_TRK_BASE 0x020u
 #define VT_IMG_ENGINE_BASE 0x030u
@@ -208,8 +216,8 @@
 #define VT_NUM_TABLE_WORDS 128u
 #define VT_NUM_ECC_WORDS (VT_NUM_TABLE_WORDS + VT_NUM_MAP_WORDS)
 #define VT_NUM_DEFINED_WORDS                                                               \
-  (8u + VT_NUM_TOWERS + VT_NUM_ENGINES + VT_NUM_MASK_WORDS + VT_NUM_DELAY_WORDS +           \
-   VT_NUM_ECC_WORDS)
+  (9u + VT_NUM_DIST_CLASSES + VT_NUM_TOWERS + VT_NUM_ENGINES + VT_NUM_MASK_WORDS +          \
+   VT_NUM_DELAY_WORDS + VT_NUM_ECC_WORDS)
 
 /* Channel settings words */
 #define VT_MASK_WORD(channel) (VT_IMG_MASK_BASE + (channel) / 32u)
@@ -221,6 +229,7 @@
 #define VT_MAP_BIT(tile) ((tile) % 32u)
 #define VT_TABLE_WORD(cond) (VT_IMG_TABLE_BASE + (cond) / 2u)
 #define VT_TABLE_SHIFT(cond) (16u * ((cond) % 2u))
+#define VT_L2_LIMIT_WORD(dist_class) (VT_IMG_L2_LIMIT_BASE + (dist_class))
 
 /* RO_CTRL */
 #define VT_RO_WINDOW_LEN_SHIFT 0u
@@ -239,6 +248,18 @@
 #define VT_MENU_REQUEST_MASK_MASK 0xFFu
 #define VT_MENU_SPARE_ENABLE_SHIFT 8u
 #define VT_MENU_SPARE_ENABLE_MASK (0xFu << VT_MENU_SPARE_ENABLE_SHIFT)
+
+/* L2_CTRL */
+#define VT_L2_SAMPLE_SHIFT 0u
+#define VT_L2_SAMPLE_MASK 0xFFFFu
+#define VT_L2_SETTLE_SHIFT 16u
+#define VT_L2_SETTLE_MASK (0xFu << VT_L2_SETTLE_SHIFT)
+
+/* L2_LIMIT, one word per distance class */
+#define VT_L2_MIN_DIFF_SHIFT 0u
+#define VT_L2_MIN_DIFF_MASK 0xFu
+#define VT_L2_MAX_DIFF_SHIFT 8u
+#define VT_L2_MAX_DIFF_MASK (0xFu << VT_L2_MAX_DIFF_SHIFT)
 
 /* IN_CLASS, classes 0 tracker, 1 shield low, 2 shield high, 3 external */
 #define VT_CLASS_TRK 0u
@@ -265,12 +286,22 @@
 #define VT_ENGINE_MODE_SHIFT 16u
 #define VT_ENGINE_MODE_MASK (0xFu << VT_ENGINE_MODE_SHIFT)
 #define VT_ENGINE_INHIBIT (1u << 20)
+#define VT_ENGINE_FILTER_MASK_SHIFT 21u
+#define VT_ENGINE_FILTER_MASK_MASK (0xFu << VT_ENGINE_FILTER_MASK_SHIFT)
+
+/* Filter classes, one bit each in the engine's filter mask */
+#define VT_FILTER_NO_TRACK 0u
+#define VT_FILTER_SINGLE 1u
+#define VT_FILTER_ALIGNED 2u
+#define VT_FILTER_CROSSED 3u
 
 /* Default image */
 #define VT_DEFAULT_RO_CTRL 0x000F03C0u
 #define VT_DEFAULT_PU_CTRL 0x00000000u
 #define VT_DEFAULT_ACD_CTRL 0x00000001u
 #define VT_DEFAULT_MENU_CTRL 0x00000F01u
+#define VT_DEFAULT_L2_CTRL 0x00000000u
+#define VT_DEFAULT_L2_LIMIT 0x00000F00u
 #define VT_DEFAULT_IN_CLASS 0x001FF210u
 #define VT_DEFAULT_TRK_CTRL 0x00060000u
 #define VT_DEFAULT_ENGINE_CTRL 0x00000000u

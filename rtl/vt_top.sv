@@ -56,6 +56,7 @@ module vt_top
   code_t menu_rdata;
   code_t ro_rdata;
   code_t pu_rdata;
+  code_t l2_rdata;
 
   // Conditioned channels
   logic [NumLines-1:0] line_raw;
@@ -71,6 +72,8 @@ module vt_top
   logic table_derr;
   logic request_block;
   logic request_hold;
+  filter_class_e filter_class;
+  sample_t sample_value;
   menu_slot_t slot;
   evt_ctx_t ctx;
   logic menu_busy;
@@ -180,6 +183,16 @@ module vt_top
       .map_derr_o (map_derr)
   );
 
+  vt_l2 u_l2 (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg_bus),
+      .cfg_rdata_o   (l2_rdata),
+      .trk_prim_i    (trk_prim),
+      .filter_class_o(filter_class),
+      .sample_value_o(sample_value)
+  );
+
   vt_menu u_menu (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -190,6 +203,8 @@ module vt_top
       .ext_line_i     (line[ExtBase+:NumExt]),
       .block_i        (request_block),
       .hold_i         (request_hold),
+      .filter_class_i (filter_class),
+      .sample_value_i (sample_value),
       .slot_o         (slot),
       .ctx_o          (ctx),
       .busy_o         (menu_busy),
@@ -278,6 +293,7 @@ module vt_top
       .menu_rdata_i  (menu_rdata),
       .ro_rdata_i    (ro_rdata),
       .pu_rdata_i    (pu_rdata),
+      .l2_rdata_i    (l2_rdata),
       .menu_busy_i   (menu_busy),
       .ro_window_i   (window_open),
       .map_derr_i    (map_derr),

@@ -45,6 +45,7 @@ static uint32_t crc_by_table(const uint8_t *bytes, unsigned length)
 static unsigned default_image_bytes(int small, uint8_t *out, uint32_t class0)
 {
     int towers = small ? 4 : 16, lines = small ? 136 : 584, tiles = small ? 32 : 96;
+    int distance_classes = small ? 2 : 9;
     unsigned n = 0;
     uint32_t words[512];
     int count = 0;
@@ -53,6 +54,9 @@ static unsigned default_image_bytes(int small, uint8_t *out, uint32_t class0)
     words[count++] = 0;
     words[count++] = 1;
     words[count++] = 0x00000F01u;
+    words[count++] = 0;
+    for (int k = 0; k < distance_classes; k++)
+        words[count++] = 0x00000F00u;
     words[count++] = class0;
     for (int i = 1; i < 4; i++)
         words[count++] = 0x001FF210u;
@@ -92,12 +96,17 @@ static void test_crc(void)
         n = default_image_bytes(small, image, 0x001FF210u);
         snprintf(label, sizeof label, "%s build: %d image words, %d ECC words", small ? "small" : "large",
                  vt_model_image_words(), vt_model_ecc_words());
-        check(vt_model_image_words() == (small ? 182 : 308) && vt_model_ecc_words() == (small ? 132 : 176) &&
+        check(vt_model_image_words() == (small ? 185 : 318) && vt_model_ecc_words() == (small ? 132 : 176) &&
                   n == 4u * (unsigned)vt_model_image_words(),
               label);
         uint32_t ours = vt_model_image_crc(0), theirs = crc_by_table(image, n);
         snprintf(label, sizeof label, "%s default image CRC 0x%08X both ways", small ? "small" : "large", ours);
         check(ours == theirs, label);
+
+        /* zlib's crc32 of the default image's bytes */
+        snprintf(label, sizeof label, "%s default image CRC is the zlib value 0x%08X", small ? "small" : "large",
+                 small ? 0xDD2323EDu : 0xCFF0E16Eu);
+        check(ours == (small ? 0xDD2323EDu : 0xCFF0E16Eu), label);
     }
 }
 
@@ -152,7 +161,7 @@ struct pulse {
     long long first, last;
 };
 
-static struct pulse pulses[32];
+static struct pulse pulses[128];
 static int pulse_count, pairs_per_tower = 12;
 static long long pps_tick = -1, now = -1;
 
@@ -168,6 +177,11 @@ static void scenario(int small)
 
 static void pulse(int channel, long long first, long long last)
 {
+    if (pulse_count == (int)(sizeof pulses / sizeof pulses[0])) {
+        printf("  too many pulses in one scenario\n");
+        failures++;
+        return;
+    }
     pulses[pulse_count++] = (struct pulse){ channel, first, last };
 }
 
@@ -218,17 +232,22 @@ struct change {
 static unsigned image_bytes(int small, const struct change *changes, int count, uint8_t *out)
 {
     int towers = small ? 4 : 16, lines_all = small ? 136 : 584, tiles = small ? 32 : 96;
+    int distance_classes = small ? 2 : 9;
     uint32_t words[512];
     unsigned char present[512];
     unsigned n = 0;
 
     memset(present, 0, sizeof present);
     memset(words, 0, sizeof words);
-    for (int i = 0; i < 4; i++)
+    for (int i = 0; i < 5; i++)
         present[i] = 1;
     words[0] = 0x000F03C0u;
     words[2] = 1;
     words[3] = 0x00000F01u;
+    for (int k = 0; k < distance_classes; k++) {
+        present[6 + k] = 1;
+        words[6 + k] = 0x00000F00u;
+    }
     for (int i = 0; i < 4; i++) {
         present[0x10 + i] = 1;
         words[0x10 + i] = 0x001FF210u;
@@ -260,21 +279,22 @@ static unsigned image_bytes(int small, const struct change *changes, int count, 
 }
 
 /*
- * Write staging, arm on tick 97 and commit on tick 414, so the decision
- * tick is 415. Register reads show the value held on the tick before.
+ * Write staging, arm on tick base + 86 and commit on base + 414, so the
+ * decision tick is base + 415. Register reads show the value held on the
+ * tick before.
  */
-static long long commit(int small, const struct change *changes, int count, int check_timing)
+static long long commit_from(long long base, int small, const struct change *changes, int count, int check_timing)
 {
     uint8_t image[4 * 512];
     unsigned n = image_bytes(small, changes, count, image);
-    long long arm_access = 97, words = small ? 182 : 308;
+    long long arm_access = base + 86, words = small ? 185 : 318;
 
-    advance(90 - 2 * count);
+    advance(base + 80 - 2 * count);
     for (int i = 0; i < count; i++) {
         vt_model_apb_write(0x1000 + 4 * changes[i].address, changes[i].value, 0xF);
         advance(now + 2);
     }
-    advance(95);
+    advance(base + 84);
     vt_model_apb_write(0x018, crc_by_table(image, n), 0xF);
     advance(arm_access);
     vt_model_apb_write(0x010, 1, 0xF);
@@ -286,15 +306,20 @@ static long long commit(int small, const struct change *changes, int count, int 
     if (check_timing)
         check((reg(0x020) & 0x83) == 0x81, "armed on w + N + 8");
 
-    advance(414);
+    advance(base + 414);
     vt_model_apb_write(0x014, 0x5654434B, 0xF);
-    advance(416);
+    advance(base + 416);
     if (check_timing)
         check((reg(0x020) & 0x4) && (reg(0x020) >> 16) == 0, "pending with epoch 0 on the decision tick");
-    advance(417);
+    advance(base + 417);
     if (check_timing)
         check((reg(0x020) & 0x85) == 0 && (reg(0x020) >> 16) == 1, "epoch 1, unlocked, nothing pending on D + 1");
-    return 415;
+    return base + 415;
+}
+
+static long long commit(int small, const struct change *changes, int count, int check_timing)
+{
+    return commit_from(0, small, changes, count, check_timing);
 }
 
 static void test_latency(void)
@@ -327,6 +352,7 @@ static void test_latency(void)
     check(record[4] == (1u | 2u << 16 | 1u << 24) && record[5] == 0 && record[6] == 0,
           "record: tower 0, multiplicity 2, CNO, first pair 0");
     check(record[8] == 1u << 5 && record[9] == 0 && record[10] == 1u << 6, "prompt tiles 5 and 70");
+    check(record[14] == 0 && record[15] == 1, "beat 7: single tower class, no sample flag, by default");
     check(reg(0x0E0) == 1, "EVT_SEQ is 1 after one accept");
     check(reg(0x040) == 1019, "TIME_LO reads the setup tick");
 }
@@ -680,6 +706,329 @@ static void test_restart(void)
     check(vt_model_error()[0] == 0, "no refusal from the model");
 }
 
+/* ---------------------------------------------------------------- track-direction filter */
+
+static void test_filter_image(void)
+{
+    unsigned value;
+
+    printf("Filter image words\n");
+    for (int small = 0; small < 2; small++) {
+        int classes = small ? 2 : 9, defaults_ok = 1;
+        char label[96];
+
+        scenario(small);
+        advance(2);
+        check(reg(0x008) == 0x00000101u, small ? "small build: VERSION reads release 1.1" : "VERSION reads release 1.1");
+        for (unsigned window = 0x1000; window <= 0x2000; window += 0x800) {
+            defaults_ok &= reg(window + 4 * 0x004) == 0 && reg(window + 4 * 0x005) == 0;
+            for (int k = 0; k < classes; k++)
+                defaults_ok &= reg(window + 4 * (0x006 + (unsigned)k)) == 0x00000F00u;
+            defaults_ok &= reg(window + 4 * (0x006 + (unsigned)classes)) == 0;
+        }
+        snprintf(label, sizeof label, "%s build: filter word 0, limits 0x00000F00 at 0x006 to 0x%03X in every image",
+                 small ? "small" : "large", 0x005 + classes);
+        check(defaults_ok, label);
+
+        check(vt_model_apb_write(0x1000 + 4 * 0x004, 0xFFFFFFFFu, 0xF) == 0 && reg(0x1000 + 4 * 0x004) == 0x000FFFFFu,
+              "filter word keeps [19:0]");
+        check(vt_model_apb_write(0x1000 + 4 * (0x005 + (unsigned)classes), 0xFFFFFFFFu, 0xF) == 0 &&
+                  reg(0x1000 + 4 * (0x005 + (unsigned)classes)) == 0x00000F0Fu,
+              "last limit word keeps [11:8] and [3:0]");
+        check(vt_model_apb_write(0x1000 + 4 * 0x03F, 0xFFFFFFFFu, 0xF) == 0 && reg(0x1000 + 4 * 0x03F) == 0x01FFFFFFu,
+              "engine word keeps the filter mask in [24:21]");
+        check(vt_model_apb_write(0x1000 + 4 * 0x005, 1, 0xF) == 1 &&
+                  vt_model_apb_write(0x1000 + 4 * (0x006 + (unsigned)classes), 1, 0xF) == 1,
+              "words 0x005 and the one after the limits are holes");
+        vt_model_apb_read(0x1800 + 4 * 0x004, &value);
+        check(value == 0, "active filter word unchanged by the staging write");
+    }
+}
+
+static void test_distance(void)
+{
+    static const int large[][3] = { { 0, 1, 0 },  { 0, 4, 0 },  { 0, 5, 1 },   { 4, 1, 1 },  { 0, 2, 2 },
+                                    { 0, 6, 3 },  { 0, 10, 4 }, { 0, 3, 5 },   { 0, 7, 6 },  { 13, 2, 6 },
+                                    { 0, 11, 7 }, { 0, 15, 8 }, { 3, 12, 8 },  { 5, 15, 4 }, { 9, 14, 1 } };
+    static const int small[][3] = { { 0, 1, 0 }, { 0, 2, 0 }, { 2, 3, 0 }, { 0, 3, 1 }, { 1, 2, 1 } };
+    int ok = 1, symmetric = 1, top = 0;
+
+    printf("Distance classes\n");
+    vt_model_init(0);
+    for (unsigned i = 0; i < sizeof large / sizeof large[0]; i++)
+        ok &= vt_model_distance_class(large[i][0], large[i][1]) == large[i][2];
+    for (int i = 0; i < 16; i++)
+        for (int j = 0; j < 16; j++)
+            if (i != j) {
+                symmetric &= vt_model_distance_class(i, j) == vt_model_distance_class(j, i);
+                if (vt_model_distance_class(i, j) > top)
+                    top = vt_model_distance_class(i, j);
+            }
+    check(ok, "large build: 15 tower pairs on the 4-column grid");
+    check(symmetric && top == 8 && vt_model_distance_class(6, 6) < 0, "large build: symmetric, classes 0 to 8");
+
+    vt_model_init(1);
+    ok = 1;
+    top = 0;
+    for (unsigned i = 0; i < sizeof small / sizeof small[0]; i++)
+        ok &= vt_model_distance_class(small[i][0], small[i][1]) == small[i][2];
+    for (int i = 0; i < 4; i++)
+        for (int j = 0; j < 4; j++)
+            if (i != j && vt_model_distance_class(i, j) > top)
+                top = vt_model_distance_class(i, j);
+    check(ok && top == 1, "small build: 5 tower pairs on the 2-column grid, classes 0 and 1");
+}
+
+/* First pair p of tower t as a first-pair vector */
+static uint64_t fp(int tower, unsigned pair)
+{
+    return (uint64_t)pair << (4 * tower);
+}
+
+static void test_set_class(void)
+{
+    uint32_t limits[9];
+
+    printf("Filter class of tower sets\n");
+    vt_model_init(0);
+    for (int k = 0; k < 9; k++)
+        limits[k] = 0x00000F00u;
+    check(vt_model_filter_class(0, 0, limits) == 0, "empty set: no track");
+    check(vt_model_filter_class(1u << 7, fp(7, 9), limits) == 1, "tower 7 alone: single tower");
+    check(vt_model_filter_class(1u << 0 | 1u << 15, fp(15, 11), limits) == 2,
+          "towers 0 and 15, pairs 0 and 11, default limits: aligned");
+
+    limits[0] = 0x00000303u;
+    check(vt_model_filter_class(0x3, fp(0, 2) | fp(1, 5), limits) == 2, "class 0 limits 3 to 3, dl 3: aligned");
+    limits[0] = 0x00000604u;
+    check(vt_model_filter_class(0x3, fp(0, 2) | fp(1, 5), limits) == 3, "limits 4 to 6, dl 3: crossed");
+    limits[0] = 0x00000200u;
+    check(vt_model_filter_class(0x3, fp(0, 5) | fp(1, 2), limits) == 3, "limits 0 to 2, dl 3 either way: crossed");
+    limits[0] = 0x00000F00u;
+
+    limits[1] = 0x00000203u;
+    check(vt_model_filter_class(1u << 0 | 1u << 5, fp(0, 4) | fp(5, 4), limits) == 3 &&
+              vt_model_filter_class(1u << 0 | 1u << 5, fp(0, 4) | fp(5, 6), limits) == 3 &&
+              vt_model_filter_class(1u << 0 | 1u << 5, fp(0, 4) | fp(5, 7), limits) == 3,
+          "class 1 min 3 > max 2: crossed for dl 0, 2 and 3");
+    check(vt_model_filter_class(1u << 0 | 1u << 4, fp(0, 4) | fp(4, 4), limits) == 2,
+          "towers 0 and 4 are class 0, still aligned");
+    limits[1] = 0x00000F00u;
+
+    limits[0] = 0x00000100u;
+    limits[2] = 0x00000100u;
+    check(vt_model_filter_class(0x7, fp(1, 1) | fp(2, 2), limits) == 3,
+          "towers 0, 1, 2 on pairs 0, 1, 2: class 2 pair with dl 2 crossed");
+    limits[2] = 0x00000202u;
+    check(vt_model_filter_class(0x7, fp(1, 1) | fp(2, 2), limits) == 2, "with class 2 limits 2 to 2: aligned");
+
+    vt_model_init(1);
+    limits[0] = 0x00000F00u;
+    limits[1] = 0x00000203u;
+    check(vt_model_filter_class(0x9, 0, limits) == 3, "small build: towers 0 and 3 in class 1 with min > max");
+    check(vt_model_filter_class(0x3, fp(1, 5), limits) == 2 && vt_model_filter_class(0x5, 0, limits) == 2,
+          "small build: towers 0 and 1, 0 and 2 in class 0, aligned");
+    check(vt_model_filter_class(0x10, 0, limits) == 0, "small build: tower bits past tower 3 ignored");
+}
+
+/* Pairs p to p + 2 of a tower, both planes */
+static void tower_pairs(int tower, int pair, long long first, long long last)
+{
+    for (int p = pair; p < pair + 3; p++)
+        for (int q = 0; q < 2; q++)
+            pulse((tower * pairs_per_tower + p) * 2 + q, first, last);
+}
+
+/* Record of the next accept, popped once its window has closed */
+static int next_record(long long due, svBitVecVal *record)
+{
+    svBitVecVal beat0[2], beat1[2];
+
+    advance(due);
+    vt_model_pop_msg(beat0, beat1);
+    return vt_model_pop_rec(record);
+}
+
+/* Accept ticks from..to - 1 into list */
+static int accepts_in(long long from, long long to, long long *list, int size)
+{
+    int count = 0;
+
+    advance(to);
+    for (long long t = from; t < to; t++)
+        if (accepted[t] && count < size)
+            list[count++] = t;
+    return count;
+}
+
+static void test_span(void)
+{
+    struct change span4[] = { { 0x004, 4u << 16 }, { 0x007, 0x00000100u } };
+    svBitVecVal record[16];
+
+    printf("Tower set over the settle span\n");
+
+    /* tower 5 rising inside the span, on its last tick and after it */
+    for (int late = 3; late <= 5; late++) {
+        char label[96];
+
+        scenario(0);
+        tower_pairs(0, 0, 500, 500);
+        tower_pairs(5, 2, 500 + late, 500 + late);
+        commit(0, span4, 2, 0);
+        check(first_accept(416, 600) == 540, "request on aligned tick 500 accepted on 540");
+        snprintf(label, sizeof label, "C = 4, tower 5 rising on a + %d: class %d", late, late <= 4 ? 3 : 1);
+        check(next_record(1500, record) == 1 && record[14] == 0 && record[15] == (late <= 4 ? 3u : 1u), label);
+    }
+
+    /* first pair of the first triggering tick, not of a later one */
+    scenario(0);
+    tower_pairs(0, 0, 500, 500);
+    tower_pairs(5, 2, 502, 502);
+    tower_pairs(5, 0, 503, 503);
+    commit(0, span4, 2, 0);
+    check(next_record(1500, record) == 1 && record[15] == 3, "tower 5 on pair 2 from a + 2, pair 0 from a + 3: crossed");
+
+    scenario(0);
+    tower_pairs(0, 0, 500, 500);
+    tower_pairs(5, 0, 502, 502);
+    commit(0, span4, 2, 0);
+    check(next_record(1500, record) == 1 && record[15] == 2, "tower 5 on pair 0 from a + 2: aligned");
+
+    /* a removed request opens no window, and the late tower's own set keeps the first tower while it triggers */
+    struct change removal[] = { { 0x004, 4u << 16 }, { 0x007, 0x00000100u }, { 0x010, 0x001FF204u },
+                                { 0x030, 0x8u << 21 } };
+    long long list[8];
+
+    scenario(0);
+    tower_pairs(0, 0, 500, 500);
+    tower_pairs(5, 2, 504, 504);
+    pps_tick = 600;
+    commit(0, removal, 4, 0);
+    check(accepts_in(416, 700, list, 8) == 1 && list[0] == 544,
+          "S = 4: crossed request of 500 removed, tower 5 alone on 504 accepted on 544");
+    check(vt_model_counter(0, 10) == 1 && vt_model_counter(0, 7) == 0, "filtered 1, lost window 0");
+    check(next_record(544 + 960, record) == 1 && record[15] == 1, "its record carries class 1");
+
+    scenario(0);
+    tower_pairs(0, 0, 500, 500);
+    tower_pairs(5, 2, 503, 503);
+    pps_tick = 600;
+    commit(0, removal, 4, 0);
+    check(accepts_in(416, 700, list, 8) == 0 && vt_model_counter(0, 10) == 2,
+          "tower 5 on 503 still meets tower 0: both removed, filtered 2");
+
+    /* empty set from a CAL_LO request, sampled to show its class */
+    struct change cal[] = { { 0x003, 0x00000F05u }, { 0x004, 1 }, { 0x030, 0x1u << 21 } };
+    scenario(0);
+    pulse(576, 500, 500);
+    commit(0, cal, 3, 0);
+    check(first_accept(416, 600) == 540, "CAL_LO request accepted on 540");
+    check(next_record(1500, record) == 1 && record[14] == 0 && record[15] == 4, "class 0 with the sample flag");
+
+    /* small build, limits in word 0x007 */
+    struct change small_limit = { 0x007, 0x00000203u };
+    scenario(1);
+    tower_pulse(0, 500, 500);
+    tower_pulse(3, 500, 500);
+    commit(1, &small_limit, 1, 0);
+    check(next_record(1500, record) == 1 && record[15] == 3, "small build: towers 0 and 3 crossed by min > max");
+    scenario(1);
+    tower_pulse(0, 500, 500);
+    tower_pulse(1, 500, 500);
+    commit(1, &small_limit, 1, 0);
+    check(next_record(1500, record) == 1 && record[15] == 2, "small build: towers 0 and 1 aligned");
+}
+
+/* Single tower 0 requests on the given capture ticks, L = 64, engine 0 gating class 1 with sample value M */
+static void sample_scenario(unsigned m_value, const long long *ticks, int count)
+{
+    struct change gate[] = { { 0x000, 0x000F0040u }, { 0x004, m_value }, { 0x030, 0x2u << 21 } };
+
+    scenario(0);
+    for (int i = 0; i < count; i++)
+        tower_pulse(0, ticks[i], ticks[i]);
+    commit(0, gate, 3, 0);
+}
+
+static void test_sample(void)
+{
+    static const long long nine[] = { 500, 600, 700, 800, 900, 1000, 1100, 1200, 1300 };
+    svBitVecVal record[16];
+    long long list[16];
+    int count, flags_ok = 1;
+
+    printf("Gate and sample count\n");
+
+    sample_scenario(3, nine, 9);
+    pps_tick = 1400;
+    count = accepts_in(416, 1410, list, 16);
+    check(count == 3 && list[0] == 740 && list[1] == 1040 && list[2] == 1340, "M = 3: the third, sixth and ninth hits");
+    check(vt_model_counter(0, 10) == 6 && vt_model_counter(0, 7) == 0, "filtered 6, lost 0 in the strobe of 1403");
+    check(reg(0x060 + 4 * 10) == 6, "SNAP_LAST word 10 reads 6");
+    for (int i = 0; i < 3; i++)
+        flags_ok &= next_record(list[i] + 64, record) == 1 && record[14] == 0 && record[15] == 5;
+    check(flags_ok, "each record: class 1 with the sample flag");
+    pps_tick = 1500;
+    advance(1510);
+    check(reg(0x0A0 + 4 * 10) == 6 && reg(0x060 + 4 * 10) == 0, "next strobe: SNAP_PREV word 10 is 6, SNAP_LAST 0");
+
+    sample_scenario(0, nine, 3);
+    check(accepts_in(416, 800, list, 16) == 0, "M = 0: every hit removed");
+    sample_scenario(1, nine, 3);
+    count = accepts_in(416, 800, list, 16);
+    flags_ok = count == 3;
+    for (int i = 0; i < count; i++)
+        flags_ok &= next_record(list[i] + 64, record) == 1 && record[15] == 5;
+    check(flags_ok && list[0] == 540 && list[2] == 740, "M = 1: every hit sampled");
+
+    /* a class 2 request is no hit and leaves the count alone */
+    struct change gate3[] = { { 0x000, 0x000F0040u }, { 0x004, 3 }, { 0x030, 0x2u << 21 } };
+    scenario(0);
+    tower_pulse(0, 500, 500);
+    tower_pulse(0, 600, 600);
+    tower_pulse(5, 600, 600);
+    tower_pulse(0, 700, 700);
+    tower_pulse(0, 800, 800);
+    commit(0, gate3, 3, 0);
+    count = accepts_in(416, 900, list, 16);
+    check(count == 2 && list[0] == 640 && list[1] == 840, "M = 3 with a two-tower request: it passes, third hit on 800");
+    check(next_record(640 + 64, record) == 1 && record[15] == 2 && next_record(840 + 64, record) == 1 &&
+              record[15] == 5,
+          "records: class 2 without the flag, class 1 with it");
+
+    /* the count restarts at a switch */
+    scenario(0);
+    tower_pulse(0, 500, 500);
+    tower_pulse(0, 600, 600);
+    for (int i = 0; i < 3; i++)
+        tower_pulse(0, 1500 + 100 * i, 1500 + 100 * i);
+    commit(0, gate3, 3, 0);
+    check(commit_from(1000, 0, gate3, 3, 0) == 1415 && (reg(0x020) >> 16) == 2, "second commit on decision tick 1415");
+    count = accepts_in(416, 1800, list, 16);
+    check(count == 1 && list[0] == 1740, "two hits before it, then the third after it is sampled");
+
+    /* a sampled hit may still be lost, and a removed one in a window is only filtered */
+    struct change gate2[] = { { 0x000, 0x000F0040u }, { 0x001, 110 }, { 0x004, 2 }, { 0x030, 0x2u << 21 } };
+    scenario(0);
+    tower_pulse(0, 500, 500);
+    tower_pulse(5, 500, 500);
+    tower_pulse(0, 520, 520);
+    tower_pulse(0, 540, 540);
+    tower_pulse(0, 600, 600);
+    tower_pulse(0, 700, 700);
+    pps_tick = 760;
+    commit(0, gate2, 4, 0);
+    count = accepts_in(416, 770, list, 16);
+    check(count == 2 && list[0] == 540 && list[1] == 740, "M = 2: hits on 520 and 600 removed, 540 lost, 700 accepted");
+    check(vt_model_counter(0, 7) == 1 && vt_model_counter(0, 10) == 2, "lost window 1, filtered 2");
+    check(next_record(540 + 64, record) == 1 && ((record[4] >> 27) & 1) && (record[5] >> 16) == 2 &&
+              !((record[4] >> 26) & 1),
+          "removed and lost hits in the window are both pile-up requests");
+    check(next_record(740 + 64, record) == 1 && ((record[4] >> 26) & 1) && record[15] == 5,
+          "P = 110: pre flag from the removed request on 600");
+}
+
 static void test_speed(void)
 {
     clock_t start;
@@ -717,6 +1066,11 @@ int main(void)
     test_monitor();
     test_interrupts();
     test_restart();
+    test_filter_image();
+    test_distance();
+    test_set_class();
+    test_span();
+    test_sample();
     test_speed();
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;

@@ -12,6 +12,7 @@ enum {
     MAX_TOWERS = 16,
     EXT_LINES = 8,
     MAX_LINES = 584,
+    MAX_DISTANCE_CLASSES = 9,
     IMAGE_SIZE = (int)VT_IMG_WORDS,
     ENGINES = VT_NUM_ENGINES
 };
@@ -57,7 +58,7 @@ enum { HOLE, PLAIN, ECC };
 
 enum { CLASS_LIVE, CLASS_WINDOW, CLASS_BUSY, CLASS_FIFO, CLASS_CONFIG };
 enum { COUNT_LIVE, COUNT_DEAD_WINDOW, COUNT_DEAD_BUSY, COUNT_DEAD_FIFO, COUNT_DEAD_CONFIG,
-       COUNT_LOST_WINDOW, COUNT_LOST_BUSY, COUNT_LOST_FIFO, COUNTERS };
+       COUNT_LOST_WINDOW, COUNT_LOST_BUSY, COUNT_LOST_FIFO, COUNT_FILTERED, COUNTERS };
 
 enum { WALK_NONE, WALK_ARM, WALK_ROLLBACK, WALK_FALLBACK };
 enum { SWITCH_NONE, SWITCH_COMMIT, SWITCH_ROLLBACK, SWITCH_FALLBACK };
@@ -85,12 +86,14 @@ enum { EVENT_LAND = 1, EVENT_SCRUB_FIX, EVENT_ACTIVE_FLAG, EVENT_LASTGOOD_LOST, 
 #endif
 #define MON_WINDOW_BYTES 0x2000u
 #define LOCAL_WORDS (VT_REG_MON_THRESHOLD / 4u + 4u)
-#define REG_SNAP_WORDS 10u
+#define REG_SNAP_WORDS VT_NUM_SNAP_WORDS
 #define WINDOW_BYTES (IMAGE_SIZE * 4u)
 
 struct build {
     int towers, pairs, tracker_lines, tiles, lines;
     int mask_words, delay_words, map_words_per_tower;
+    int grid_columns, distance_classes;
+    uint8_t distance[MAX_TOWERS][MAX_TOWERS];
     int image_words, ecc_words;
     uint32_t build_register;
 };
@@ -98,10 +101,12 @@ struct build {
 /* Active image decoded for the datapath */
 struct config {
     unsigned window, busy_enable, pre_window, cno_threshold, request_mask, spare_enable;
+    unsigned sample_value, settle;
+    uint8_t limit_min[MAX_DISTANCE_CLASSES], limit_max[MAX_DISTANCE_CLASSES];
     unsigned stretch[4], filter[4], stale[4];
     uint16_t layer_mask[MAX_TOWERS];
     uint8_t or_mode[MAX_TOWERS], run[MAX_TOWERS];
-    unsigned prescale[ENGINES], mode[ENGINES];
+    unsigned prescale[ENGINES], mode[ENGINES], filter_mask[ENGINES];
     uint16_t inhibit;
     uint8_t masked[MAX_LINES], delay[MAX_LINES];
     uint16_t table[256];
@@ -189,6 +194,7 @@ static struct model {
     uint8_t pileup[PILEUP_DEPTH];
     long long last_formed;
     unsigned prescale_count[ENGINES];
+    uint16_t sample_count;
     uint8_t busy[8];
     unsigned long long accepts, msg_handshakes, rec_handshakes;
     unsigned long long msg_handshakes_prev, msg_handshakes_prev2;
@@ -202,7 +208,7 @@ static struct model {
 
     /* dead-time counters */
     uint32_t counter[COUNTERS];
-    int class_prev, lost_prev;
+    int class_prev, lost_prev, filtered_prev;
 
     /* time */
     uint8_t pps_prev;
@@ -377,6 +383,9 @@ static void layout_init(void)
     layout_plain(VT_IMG_PU_CTRL, VT_PU_PRE_WINDOW_MASK, VT_DEFAULT_PU_CTRL);
     layout_plain(VT_IMG_ACD_CTRL, VT_ACD_CNO_MIN_MASK, VT_DEFAULT_ACD_CTRL);
     layout_plain(VT_IMG_MENU_CTRL, VT_MENU_REQUEST_MASK_MASK | VT_MENU_SPARE_ENABLE_MASK, VT_DEFAULT_MENU_CTRL);
+    layout_plain(VT_IMG_L2_CTRL, VT_L2_SAMPLE_MASK | VT_L2_SETTLE_MASK, VT_DEFAULT_L2_CTRL);
+    for (int k = 0; k < b->distance_classes; k++)
+        layout_plain(VT_IMG_L2_LIMIT_BASE + k, VT_L2_MIN_DIFF_MASK | VT_L2_MAX_DIFF_MASK, VT_DEFAULT_L2_LIMIT);
 
     /* lay out class words, stretch bits 8:7 are stored but unused outside the tracker */
     for (unsigned k = 0; k < VT_NUM_IN_CLASSES; k++)
@@ -387,7 +396,8 @@ static void layout_init(void)
         layout_plain(VT_IMG_TRK_BASE + t, VT_TRK_LAYER_MASK_MASK | VT_TRK_OR_MODE | VT_TRK_RUN_LEN_MASK,
                      VT_DEFAULT_TRK_CTRL);
     for (int e = 0; e < ENGINES; e++)
-        layout_plain(VT_IMG_ENGINE_BASE + e, VT_ENGINE_PRESCALE_MASK | VT_ENGINE_MODE_MASK | VT_ENGINE_INHIBIT,
+        layout_plain(VT_IMG_ENGINE_BASE + e,
+                     VT_ENGINE_PRESCALE_MASK | VT_ENGINE_MODE_MASK | VT_ENGINE_INHIBIT | VT_ENGINE_FILTER_MASK_MASK,
                      VT_DEFAULT_ENGINE_CTRL);
 
     /* lay out masks and delays, the last word may be partial */
@@ -492,6 +502,15 @@ static void config_decode(void)
     c->request_mask = (w & VT_MENU_REQUEST_MASK_MASK) >> VT_MENU_REQUEST_MASK_SHIFT;
     c->spare_enable = (w & VT_MENU_SPARE_ENABLE_MASK) >> VT_MENU_SPARE_ENABLE_SHIFT;
 
+    w = image_read(ACTIVE, VT_IMG_L2_CTRL, &status);
+    c->sample_value = (w & VT_L2_SAMPLE_MASK) >> VT_L2_SAMPLE_SHIFT;
+    c->settle = (w & VT_L2_SETTLE_MASK) >> VT_L2_SETTLE_SHIFT;
+    for (int k = 0; k < b->distance_classes; k++) {
+        w = image_read(ACTIVE, VT_IMG_L2_LIMIT_BASE + k, &status);
+        c->limit_min[k] = (uint8_t)((w & VT_L2_MIN_DIFF_MASK) >> VT_L2_MIN_DIFF_SHIFT);
+        c->limit_max[k] = (uint8_t)((w & VT_L2_MAX_DIFF_MASK) >> VT_L2_MAX_DIFF_SHIFT);
+    }
+
     for (unsigned k = 0; k < VT_NUM_IN_CLASSES; k++) {
         w = image_read(ACTIVE, (int)(VT_IMG_IN_CLASS_BASE + k), &status);
         c->stretch[k] = ((w & VT_IN_STRETCH_MASK) >> VT_IN_STRETCH_SHIFT) & (k == VT_CLASS_TRK ? 0x1FFu : 0x7Fu);
@@ -513,6 +532,7 @@ static void config_decode(void)
         w = image_read(ACTIVE, VT_IMG_ENGINE_BASE + e, &status);
         c->prescale[e] = (w & VT_ENGINE_PRESCALE_MASK) >> VT_ENGINE_PRESCALE_SHIFT;
         c->mode[e] = (w & VT_ENGINE_MODE_MASK) >> VT_ENGINE_MODE_SHIFT;
+        c->filter_mask[e] = (w & VT_ENGINE_FILTER_MASK_MASK) >> VT_ENGINE_FILTER_MASK_SHIFT;
         if (w & VT_ENGINE_INHIBIT)
             c->inhibit |= (uint16_t)(1u << e);
     }
@@ -1507,6 +1527,7 @@ static void switch_apply(long long t)
     m.active_flag = 0;
     m.epoch = (m.epoch + 1) & 0xFFFF;
     memset(m.prescale_count, 0, sizeof m.prescale_count);
+    m.sample_count = 0;
     config_decode();
 
     /* Read every sample up to D - 1 of a re-delayed channel as high. The stored
@@ -2095,6 +2116,77 @@ static void request_form(long long t)
     }
 }
 
+/* Track-direction filter */
+
+/* Class of a tower set from the first pair of each tower and the limits of every distance class */
+static int set_class(unsigned towers, const uint8_t *first, const uint8_t *minimum, const uint8_t *maximum)
+{
+    const struct build *b = &m.b;
+    int count = __builtin_popcount(towers);
+
+    if (count == 0)
+        return VT_FILTER_NO_TRACK;
+    if (count == 1)
+        return VT_FILTER_SINGLE;
+    for (int i = 0; i < b->towers; i++)
+        for (int j = i + 1; j < b->towers; j++) {
+            int k, dl;
+
+            if (!((towers >> i) & 1) || !((towers >> j) & 1))
+                continue;
+            k = b->distance[i][j];
+            dl = abs(first[i] - first[j]);
+            if (dl < minimum[k] || dl > maximum[k])
+                return VT_FILTER_CROSSED;
+        }
+    return VT_FILTER_ALIGNED;
+}
+
+/*
+ * Gather the towers that trigger on aligned ticks a to a + C, each with
+ * the first pair of the first of those ticks on which it triggers. The
+ * accept stage asks on a + 40, when a + 15 is long computed, and no
+ * switch can fall between the request tick and then.
+ */
+static int filter_class(long long a)
+{
+    const struct config *c = &m.cfg;
+    uint8_t first[MAX_TOWERS];
+    unsigned towers = 0;
+
+    for (long long k = a; k <= a + (long long)c->settle; k++) {
+        const struct aligned *al = &m.aligned[k & (ALIGNED_DEPTH - 1)];
+        unsigned fresh = al->towers & ~towers;
+
+        for (int t = 0; t < m.b.towers; t++)
+            if ((fresh >> t) & 1)
+                first[t] = (uint8_t)((al->first_pairs >> (4 * t)) & 0xF);
+        towers |= fresh;
+    }
+    return set_class(towers, first, c->limit_min, c->limit_max);
+}
+
+/*
+ * Gate a request that its prescaler passed, in request order. Returns 1
+ * when the filter removes it, and sets *sampled when it samples it.
+ */
+static int filter_gate(const struct request *r, int filter, int *sampled)
+{
+    const struct config *c = &m.cfg;
+
+    *sampled = 0;
+    if (!((c->filter_mask[r->engine] >> filter) & 1))
+        return 0;
+    if (c->sample_value != 0 && m.sample_count == (uint16_t)(c->sample_value - 1)) {
+        m.sample_count = 0;
+        *sampled = 1;
+        return 0;
+    }
+    if (c->sample_value != 0)
+        m.sample_count++;
+    return 1;
+}
+
 /* Accept stage, pile-up and events */
 
 static struct record *record_current(void)
@@ -2102,7 +2194,7 @@ static struct record *record_current(void)
     return &m.rec[m.window_record];
 }
 
-static void event_accept(long long t, const struct request *r)
+static void event_accept(long long t, const struct request *r, int filter, int sampled)
 {
     const struct aligned *al = &m.aligned[(t - ACCEPT_LAG) & (ALIGNED_DEPTH - 1)];
     const struct config *c = &m.cfg;
@@ -2137,6 +2229,7 @@ static void event_accept(long long t, const struct request *r)
     rec->beat[3] = al->first_pairs;
     rec->beat[4] = al->prompt[0];
     rec->beat[5] = al->prompt[1] & 0xFFFFFFFFu;
+    rec->beat[7] = (uint64_t)(filter & 3) << 32 | (uint64_t)(sampled & 1) << 34;
     rec->due = t + c->window;
 
     m.mon_live[m.b.lines + ENGINES + r->engine] = saturate_add32(m.mon_live[m.b.lines + ENGINES + r->engine]);
@@ -2191,15 +2284,21 @@ static int accept_stage(long long t)
 
     m.class_prev = tick_class;
     m.lost_prev = -1;
+    m.filtered_prev = 0;
     m.accept_now = 0;
 
     if (window_open_at(t))
         window_collect(t);
 
     if (r && r->pass) {
-        if (tick_class == CLASS_LIVE) {
-            trace("accept, word 0x%02x engine %d", r->word, r->engine);
-            event_accept(t, r);
+        int filter = filter_class(t - ACCEPT_LAG), sampled;
+
+        if (filter_gate(r, filter, &sampled)) {
+            trace("request of class %d removed by the filter", filter);
+            m.filtered_prev = 1;
+        } else if (tick_class == CLASS_LIVE) {
+            trace("accept, word 0x%02x engine %d class %d%s", r->word, r->engine, filter, sampled ? " sampled" : "");
+            event_accept(t, r, filter, sampled);
             m.accept_now = 1;
         } else if (tick_class == CLASS_WINDOW)
             m.lost_prev = COUNT_LOST_WINDOW;
@@ -2241,6 +2340,8 @@ static void edge_update(long long t)
         m.counter[index] = saturate_add32(m.counter[index]);
         if (m.lost_prev >= 0)
             m.counter[m.lost_prev] = saturate_add32(m.counter[m.lost_prev]);
+        if (m.filtered_prev)
+            m.counter[COUNT_FILTERED] = saturate_add32(m.counter[COUNT_FILTERED]);
         if (m.strobe_prev != STROBE_NONE)
             strobe_capture(previous);
     }
@@ -2703,6 +2804,26 @@ unsigned long long vt_model_tick(void) { return (unsigned long long)m.tick; }
 int vt_model_epoch(void) { return (int)m.epoch; }
 int vt_model_window_open(void) { return window_open_at(m.tick); }
 
+int vt_model_distance_class(int tower_a, int tower_b)
+{
+    if (tower_a < 0 || tower_b < 0 || tower_a >= m.b.towers || tower_b >= m.b.towers || tower_a == tower_b)
+        return -1;
+    return m.b.distance[tower_a][tower_b];
+}
+
+int vt_model_filter_class(unsigned towers, uint64_t first_pairs, const uint32_t *limits)
+{
+    uint8_t first[MAX_TOWERS], minimum[MAX_DISTANCE_CLASSES], maximum[MAX_DISTANCE_CLASSES];
+
+    for (int t = 0; t < m.b.towers; t++)
+        first[t] = (uint8_t)((first_pairs >> (4 * t)) & 0xF);
+    for (int k = 0; k < m.b.distance_classes; k++) {
+        minimum[k] = (uint8_t)((limits[k] & VT_L2_MIN_DIFF_MASK) >> VT_L2_MIN_DIFF_SHIFT);
+        maximum[k] = (uint8_t)((limits[k] & VT_L2_MAX_DIFF_MASK) >> VT_L2_MAX_DIFF_SHIFT);
+    }
+    return set_class(towers & ((1u << m.b.towers) - 1), first, minimum, maximum);
+}
+
 unsigned vt_model_counter(int set, int index)
 {
     if (set < 0 || set > 1 || index < 0 || index >= (int)REG_SNAP_WORDS)
@@ -2769,6 +2890,22 @@ void vt_model_init(int small_build)
     b->mask_words = ceil_div(b->lines, 32);
     b->delay_words = ceil_div(b->lines, 8);
     b->map_words_per_tower = ceil_div(b->tiles, 32);
+
+    /* grade every tower pair on the grid */
+    b->grid_columns = m.small ? 2 : 4;
+    b->distance_classes = 0;
+    for (int i = 0; i < b->towers; i++)
+        for (int j = 0; j < b->towers; j++) {
+            int dc = abs(i % b->grid_columns - j % b->grid_columns);
+            int dr = abs(i / b->grid_columns - j / b->grid_columns);
+            int far = dc > dr ? dc : dr, near = dc > dr ? dr : dc;
+
+            if (i == j)
+                continue;
+            b->distance[i][j] = (uint8_t)(far * (far + 1) / 2 - 1 + near);
+            if (b->distance[i][j] >= b->distance_classes)
+                b->distance_classes = b->distance[i][j] + 1;
+        }
     b->build_register = (uint32_t)b->towers << VT_BUILD_TOWERS_SHIFT | (uint32_t)b->pairs << VT_BUILD_PAIRS_SHIFT |
                         (uint32_t)b->tiles << VT_BUILD_TILES_SHIFT | (uint32_t)EXT_LINES << VT_BUILD_EXT_SHIFT;
     vt_model_reset();

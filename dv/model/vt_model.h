@@ -58,6 +58,8 @@ int vt_model_image_words(void);
 int vt_model_ecc_words(void);
 uint32_t vt_model_image_word(int image, int address);
 uint32_t vt_model_image_check(int image, int address);
+int vt_model_distance_class(int tower_a, int tower_b);
+int vt_model_filter_class(unsigned towers, uint64_t first_pairs, const uint32_t *limits);
 
 #ifdef __cplusplus
 }

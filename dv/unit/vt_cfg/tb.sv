@@ -22,7 +22,7 @@ module tb;
   endfunction
 `endif
 
-  localparam int unsigned NumUnits = 6;
+  localparam int unsigned NumUnits = 7;
   localparam int unsigned ChannelWidth = $clog2(NumLines);
   localparam int unsigned MonAnswerTicks = 5;
   localparam int unsigned WatchdogTicks = 400_000;
@@ -118,6 +118,7 @@ module tb;
         ))
       return 3;
     if (img_in_range(addr, ImgTrkBase, NumTowers)) return 1;
+    if (addr == ImgL2Ctrl || img_in_range(addr, ImgL2LimitBase, NumDistClasses)) return 6;
     if (img_is_defined(addr)) return 0;
     return -1;
   endfunction
@@ -130,9 +131,11 @@ module tb;
     if (addr == ImgPuCtrl) return 32'h0000_03FF;
     if (addr == ImgAcdCtrl) return 32'h0000_007F;
     if (addr == ImgMenuCtrl) return 32'h0000_0FFF;
+    if (addr == ImgL2Ctrl) return 32'h000F_FFFF;
+    if (img_in_range(addr, ImgL2LimitBase, NumDistClasses)) return 32'h0000_0F0F;
     if (img_in_range(addr, ImgInClassBase, NumInClasses)) return 32'h001F_F7FF;
     if (img_in_range(addr, ImgTrkBase, NumTowers)) return 32'h000F_0000 | ((32'd1 << NumPairs) - 1);
-    if (img_in_range(addr, ImgEngineBase, NumEngines)) return 32'h001F_FFFF;
+    if (img_in_range(addr, ImgEngineBase, NumEngines)) return 32'h01FF_FFFF;
     if (img_in_range(addr, ImgMaskBase, NumMaskWords)) begin
       lines = NumLines - 32 * (addr - ImgMaskBase);
       return lines >= 32 ? '1 : (32'd1 << lines) - 1;
@@ -146,6 +149,8 @@ module tb;
     if (addr == ImgPuCtrl) return DefaultPuCtrl;
     if (addr == ImgAcdCtrl) return DefaultAcdCtrl;
     if (addr == ImgMenuCtrl) return DefaultMenuCtrl;
+    if (addr == ImgL2Ctrl) return DefaultL2Ctrl;
+    if (img_in_range(addr, ImgL2LimitBase, NumDistClasses)) return DefaultL2Limit;
     if (img_in_range(addr, ImgInClassBase, NumInClasses)) return DefaultInClass;
     if (img_in_range(addr, ImgTrkBase, NumTowers)) return DefaultTrkCtrl;
     if (img_in_range(addr, ImgEngineBase, NumEngines)) return DefaultEngineCtrl;
@@ -327,13 +332,48 @@ module tb;
   epoch_t epoch;
   snapshot_t snap_last, snap_prev;
 
+  // Give every snapshot word its own value, so that a misplaced word shows
   always_comb begin
-    snap_last = '0;
-    snap_prev = '0;
     snap_last.strobe_time = 64'h1111_2222_3333_4444;
-    snap_last.lost_fifo = 32'hA5A5_0001;
-    snap_prev.live = 32'h0BAD_F00D;
+    snap_last.live        = 32'h5100_0002;
+    snap_last.dead_window = 32'h5100_0003;
+    snap_last.dead_busy   = 32'h5100_0004;
+    snap_last.dead_fifo   = 32'h5100_0005;
+    snap_last.dead_config = 32'h5100_0006;
+    snap_last.lost_window = 32'h5100_0007;
+    snap_last.lost_busy   = 32'h5100_0008;
+    snap_last.lost_fifo   = 32'hA5A5_0001;
+    snap_last.filtered    = 32'h5100_000A;
+    snap_prev.strobe_time = 64'h2222_0001_2222_0000;
+    snap_prev.live        = 32'h0BAD_F00D;
+    snap_prev.dead_window = 32'h5200_0003;
+    snap_prev.dead_busy   = 32'h5200_0004;
+    snap_prev.dead_fifo   = 32'h5200_0005;
+    snap_prev.dead_config = 32'h5200_0006;
+    snap_prev.lost_window = 32'h5200_0007;
+    snap_prev.lost_busy   = 32'h5200_0008;
+    snap_prev.lost_fifo   = 32'h5200_0009;
+    snap_prev.filtered    = 32'h5200_000A;
   end
+
+  // Word of a snapshot set in register order
+  function automatic logic [31:0] snap_word(snapshot_t snap, int unsigned index);
+    logic [31:0] words[NumSnapWords];
+    words = '{
+        snap.strobe_time[31:0],
+        snap.strobe_time[63:32],
+        snap.live,
+        snap.dead_window,
+        snap.dead_busy,
+        snap.dead_fifo,
+        snap.dead_config,
+        snap.lost_window,
+        snap.lost_busy,
+        snap.lost_fifo,
+        snap.filtered
+    };
+    return words[index];
+  endfunction
 
   vt_regs u_regs (
       .clk_i(clk),
@@ -400,6 +440,7 @@ module tb;
       .menu_rdata_i(answer_2[3]),
       .ro_rdata_i(answer_2[4]),
       .pu_rdata_i(answer_2[5]),
+      .l2_rdata_i(answer_2[6]),
       .menu_busy_i(menu_busy),
       .ro_window_i(ro_window),
       .map_derr_i(map_derr),
@@ -579,6 +620,17 @@ module tb;
     return ~crc;
   endfunction
 
+  // Image size of each build
+`ifdef VT_BUILD_SMALL
+  localparam int unsigned SpecImageWords = 185;
+  localparam int unsigned SpecEccWords = 132;
+  localparam int unsigned SpecDistClasses = 2;
+`else
+  localparam int unsigned SpecImageWords = 318;
+  localparam int unsigned SpecEccWords = 176;
+  localparam int unsigned SpecDistClasses = 9;
+`endif
+
   int unsigned num_defined;
   int unsigned seed_value = 1;
 
@@ -646,6 +698,11 @@ module tb;
   initial begin
     for (int a = 0; a < ImgWords; a++) num_defined += int'(img_is_defined(img_addr_t'(a)));
     $display("configuration testbench, %0d defined words, %0d ECC words", num_defined, NumEccWords);
+    check(num_defined == SpecImageWords && NumEccWords == SpecEccWords, $sformatf(
+          "image of %0d words with %0d ECC words, expected %0d and %0d", num_defined, NumEccWords,
+          SpecImageWords, SpecEccWords));
+    check(NumDistClasses == SpecDistClasses, $sformatf(
+          "%0d class limit words, expected %0d", NumDistClasses, SpecDistClasses));
     do_reset();
     run_cases();
     if (errors != 0) $fatal(1, "%0d checks failed", errors);

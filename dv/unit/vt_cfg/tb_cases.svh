@@ -29,6 +29,9 @@ task automatic case_reset_values();
   expect_reg("VT_REG_ID", '1, hdr("VT_ID_VALUE"));
   expect_reg("VT_REG_BUILD", '1, hdr("VT_BUILD_VALUE"));
   expect_reg("VT_REG_VERSION", '1, hdr("VT_VERSION_VALUE"));
+  expect_reg("VT_REG_VERSION", '1, 32'h0000_0101);
+  check(hdr("VT_NUM_DEFINED_WORDS") == SpecImageWords, $sformatf(
+        "header image size %0d words", hdr("VT_NUM_DEFINED_WORDS")));
   expect_reg("VT_REG_CFG_STATUS", '1, hdr("VT_CFG_STATUS_RESET"));
   expect_reg("VT_REG_CFG_BOUND", '1, hdr("VT_CFG_BOUND_RESET"));
   expect_reg("VT_REG_SCRUB_CTRL", '1, hdr("VT_SCRUB_CTRL_RESET"));
@@ -52,6 +55,16 @@ task automatic case_reset_values();
   check(data == 32'hA5A5_0001, "SNAP_LAST lost fifo");
   rd(16'(hdr("VT_REG_SNAP_PREV") + 8), data);
   check(data == 32'h0BAD_F00D, "SNAP_PREV live");
+  check(hdr("VT_NUM_SNAP_WORDS") == 11 && hdr("VT_SNAP_FILTERED") == 4 * 10,
+        "header snapshot set of eleven words");
+  for (int w = 0; w < NumSnapWords; w++) begin
+    rd(16'(hdr("VT_REG_SNAP_LAST") + 4 * w), data);
+    check(data == snap_word(snap_last, w), $sformatf(
+          "SNAP_LAST word %0d reads 0x%08h, expected 0x%08h", w, data, snap_word(snap_last, w)));
+    rd(16'(hdr("VT_REG_SNAP_PREV") + 4 * w), data);
+    check(data == snap_word(snap_prev, w), $sformatf(
+          "SNAP_PREV word %0d reads 0x%08h, expected 0x%08h", w, data, snap_word(snap_prev, w)));
+  end
   rd(16'(hdr("VT_REG_TIME_LO")), data);
   read_tick = setup_tick;
   check(data == 32'(read_tick), "TIME_LO holds the tick of the setup phase");
@@ -72,7 +85,8 @@ task automatic case_apb_errors();
   expect_reg("VT_REG_CFG_CRC", '1, 0);
   rd(16'h000C, data, 1);
   rd(16'h00FC, data, 1);
-  rd(16'h0088, data, 1);
+  rd(16'h008C, data, 1);
+  rd(16'h00CC, data, 1);
   rd(16'h0108, data, 1);
   rd(16'h0FFC, data, 1);
   rd(16'h2800, data, 1);
@@ -85,10 +99,13 @@ task automatic case_apb_errors();
   wr(16'(hdr("VT_IMG_LASTGOOD") + 4 * ImgTableBase), 32'h1, 1);
   check(image[ImgActive][ImgRoCtrl] == code_t'(DefaultRoCtrl), "active written through the window");
   check(image[ImgLastGood][ImgTableBase] == tb_encode(DefaultTableWord), "last-good written");
-  wr(staging_addr(9'h004), 32'h1, 1);
+  wr(staging_addr(9'h005), 32'h1, 1);
+  wr(staging_addr(ImgL2LimitBase + 9'(NumDistClasses)), 32'h1, 1);
   wr(staging_addr(9'h1FF), 32'h1, 1);
-  rd(staging_addr(9'h004), data);
+  rd(staging_addr(9'h005), data);
   check(data == 0, "hole reads as zero");
+  rd(staging_addr(ImgL2LimitBase + 9'(NumDistClasses)), data);
+  check(data == 0, "hole after the class limits reads as zero");
   apb(1, staging_addr(ImgPuCtrl), 32'h155, data, err, 4'h3);
   check(err, "partial strobe on staging accepted");
   check(image[ImgStaging][ImgPuCtrl] == code_t'(DefaultPuCtrl), "partial strobe wrote staging");
@@ -117,6 +134,105 @@ task automatic case_image_access();
   $display("  image read: %0d wait states, staging write: %0d wait states", read_waits,
            write_waits);
   check(read_waits == 4 && write_waits == 1, "image access wait states");
+endtask
+
+// Every class limit written, every word of every unit read back through the windows
+logic [31:0] readback_expect[3][ImgWords];
+
+function automatic code_t readback_code(img_addr_t addr, logic [31:0] data);
+  return img_is_ecc(addr) ? tb_encode(data) : code_t'(data);
+endfunction
+
+task automatic read_window(img_sel_e img, bit with_holes, string what);
+  logic [31:0] data;
+  int unsigned words = 0;
+  int unsigned differ = 0;
+  string window;
+  window = img == ImgStaging ? "VT_IMG_STAGING" : img == ImgActive ? "VT_IMG_ACTIVE" :
+      "VT_IMG_LASTGOOD";
+  for (int a = 0; a < ImgWords; a++) begin
+    img_addr_t addr = img_addr_t'(a);
+    if (!with_holes && !img_is_defined(addr)) continue;
+    rd(16'(hdr(window) + 4 * a), data);
+    words++;
+    if (data != readback_expect[img][a]) begin
+      differ++;
+      if (differ <= 4) begin
+        check(0, $sformatf("%s: %s word 0x%03h of unit %0d reads 0x%08h, expected 0x%08h", what,
+                           img.name(), a, owner(addr), data, readback_expect[img][a]));
+      end
+    end
+    if (img_is_defined(addr) && image[img][a] != readback_code(addr, readback_expect[img][a])) begin
+      differ++;
+      if (differ <= 4) begin
+        check(0, $sformatf("%s: %s word 0x%03h of unit %0d holds 0x%010h, expected 0x%010h",
+                           what, img.name(), a, owner(addr), image[img][a],
+                           readback_code(addr, readback_expect[img][a])));
+      end
+    end
+  end
+  check(differ <= 4, $sformatf("%s: %0d words of %s differ", what, differ, img.name()));
+  $display("  %s: %0d words of %s read", what, words, img.name());
+endtask
+
+task automatic case_class_limits_readback();
+  img_addr_t addr;
+  logic [31:0] value;
+  longint switch_count;
+  $display("[%0d] class limits written, every image word read back", tick);
+  do_reset();
+  idle(2);
+  check(hdr("VT_IMG_L2_CTRL") == 32'h004 && hdr("VT_IMG_L2_LIMIT_BASE") == 32'h006 &&
+        hdr("VT_L2_LIMIT_WORD(1u)") == 32'h007 && hdr("VT_NUM_DIST_CLASSES") == SpecDistClasses,
+        "header filter and class limit words");
+
+  // Read the default image in all three windows, holes included
+  for (int i = 0; i < 3; i++) begin
+    for (int a = 0; a < ImgWords; a++) begin
+      readback_expect[i][a] = field_mask(img_addr_t'(a)) & default_word(img_addr_t'(a));
+    end
+  end
+  for (int i = 0; i < 3; i++) read_window(img_sel_e'(i), 1, "default image");
+
+  // Write every staging word, the class limits with their own minimum and maximum
+  for (int a = 0; a < ImgWords; a++) begin
+    addr = img_addr_t'(a);
+    if (!img_is_defined(addr)) continue;
+    if (img_in_range(addr, ImgL2LimitBase, NumDistClasses)) begin
+      value = 32'hFFFF_F0F0 | (32'(15 - (a - ImgL2LimitBase)) << 8) | 32'(a - ImgL2LimitBase);
+    end else if (addr == ImgL2Ctrl || addr == ImgEngineBase) begin
+      value = 32'hFFFF_FFFF;
+    end else begin
+      value = random_word();
+    end
+    wr(staging_addr(addr), value);
+    readback_expect[ImgStaging][a] = value & field_mask(addr);
+  end
+  for (int k = 0; k < NumDistClasses; k++) begin
+    check(readback_expect[ImgStaging][ImgL2LimitBase+k] == 32'((15 - k) << 8 | k), $sformatf(
+          "class limit %0d stored as 0x%08h", k, readback_expect[ImgStaging][ImgL2LimitBase+k]));
+  end
+  read_window(ImgStaging, 1, "written staging");
+
+  // Commit and read the copies
+  switch_count = switches;
+  arm_and_wait();
+  commit_key();
+  idle(2);
+  check(switches == switch_count + 1, "commit applied");
+  for (int a = 0; a < ImgWords; a++) begin
+    readback_expect[ImgLastGood][a] = readback_expect[ImgActive][a];
+    readback_expect[ImgActive][a]   = readback_expect[ImgStaging][a];
+  end
+  for (int i = 0; i < 3; i++) read_window(img_sel_e'(i), 0, "after the commit");
+
+  // Roll back and read the restored active image
+  command(hdr("VT_CMD_ROLLBACK"));
+  settle();
+  wait_status(32'h44, 32'h00, 1000, "rollback applied");
+  check(switches == switch_count + 2 && error_code() == 0, "rollback applied");
+  for (int a = 0; a < ImgWords; a++) readback_expect[ImgActive][a] = readback_expect[ImgLastGood][a];
+  for (int i = 0; i < 3; i++) read_window(img_sel_e'(i), 0, "after the rollback");
 endtask
 
 // Interrupt of an arm result, called on the tick on which the status first shows the result
@@ -913,4 +1029,5 @@ task automatic run_cases();
   case_proposal_locked();
   case_proposal_arm_race();
   case_proposal_apb_race();
+  case_class_limits_readback();
 endtask

@@ -57,7 +57,6 @@ module vt_menu_engine
   `VT_ASSERT_INIT(IndexFitsCond, WordIndexWidth + 1 == CondWidth)
   `VT_ASSERT_INIT(DelayFits, DecisionTick < SlotTick)
   `VT_ASSERT_INIT(FilterInsideDelay, DecisionTick <= FilterClassTick && FilterStage < DelayStages)
-  `VT_ASSERT_INIT(MaskCoversClasses, FilterMaskWidth == 2 ** $bits(filter_class_e))
 
   flags_t form_flags;
 
@@ -294,46 +293,16 @@ module vt_menu_engine
   // Judge the passing request against its filter class
   // The class of a request formed on tick T arrives on tick T + FilterClassTick, while the
   // decision sits in stage FilterStage.
-  menu_slot_t filter_slot;
-  filter_mask_t filter_mask;
-  logic filter_hit;
-  logic sample_enabled;
-  logic sample_due;
-  logic sampled;
-  sample_t sample_count_q;
-  sample_t sample_count_next;
-
-  assign filter_slot = slot_q[FilterStage];
-  assign filter_mask = filter_mask_pipe_q[FilterStage];
-  assign filter_hit = filter_slot.pass && filter_mask[filter_class_i];
-  assign sample_enabled = sample_value_i != '0;
-  assign sample_count_next = sample_count_q + 1'b1;
-  assign sample_due = sample_enabled && (sample_count_next == sample_value_i);
-  assign sampled = filter_hit && sample_due;
-
-  always_comb begin
-    gated = filter_slot;
-    if (filter_slot.req) begin
-      gated.filter_class = filter_class_i;
-    end
-    if (filter_hit) begin
-      gated.pass = sampled;
-      gated.removed = !sampled;
-      gated.sample = sampled;
-    end
-  end
-
-  // Count the hits between samples
-  // Restart takes priority, though no request is in flight when it comes.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sample_count_q <= '0;
-    end else if (restart_i) begin
-      sample_count_q <= '0;
-    end else if (filter_hit) begin
-      sample_count_q <= (sample_due || !sample_enabled) ? '0 : sample_count_next;
-    end
-  end
+  vt_menu_gate u_gate (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .slot_i        (slot_q[FilterStage]),
+      .filter_mask_i (filter_mask_pipe_q[FilterStage]),
+      .filter_class_i(filter_class_i),
+      .sample_value_i(sample_value_i),
+      .restart_i     (restart_i),
+      .slot_o        (gated)
+  );
 
   // Present the slot
   assign slot_o = slot_q[DelayStages];
@@ -384,23 +353,5 @@ module vt_menu_engine
   `VT_COVER(TableDoubleError, table_derr_o)
   `VT_COVER(PrescaledPass, pass && prescale_q != '0)
   `VT_COVER(SelectWithoutPass, select_o && !slot_o.pass)
-
-  // Check the filter gate
-  `VT_ASSERT(RemovedNeverPasses, slot_o.removed |-> !slot_o.pass && slot_o.req)
-  `VT_ASSERT(SampleStillPasses, slot_o.sample |-> slot_o.pass)
-  `VT_ASSERT(RemovedOrSampled, !(slot_o.removed && slot_o.sample))
-  `VT_ASSERT(ClassOnlyWithRequest, !slot_o.req |-> slot_o.filter_class == FilterNoTrack)
-  `VT_ASSERT(CountBelowSample, sample_enabled |-> sample_count_q < sample_value_i)
-  `VT_ASSERT(CountIdleWithoutSample, !sample_enabled |-> sample_count_q == '0)
-  `VT_ASSERT(FilterClassKnown, filter_slot.req |-> !$isunknown(filter_class_i))
-  `VT_COVER(FilterRemoval, slot_o.removed)
-  `VT_COVER(FilterSample, slot_o.sample)
-  `VT_COVER(HitWithoutSample, filter_hit && !sample_enabled)
-  `VT_COVER(CountRestartMidway, restart_i && sample_count_q != '0)
-  `VT_COVER(SampleAfterCount, sampled && sample_count_q != '0)
-  `VT_COVER(HitOnNoTrack, filter_hit && filter_class_i == FilterNoTrack)
-  `VT_COVER(HitOnSingle, filter_hit && filter_class_i == FilterSingle)
-  `VT_COVER(HitOnAligned, filter_hit && filter_class_i == FilterAligned)
-  `VT_COVER(HitOnCrossed, filter_hit && filter_class_i == FilterCrossed)
 
 endmodule

@@ -7,11 +7,13 @@ package vt_tb_build_pkg;
   localparam int Towers = 4;
   localparam int Pairs = 8;
   localparam int Tiles = 32;
+  localparam int GridColumns = 2;
 `else
   localparam bit SmallBuild = 1'b0;
   localparam int Towers = 16;
   localparam int Pairs = 12;
   localparam int Tiles = 96;
+  localparam int GridColumns = 4;
 `endif
   localparam int ExtLines = 8;
   localparam int BusyLines = 4;
@@ -20,7 +22,10 @@ package vt_tb_build_pkg;
   localparam int TileWords = (Tiles + 31) / 32;
   localparam int MaskWords = (NumLines + 31) / 32;
   localparam int DelayWords = (NumLines + 7) / 8;
-  localparam int ImageWords = SmallBuild ? 182 : 308;
+  localparam int GridRows = Towers / GridColumns;
+  localparam int GridSpan = GridColumns > GridRows ? GridColumns : GridRows;
+  localparam int DistClasses = GridSpan * (GridSpan + 1) / 2 - 1;
+  localparam int ImageWords = SmallBuild ? 185 : 318;
   localparam int EccWords = SmallBuild ? 132 : 176;
 
   // first channel of each group

@@ -47,6 +47,14 @@ package vt_tb_pkg;
   // Clock period in time units
   localparam int Period = 4;
 
+  // Snapshot set
+  localparam int SnapWords = 11;
+  localparam int SnapFiltered = 10;
+
+  // Filter fields of a record, in beat 7
+  localparam int RecClassBit = 7 * 64 + 32;
+  localparam int RecSampleBit = 7 * 64 + 34;
+
   function automatic int trk_chan(int tower, int pair, int plane);
     return (tower * Pairs + pair) * 2 + plane;
   endfunction
@@ -104,7 +112,8 @@ package vt_tb_pkg;
     endfunction
 
     static function bit listed(int a);
-      if (a >= 0 && a <= 3) return 1;
+      if (a >= 0 && a <= 4) return 1;
+      if (a >= 'h006 && a < 'h006 + DistClasses) return 1;
       if (a >= 'h010 && a <= 'h013) return 1;
       if (a >= 'h020 && a < 'h020 + Towers) return 1;
       if (a >= 'h030 && a <= 'h03F) return 1;
@@ -124,6 +133,7 @@ package vt_tb_pkg;
       word['h001] = 0;
       word['h002] = 1;
       word['h003] = 32'h0000_0F01;
+      for (int k = 0; k < DistClasses; k++) word['h006 + k] = 32'h0000_0F00;
       for (int c = 0; c < 4; c++) word['h010 + c] = 32'h001F_F210;
       for (int t = 0; t < Towers; t++) word['h020 + t] = 32'h0006_0000;
       for (int w = 'h100; w < 'h180; w++) word[w] = 32'h0001_0001;
@@ -164,6 +174,30 @@ package vt_tb_pkg;
 
     function void set_menu(bit [7:0] request_mask, bit [3:0] spares);
       word['h003] = {20'h0, spares, request_mask};
+    endfunction
+
+    function void set_filter(int sample, int settle);
+      word['h004] = {12'h0, 4'(settle), 16'(sample)};
+    endfunction
+
+    function int sample_value();
+      return int'(word['h004][15:0]);
+    endfunction
+
+    function int settle();
+      return int'(word['h004][19:16]);
+    endfunction
+
+    function void set_limits(int k, int min_dl, int max_dl);
+      word['h006 + k] = {20'h0, 4'(max_dl), 4'h0, 4'(min_dl)};
+    endfunction
+
+    function void set_filter_mask(int e, bit [3:0] mask);
+      word['h030 + e][24:21] = mask;
+    endfunction
+
+    function bit [3:0] filter_mask(int e);
+      return word['h030 + e][24:21];
     endfunction
 
     function void set_class(int cls, int stretch, int filter, int stale);
@@ -257,6 +291,22 @@ package vt_tb_pkg;
         int n = rng.range(1, 3);
         for (int i = 0; i < n; i++) set_map(t, rng.below(Tiles), 1'b1);
       end
+    endfunction
+
+    // Random filter settings on top of the rest of the image, drawn only by the filter tests
+    function void randomize_filter(vt_rng rng);
+      case (rng.below(5))
+        0: set_filter(0, rng.below(16));
+        1: set_filter(1, rng.below(16));
+        2, 3: set_filter(rng.range(2, 4), rng.below(16));
+        default: set_filter(rng.range(5, 40), rng.below(16));
+      endcase
+      for (int k = 0; k < DistClasses; k++) begin
+        int low = rng.below(8);
+        if (rng.chance(0.15)) set_limits(k, rng.range(8, 15), rng.below(8));
+        else set_limits(k, low, low + rng.below(16 - low));
+      end
+      for (int e = 0; e < 16; e++) set_filter_mask(e, rng.chance(0.2) ? 4'h0 : 4'(rng.below(16)));
     endfunction
 
     // Route one condition word to a plain engine: lowest in its set, not inhibited, no prescale
@@ -452,8 +502,15 @@ package vt_tb_pkg;
     item_t last_msg;
     item_t last_rec;
 
-    // snapshot bookkeeping
+    // filter classes of the records seen, all and sampled
+    int rec_class[4];
+    int rec_sampled[4];
+
+    // snapshot bookkeeping, and the sets of the last check
     longint snap_tick[int];
+    int unsigned snap_count;
+    bit [31:0] snap_last[SnapWords];
+    bit [31:0] snap_prev[SnapWords];
 
     // cover
     bit [7:0] cov_cond;
@@ -461,6 +518,8 @@ package vt_tb_pkg;
     bit [3:0] cov_mode;
     int cov_error;
     int cov_class;
+    bit [1:0] cov_filter_class;
+    bit cov_sample;
 
     covergroup cg_msg;
       cp_tkr: coverpoint cov_cond[CondTkr];
@@ -505,7 +564,14 @@ package vt_tb_pkg;
         bins lost_window = {5};
         bins lost_busy = {6};
         bins lost_fifo = {7};
+        bins filtered = {8};
       }
+    endgroup
+
+    covergroup cg_filter;
+      cp_filter_class: coverpoint cov_filter_class;
+      cp_sample: coverpoint cov_sample;
+      cx_class_sample: cross cp_filter_class, cp_sample;
     endgroup
 
     function new(virtual vt_tb_if vif, longint unsigned seed);
@@ -526,6 +592,7 @@ package vt_tb_pkg;
       cg_msg = new();
       cg_cmd = new();
       cg_class = new();
+      cg_filter = new();
     endfunction
 
     // Reporting
@@ -847,6 +914,11 @@ package vt_tb_pkg;
       if (got[95:64] != next_rec_seq) err($sformatf("record sequence %0d, next is %0d", got[95:64], next_rec_seq));
       next_rec_seq = got[95:64] + 1;
       last_rec = got;
+      cov_filter_class = got[RecClassBit+:2];
+      cov_sample = got[RecSampleBit];
+      rec_class[cov_filter_class]++;
+      if (cov_sample) rec_sampled[cov_filter_class]++;
+      cg_filter.sample();
     endfunction
 
     function void apb_complete();
@@ -1085,14 +1157,17 @@ package vt_tb_pkg;
     // Snapshots: live plus dead equals the elapsed ticks of every interval seen
     task check_snapshot();
       bit [31:0] count0, count1;
-      bit [31:0] last[10];
-      bit [31:0] prev[10];
+      bit [31:0] last[SnapWords];
+      bit [31:0] prev[SnapWords];
       do begin
         reg_rd("SNAP_COUNT", count0);
-        for (int i = 0; i < 10; i++) rd(c("SNAP_LAST") + 4 * i, last[i]);
-        for (int i = 0; i < 10; i++) rd(c("SNAP_PREV") + 4 * i, prev[i]);
+        for (int i = 0; i < SnapWords; i++) rd(c("SNAP_LAST") + 4 * i, last[i]);
+        for (int i = 0; i < SnapWords; i++) rd(c("SNAP_PREV") + 4 * i, prev[i]);
         reg_rd("SNAP_COUNT", count1);
       end while (count0 != count1);
+      snap_count = count0;
+      snap_last = last;
+      snap_prev = prev;
       if (count0 == 0) return;
       snap_tick[int'(count0)] = {last[1], last[0]};
       if (count0 >= 2) snap_tick[int'(count0) - 1] = {prev[1], prev[0]};
@@ -1100,7 +1175,7 @@ package vt_tb_pkg;
       if (count0 >= 2) check_interval(int'(count0) - 1, prev);
     endtask
 
-    function void check_interval(int n, bit [31:0] set[10]);
+    function void check_interval(int n, bit [31:0] set[SnapWords]);
       longint elapsed;
       longint sum = 0;
       longint s = {set[1], set[0]};
@@ -1110,7 +1185,7 @@ package vt_tb_pkg;
       for (int i = 2; i <= 6; i++) sum += longint'(set[i]);
       if (sum != elapsed)
         err($sformatf("snapshot %0d: live plus dead %0d over %0d ticks", n, sum, elapsed));
-      for (int i = 2; i <= 9; i++)
+      for (int i = 2; i < SnapWords; i++)
         if (set[i] != 0) begin
           cov_class = i - 2;
           cg_class.sample();
@@ -1182,17 +1257,88 @@ package vt_tb_pkg;
       endcase
     endfunction
 
+    // Tower on the grid, or -1 off it
+    function int grid_tower(int col, int row);
+      if (col < 0 || col >= GridColumns || row < 0 || row >= GridRows) return -1;
+      return row * GridColumns + col;
+    endfunction
+
+    // Straight track from pair `entry` of tower t that moves on by (dc, dr) towers every `step` pairs.
+    // First pairs then grow by `step` for every tower crossed, so their differences follow the
+    // inclination and the tower distance. A tower's lines may come up to three ticks late.
+    function void inclined_track(int t, int entry, int dc, int dr, int step, longint at);
+      int col = t % GridColumns;
+      int row = t / GridColumns;
+      int len = rng.range(3, 6);
+      int pair = entry;
+      while (pair < Pairs) begin
+        int tower = grid_tower(col, row);
+        int stop = (dc == 0 && dr == 0) ? Pairs : pair + step;
+        longint start = at + (rng.chance(0.3) ? rng.range(1, 3) : 0);
+        if (tower < 0) break;
+        for (int p = pair; p < stop && p < Pairs; p++)
+          for (int q = 0; q < 2; q++) pulse_at(trk_chan(tower, p, q), start + rng.below(2), len);
+        pair = stop;
+        col += dc;
+        row += dr;
+      end
+    endfunction
+
+    // Track from tower t at a random inclination, mostly towards a neighbour on the grid
+    function void lean_track(int t, int entry, longint at);
+      int col = t % GridColumns;
+      int row = t / GridColumns;
+      int dc = 0;
+      int dr = 0;
+      if (rng.chance(0.85))
+        for (int i = 0; i < 8; i++) begin
+          if ((dc != 0 || dr != 0) && grid_tower(col + dc, row + dr) >= 0) break;
+          dc = rng.range(-1, 1);
+          dr = rng.range(-1, 1);
+        end
+      inclined_track(t, entry, dc, dr, rng.range(2, Pairs - 2), at);
+    endfunction
+
+    // Proton at a random inclination through the shadow tiles of its entry tower
+    function void inclined_proton(longint at);
+      int t = rng.below(Towers);
+      int len = rng.range(3, 6);
+      for (int i = 0; i < Tiles; i++)
+        if (active.map_bit(t, i)) pulse_at(ChanLo + i, at + rng.below(3), len);
+      lean_track(t, 0, at);
+    endfunction
+
+    // Gamma converting mid-tower into two tracks that lean apart
+    function void gamma_pair(longint at);
+      int t = rng.below(Towers);
+      int entry = rng.range(1, Pairs - 4);
+      repeat (2) lean_track(t, entry, at);
+    endfunction
+
+    function void filter_event(longint at);
+      case (rng.below(8))
+        0, 1, 2: inclined_proton(at);
+        3: gamma_pair(at);
+        4: gamma(rng.below(Towers), at);
+        5: backsplash(at);
+        6: heavy_ion(at);
+        default: external(at);
+      endcase
+    endfunction
+
     function void add_noise(int channels, real prob);
       lines.noise_prob = prob;
       repeat (channels) lines.noisy.push_back(rng.below(NumLines));
     endfunction
 
-    // Poisson event traffic with the given mean gap, until the given tick
-    task traffic(real mean_gap, longint stop_tick);
+    // Poisson event traffic with the given mean gap, until the given tick. The filter tests draw
+    // their own mix of events.
+    task traffic(real mean_gap, longint stop_tick, bit inclined = 0);
       longint t = tick + rng.gap(mean_gap);
       while (t < stop_tick) begin
         wait_tick(t - 4);
-        random_event(t);
+        if (inclined) filter_event(t);
+        else random_event(t);
         events++;
         t += rng.gap(mean_gap);
       end

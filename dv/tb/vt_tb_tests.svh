@@ -1364,6 +1364,604 @@ class vt_corner_test extends vt_base_test;
   endtask
 endclass
 
+// Track-direction filter, one scenario per test name
+class vt_filter_test extends vt_base_test;
+  int towers[$];
+  int count;
+  int strobe_offset;
+
+  // planned outcome of a phase
+  int want_removed;
+  int want_lost[3];
+  int want_records[4];
+  int want_sampled[4];
+  int records0[4];
+  int sampled0[4];
+  int unsigned first_interval;
+
+  // every snapshot set read, by interval
+  bit [31:0] interval_set[int][SnapWords];
+
+  function new(vt_env env, string name);
+    super.new(env, name);
+    strobe_offset = -1;
+  endfunction
+
+  task run();
+    case (name)
+      "filter_random": random_traffic();
+      "filter_classes": classes();
+      "filter_sampling": sampling();
+      "filter_settle": settle_span();
+      "filter_commit": commit_mid_count();
+      "filter_pileup": pileup();
+      "filter_counter": counter();
+      "filter_image": image_readback();
+      default: env.err({"no filter test named ", name});
+    endcase
+    env.drain();
+  endtask
+
+  // Plain image with the filter on engine 0, every class limit aligning a first-pair difference of 1 or 2
+  function vt_image filter_image(int window, bit [7:0] request_mask, int sample, int settle, bit [3:0] mask);
+    vt_image img = plain_image(window, request_mask);
+    img.set_filter(sample, settle);
+    for (int k = 0; k < DistClasses; k++) img.set_limits(k, 1, 2);
+    img.set_filter_mask(0, mask);
+    return img;
+  endfunction
+
+  // Commit and restart the planned sample count with the switch
+  task commit(vt_image img);
+    env.configure(img);
+    count = 0;
+  endtask
+
+  // Vertical track down tower t from pair `first`, every line captured on tick `at`
+  function void track(int t, int first, longint at);
+    for (int p = first; p < Pairs; p++)
+      for (int q = 0; q < 2; q++) env.pulse_at(trk_chan(t, p, q), at, 3);
+  endfunction
+
+  function void pick_towers(int n);
+    towers.delete();
+    while (towers.size() < n) begin
+      int t = env.rng.below(Towers);
+      bit taken = 0;
+      foreach (towers[i]) if (towers[i] == t) taken = 1;
+      if (!taken) towers.push_back(t);
+    end
+  endfunction
+
+  // Two towers side by side in one row, distance class 0
+  function void pick_neighbours();
+    int row = env.rng.below(GridRows);
+    int col = env.rng.below(GridColumns - 1);
+    towers.delete();
+    towers.push_back(env.grid_tower(col, row));
+    towers.push_back(env.grid_tower(col + 1, row));
+  endfunction
+
+  // Request of filter class cls on aligned tick `at`, under the limits of filter_image
+  function longint class_request(int cls, longint at);
+    int n = (cls >= 2 && env.rng.chance(0.5)) ? 3 : 2;
+    case (cls)
+      0: env.pulse_at(ChanExt + 0, at, 2);
+      1: begin
+        pick_towers(1);
+        track(towers[0], 0, at);
+      end
+      2: begin
+        pick_towers(n);
+        foreach (towers[i]) track(towers[i], i * (n == 3 ? 1 : 2), at);
+      end
+      default: begin
+        // with three towers only the outer pair is out of the limits
+        pick_towers(n);
+        foreach (towers[i]) track(towers[i], i * (n == 3 ? 2 : 4), at);
+      end
+    endcase
+    return at + 40;
+  endfunction
+
+  // Planned fate of a filter hit, 1 when sampled
+  function bit sample_hit(int m);
+    if (m != 0 && count == m - 1) begin
+      count = 0;
+      return 1;
+    end
+    if (m != 0) count++;
+    return 0;
+  endfunction
+
+  function void expect_accept(int cls, longint a, bit sampled = 0);
+    env.exp_acc[a] = 1;
+    want_records[cls]++;
+    if (sampled) want_sampled[cls]++;
+  endfunction
+
+  // Hit on an accept tick of the given class (0 Live, 1 Window, 2 Busy, 3 Fifo)
+  function void plan_hit(int m, int cls, longint a, int tick_class);
+    if (!sample_hit(m)) want_removed++;
+    else if (tick_class == 0) expect_accept(cls, a, 1);
+    else want_lost[tick_class-1]++;
+  endfunction
+
+  // Snapshot read, kept by interval
+  task snapshot();
+    int n;
+    env.check_snapshot();
+    n = int'(env.snap_count);
+    if (n == 0) return;
+    for (int i = 0; i < SnapWords; i++) begin
+      interval_set[n][i] = env.snap_last[i];
+      if (n >= 2) interval_set[n-1][i] = env.snap_prev[i];
+    end
+  endtask
+
+  task strobe();
+    env.pps_at(env.tick + 4, 2);
+    env.wait_ticks(12);
+    snapshot();
+  endtask
+
+  // Close the interval and note the record counts
+  task phase_start();
+    strobe();
+    first_interval = env.snap_count + 1;
+    records0 = env.rec_class;
+    sampled0 = env.rec_sampled;
+    want_removed = 0;
+    want_lost = '{0, 0, 0};
+    want_records = '{0, 0, 0, 0};
+    want_sampled = '{0, 0, 0, 0};
+  endtask
+
+  // Let every window and record of the phase finish, then compare its counts
+  task phase_end(string what);
+    int unsigned removed = 0;
+    int unsigned lost[3] = '{0, 0, 0};
+    int lost_word[3];
+    lost_word[0] = env.c("SNAP_LOST_WINDOW") / 4;
+    lost_word[1] = env.c("SNAP_LOST_BUSY") / 4;
+    lost_word[2] = env.c("SNAP_LOST_FIFO") / 4;
+    env.drain();
+    strobe();
+    for (int n = int'(first_interval); n <= int'(env.snap_count); n++) begin
+      if (!interval_set.exists(n)) begin
+        env.err($sformatf("%s: snapshot interval %0d never read", what, n));
+        continue;
+      end
+      removed += interval_set[n][SnapFiltered];
+      for (int i = 0; i < 3; i++) lost[i] += interval_set[n][lost_word[i]];
+    end
+    env.note($sformatf("%s: %0d removed, lost %0d window, %0d busy, %0d fifo", what, removed, lost[0], lost[1],
+                       lost[2]));
+    if (removed != want_removed) env.err($sformatf("%s: %0d requests removed, planned %0d", what, removed, want_removed));
+    for (int i = 0; i < 3; i++)
+      if (lost[i] != want_lost[i])
+        env.err($sformatf("%s: %0d lost in dead class %0d, planned %0d", what, lost[i], i + 1, want_lost[i]));
+    for (int c = 0; c < 4; c++) begin
+      int records = env.rec_class[c] - records0[c];
+      int sampled = env.rec_sampled[c] - sampled0[c];
+      if (records != want_records[c] || sampled != want_sampled[c])
+        env.err($sformatf("%s: %0d records of class %0d, %0d sampled, planned %0d and %0d", what, records, c, sampled,
+                          want_records[c], want_sampled[c]));
+    end
+  endtask
+
+  // Random filter settings and commits under traffic from the seeded generators
+  task random_traffic();
+    int images = arg("+IMAGES", SmallBuild ? 6 : 5);
+    int span = arg("+SPAN", SmallBuild ? 12000 : 9000);
+    int unsigned removed = 0;
+    int records = 0;
+    int sampled = 0;
+
+    env.acc.ready_prob = 0.8;
+    env.rec.ready_prob = 0.6;
+    env.add_noise(4, 0.01);
+    fork
+      env.traffic(300.0, 64'h7FFF_FFFF_FFFF, 1);
+      forever begin
+        env.busy_at(env.rng.below(BusyLines), env.tick + 5, env.rng.range(1, 80));
+        env.wait_ticks(env.rng.range(500, 2000));
+      end
+    join_none
+
+    for (int i = 0; i < images; i++) begin
+      vt_image img = new();
+      img.randomize_legal(env.rng, 64, 200, 0.1, 0.0);
+      img.randomize_filter(env.rng);
+      img.set_menu(img.word['h003][7:0] | 8'h01, img.word['h003][11:8]);
+      // Start with a sample value of 3 and then 0, so removed and sampled hits both come early
+      if (i < 2) img.set_filter(i == 0 ? 3 : 0, img.settle());
+      env.configure(img);
+      env.note($sformatf("image %0d: M %0d, C %0d, engine 0 mask %b", i, img.sample_value(), img.settle(),
+                         img.filter_mask(0)));
+      env.wait_ticks(span);
+      strobe();
+    end
+    disable fork;
+    env.drain();
+    strobe();
+
+    // Check that every case came up
+    for (int n = 1; n <= int'(env.snap_count); n++)
+      if (interval_set.exists(n)) removed += interval_set[n][SnapFiltered];
+      else env.err($sformatf("snapshot interval %0d never read", n));
+    for (int c = 0; c < 4; c++) begin
+      records += env.rec_class[c];
+      sampled += env.rec_sampled[c];
+      if (env.rec_class[c] == 0) env.err($sformatf("no record of filter class %0d", c));
+    end
+    env.note($sformatf("%0d events, %0d requests removed, %0d records (%0d sampled), classes %0d %0d %0d %0d",
+                       env.events, removed, records, sampled, env.rec_class[0], env.rec_class[1], env.rec_class[2],
+                       env.rec_class[3]));
+    if (removed == 0) env.err("no request removed");
+    if (sampled == 0) env.err("no request sampled");
+  endtask
+
+  // Each class removed, sampled and passed. With M = 2 the first hit is removed and the second
+  // sampled, while a request of the next class is outside the mask and passes.
+  task classes();
+    vt_image img;
+    longint t;
+    env.strict_accepts = 1;
+    for (int c = 0; c < 4; c++) begin
+      int other = (c + 1) % 4;
+      img = filter_image(64, 8'h05, 2, 0, 4'(1 << c));
+      commit(img);
+      phase_start();
+      t = env.tick + 30;
+      for (int i = 0; i < 4; i++) begin
+        int cls = i == 2 ? other : c;
+        longint a;
+        env.wait_tick(t - 10);
+        a = class_request(cls, t);
+        if (cls == other) expect_accept(other, a);
+        else plan_hit(2, c, a, 0);
+        t += 140;
+      end
+      phase_end($sformatf("class %0d", c));
+    end
+
+    // Cross every pair with limits whose minimum is above the maximum
+    img = filter_image(64, 8'h05, 1, 0, 4'b1000);
+    for (int k = 0; k < DistClasses; k++) img.set_limits(k, 5, 2);
+    commit(img);
+    phase_start();
+    t = env.tick + 30;
+    for (int dl = 0; dl < 6; dl++) begin
+      env.wait_tick(t - 10);
+      pick_towers(2);
+      track(towers[0], 0, t);
+      track(towers[1], dl, t);
+      plan_hit(1, 3, t + 40, 0);
+      t += 140;
+    end
+    phase_end("limits with min above max");
+  endtask
+
+  // Three single-tower hits on each of Live, Window, Busy and Fifo ticks, `spread` ticks apart
+  // inside a group. With strobes, a strobe lands one tick before, on or after every hit's accept
+  // tick and both sets are read before the next hit.
+  task hit_groups(int m, int spread, bit strobes);
+    int window = env.active.window();
+    longint t = env.tick + 40;
+    longint a;
+
+    // Hit on Live ticks
+    for (int i = 0; i < 3; i++) begin
+      env.wait_tick(t - 10);
+      a = class_request(1, t);
+      plan_hit(m, 1, a, 0);
+      if (strobes) strobe_near(a);
+      t += window + 60;
+    end
+
+    // Open a window with a CAL_LO accept and hit inside it
+    env.wait_tick(t - 10);
+    a = class_request(0, t);
+    expect_accept(0, a);
+    for (int i = 1; i <= 3; i++) begin
+      env.wait_tick(t + i * spread - 10);
+      plan_hit(m, 1, class_request(1, t + i * spread), 1);
+      if (strobes) strobe_near(t + i * spread + 40);
+    end
+    t = a + window + 60;
+
+    // Hold busy line 0 high across three accept ticks
+    env.wait_tick(t - 10);
+    env.busy_at(0, t + 40 - 3 - 10, 2 * spread + 30);
+    for (int i = 0; i < 3; i++) begin
+      env.wait_tick(t + i * spread - 8);
+      plan_hit(m, 1, class_request(1, t + i * spread), 2);
+      if (strobes) strobe_near(t + i * spread + 40);
+    end
+    t += 2 * spread + 100;
+
+    // Hold four accepts in the record queue, then hit on Fifo ticks
+    env.wait_tick(t - 10);
+    env.rec.hold_off = 1;
+    for (int i = 0; i < 4; i++) begin
+      env.wait_tick(t - 10);
+      a = class_request(0, t);
+      expect_accept(0, a);
+      t += window + 20;
+    end
+    t = a + window + 20 - 40;
+    for (int i = 0; i < 3; i++) begin
+      env.wait_tick(t + i * spread - 10);
+      plan_hit(m, 1, class_request(1, t + i * spread), 3);
+      if (strobes) strobe_near(t + i * spread + 40);
+    end
+    env.wait_tick(t + 2 * spread + 60);
+    env.rec.hold_off = 0;
+  endtask
+
+  // Strobe one tick before, on or after accept tick a in turn, and read both sets
+  task strobe_near(longint a);
+    env.pps_at(a + strobe_offset - 3, 2);
+    env.wait_tick(a + strobe_offset + 2);
+    snapshot();
+    strobe_offset = strobe_offset == 1 ? -1 : strobe_offset + 1;
+  endtask
+
+  // M of 0, 1 and 3 with hits on every class of accept tick
+  task sampling();
+    int values[3] = '{0, 1, 3};
+    env.strict_accepts = 1;
+    foreach (values[i]) begin
+      commit(filter_image(200, 8'h05, values[i], 0, 4'b0010));
+      phase_start();
+      hit_groups(values[i], 40, 0);
+      phase_end($sformatf("M %0d", values[i]));
+    end
+  endtask
+
+  // The filtered counter across strobes on and next to the accept ticks of removed requests
+  task counter();
+    int values[3] = '{0, 1, 3};
+    env.strict_accepts = 1;
+    foreach (values[i]) begin
+      commit(filter_image(500, 8'h05, values[i], 0, 4'b0010));
+      phase_start();
+      hit_groups(values[i], 150, 1);
+      phase_end($sformatf("M %0d with strobes", values[i]));
+    end
+  endtask
+
+  // Towers of one track rising 0 to C ticks apart, and one tick past the span
+  task settle_span();
+    int spans[3] = '{0, 3, 15};
+    env.strict_accepts = 1;
+    foreach (spans[i]) begin
+      int c = spans[i];
+      int deltas[3] = '{0, c == 0 ? 1 : c, c + 1};
+      longint t;
+      commit(filter_image(100, 8'h01, 0, c, 4'b0010));
+      phase_start();
+      t = env.tick + 30;
+      foreach (deltas[j]) begin
+        int delta = deltas[j];
+        env.wait_tick(t - 10);
+        pick_towers(2);
+        track(towers[0], 0, t);
+        track(towers[1], 2, t + delta);
+        if (delta <= c) begin
+          // Both towers fall in one set, and the late tower's own request is lost in the window
+          expect_accept(2, t + 40);
+          if (delta > 0) want_lost[0]++;
+        end else begin
+          // The first request sees a single tower and is removed, and the late tower's request holds both
+          want_removed++;
+          expect_accept(2, t + delta + 40);
+        end
+        t += delta + 260;
+      end
+
+      // The late tower reports pair 4 on its first tick and pair 1 a tick later, so the set takes
+      // the first pair 4 and the request is crossed
+      env.wait_tick(t - 10);
+      pick_towers(2);
+      track(towers[0], 0, t);
+      for (int p = 4; p < Pairs; p++)
+        for (int q = 0; q < 2; q++) env.pulse_at(trk_chan(towers[1], p, q), t + 1, 3);
+      for (int p = 1; p < 4; p++)
+        for (int q = 0; q < 2; q++) env.pulse_at(trk_chan(towers[1], p, q), t + 2, 3);
+      if (c == 0) begin
+        want_removed++;
+        expect_accept(3, t + 41);
+      end else begin
+        expect_accept(3, t + 40);
+        want_lost[0]++;
+      end
+      phase_end($sformatf("settle span %0d", c));
+    end
+  endtask
+
+  // A commit that changes M, engine 0's mask and the limits of distance class 0 with two removed
+  // requests counted and filtered requests in flight
+  task commit_mid_count();
+    vt_image first = filter_image(100, 8'h05, 3, 15, 4'b0010);
+    vt_image second;
+    vt_image third;
+    longint t, w;
+    longint a;
+
+    // Shorten the tracker stretch, so tracks 25 ticks apart fall in separate sets
+    first.set_class(0, 4, 1, 511);
+    second = first.copy();
+    second.set_filter(4, 15);
+    second.set_filter_mask(0, 4'b1010);
+    second.set_limits(0, 3, 5);
+    commit(first);
+    env.strict_accepts = 1;
+    phase_start();
+    prepare(second);
+
+    // Remove two singles, then send a neighbour pair that is aligned under this image and crossed under the next
+    t = env.tick + 40;
+    env.wait_tick(t - 10);
+    plan_hit(3, 1, class_request(1, t), 0);
+    env.wait_tick(t + 90);
+    plan_hit(3, 1, class_request(1, t + 100), 0);
+    pick_neighbours();
+    track(towers[0], 0, t + 125);
+    track(towers[1], 2, t + 125);
+    expect_accept(2, t + 165);
+
+    // Commit on the tick after the pair's request tick, with the second single's accept still ahead
+    env.note($sformatf("commit with the sample count at %0d", count));
+    commit_at(second, t + 125 + 12 + 1);
+    settle();
+    count = 0;
+
+    // Send four singles, the fourth sampled, then the pair again, now crossed and a hit
+    t = env.tick + 40;
+    for (int i = 0; i < 4; i++) begin
+      env.wait_tick(t - 10);
+      a = class_request(1, t);
+      plan_hit(4, 1, a, 0);
+      t += 160;
+    end
+    env.wait_tick(t - 10);
+    pick_neighbours();
+    track(towers[0], 0, t);
+    track(towers[1], 2, t);
+    plan_hit(4, 3, t + 40, 0);
+    phase_end("commit mid-count");
+
+    // Send requests at random offsets around a second commit, judged by the model alone
+    env.strict_accepts = 0;
+    third = second.copy();
+    third.set_filter(2, 15);
+    third.set_filter_mask(0, 4'b0110);
+    third.set_limits(0, 0, 1);
+    prepare(third);
+    w = env.tick + 120;
+    env.wait_tick(w - 70);
+    for (int i = 0; i < 4; i++) void'(class_request(env.rng.below(4), w - 50 + 25 * i + env.rng.below(5)));
+    commit_at(third, w);
+    settle();
+    t = env.tick + 20;
+    for (int i = 0; i < 4; i++) begin
+      env.wait_tick(t - 10);
+      void'(class_request(env.rng.below(4), t));
+      t += 60;
+    end
+  endtask
+
+  // Removed requests in the pre-window and the window of an accept, and just outside both
+  task pileup();
+    vt_image img = filter_image(300, 8'h05, 0, 0, 4'b0010);
+    int pre = 200;
+    int in_offsets[3] = '{60, 150, 299};
+    longint a;
+    bit [63:0] beat;
+    img.word['h001] = pre;
+    commit(img);
+    env.strict_accepts = 1;
+
+    // Remove requests with accept times A - P, A - 100, A + 60, A + 150 and A + L - 1
+    phase_start();
+    a = env.tick + 300;
+    env.wait_tick(a - pre - 50);
+    void'(class_request(1, a - pre - 40));
+    want_removed++;
+    env.wait_tick(a - 150);
+    void'(class_request(1, a - 140));
+    want_removed++;
+    void'(class_request(0, a - 40));
+    expect_accept(0, a);
+    foreach (in_offsets[i]) begin
+      env.wait_tick(a + in_offsets[i] - 50);
+      void'(class_request(1, a + in_offsets[i] - 40));
+      want_removed++;
+    end
+    phase_end("removed requests inside the pre-window and window");
+    beat = env.last_rec[128+:64];
+    if (beat[26] != 1'b1 || beat[27] != 1'b1 || beat[63:48] != 16'd3)
+      env.err($sformatf("pile-up pre %b, in %b, in count %0d, expected 1, 1 and 3", beat[26], beat[27], beat[63:48]));
+
+    // Remove requests with accept times A - P - 1 and A + L, just outside
+    phase_start();
+    a = env.tick + 300;
+    env.wait_tick(a - pre - 51);
+    void'(class_request(1, a - pre - 41));
+    want_removed++;
+    void'(class_request(0, a - 40));
+    expect_accept(0, a);
+    env.wait_tick(a + img.window() - 50);
+    void'(class_request(1, a + img.window() - 40));
+    want_removed++;
+    phase_end("removed requests just outside the pre-window and window");
+    beat = env.last_rec[128+:64];
+    if (beat[26] != 1'b0 || beat[27] != 1'b0 || beat[63:48] != 16'd0)
+      env.err($sformatf("pile-up pre %b, in %b, in count %0d, expected none", beat[26], beat[27], beat[63:48]));
+  endtask
+
+  // Read every image word of one window, checked by the model and against the testbench's image
+  task sweep(string window, vt_image img);
+    bit [31:0] v;
+    int changed = 0;
+    for (int a = 0; a < 512; a++) begin
+      env.rd(env.c(window) + 4 * a, v);
+      if (v != (vt_image::listed(a) ? img.word[a] : 32'h0)) begin
+        changed++;
+        env.err($sformatf("%s word 0x%03h reads %h, written %h", window, a, v, img.word[a]));
+      end
+    end
+    env.note($sformatf("%s read back, %0d words differ", window, changed));
+  endtask
+
+  // Distinct values in every class-limit word and its neighbours, each written with junk in the
+  // bits that are not stored
+  task write_limits(vt_image img, int base);
+    bit slverr;
+    for (int a = 'h004; a <= 'h00F; a++) begin
+      bit [31:0] value = (a == 'h004) ? {12'h0, 4'(base + 5), 16'(base * 257)} :
+          {20'h0, 4'((a + base) % 16), 4'h0, 4'((a * 7 + base) % 16)};
+      bit [31:0] junk = (a == 'h004) ? 32'hFFF0_0000 : 32'hFFFF_F0F0;
+      env.wr(env.c("IMG_STAGING") + 4 * a, value | (junk & 32'(env.rng.next())), slverr);
+      if (slverr == vt_image::listed(a))
+        env.err($sformatf("staging write of word 0x%03h pslverr %b", a, slverr));
+      if (!slverr) begin
+        img.word[a] = value;
+        env.staged.word[a] = value;
+      end
+    end
+  endtask
+
+  // Class limits written with distinct values, then every word of every image read back
+  task image_readback();
+    vt_image img = env.staged.copy();
+    vt_image next;
+    int e0;
+    bit ok;
+
+    write_limits(img, 3);
+    sweep("IMG_STAGING", img);
+    env.epoch(e0);
+    env.arm_commit(img, ok);
+    if (ok) begin
+      env.wait_switch(e0);
+      env.take(img);
+    end
+    sweep("IMG_STAGING", img);
+    sweep("IMG_ACTIVE", env.active);
+    sweep("IMG_LASTGOOD", env.lastgood);
+
+    next = img.copy();
+    write_limits(next, 11);
+    sweep("IMG_STAGING", next);
+    env.configure(next);
+    sweep("IMG_ACTIVE", env.active);
+    sweep("IMG_LASTGOOD", env.lastgood);
+  endtask
+endclass
+
 function automatic vt_test make_test(vt_env env, string name);
   vt_latency_test latency;
   vt_detect_storm_test detect_storm;
@@ -1374,6 +1972,11 @@ function automatic vt_test make_test(vt_env env, string name);
   vt_backpressure_test backpressure;
   vt_monitor_test monitor;
   vt_corner_test corner;
+  vt_filter_test filter;
+  if (name.len() > 7 && name.substr(0, 6) == "filter_") begin
+    filter = new(env, name);
+    return filter;
+  end
   case (name)
     "latency": begin latency = new(env); return latency; end
     "detect_storm": begin detect_storm = new(env); return detect_storm; end

@@ -628,9 +628,10 @@ package vt_tb_pkg;
       string names[$] = '{"IMG_TRK_BASE", "IMG_ENGINE_BASE", "IMG_MASK_BASE", "IMG_DELAY_BASE", "IMG_TABLE_BASE",
                           "IMG_MAP_BASE", "IN_FILTER_MASK", "IN_STALE_MASK", "TRK_RUN_LEN_MASK", "ENGINE_INHIBIT",
                           "SNAP_LIVE", "SNAP_DEAD_WINDOW", "SNAP_DEAD_BUSY", "SNAP_DEAD_FIFO", "SNAP_DEAD_CONFIG",
-                          "SNAP_LOST_WINDOW", "SNAP_LOST_BUSY", "SNAP_LOST_FIFO"};
+                          "SNAP_LOST_WINDOW", "SNAP_LOST_BUSY", "SNAP_LOST_FIFO", "SNAP_FILTERED", "IMG_L2_CTRL",
+                          "IMG_L2_LIMIT_BASE", "L2_SETTLE_MASK", "L2_MAX_DIFF_MASK", "ENGINE_FILTER_MASK"};
       int values[$] = '{'h020, 'h030, 'h040, 'h080, 'h100, 'h180, 'h600, 'h1F_F000, 'hE_0000, 'h10_0000,
-                        8, 12, 16, 20, 24, 28, 32, 36};
+                        8, 12, 16, 20, 24, 28, 32, 36, 40, 'h004, 'h006, 'hF_0000, 'hF00, 'h1E0_0000};
       foreach (names[i])
         if (c(names[i]) != values[i]) err($sformatf("register header gives %s = 0x%0h, expected 0x%0h", names[i], c(names[i]), values[i]));
     endfunction

@@ -84,6 +84,7 @@ static const struct vt_tb_named vt_tb_table[] = {
     {"SNAP_LOST_WINDOW", VT_SNAP_LOST_WINDOW},
     {"SNAP_LOST_BUSY", VT_SNAP_LOST_BUSY},
     {"SNAP_LOST_FIFO", VT_SNAP_LOST_FIFO},
+    {"SNAP_FILTERED", VT_SNAP_FILTERED},
 
     /* interrupts */
     {"IRQ_SWITCH", VT_IRQ_SWITCH},
@@ -117,6 +118,11 @@ static const struct vt_tb_named vt_tb_table[] = {
     {"IN_STALE_MASK", VT_IN_STALE_MASK},
     {"TRK_RUN_LEN_MASK", VT_TRK_RUN_LEN_MASK},
     {"ENGINE_INHIBIT", VT_ENGINE_INHIBIT},
+    {"IMG_L2_CTRL", VT_IMG_L2_CTRL},
+    {"IMG_L2_LIMIT_BASE", VT_IMG_L2_LIMIT_BASE},
+    {"L2_SETTLE_MASK", VT_L2_SETTLE_MASK},
+    {"L2_MAX_DIFF_MASK", VT_L2_MAX_DIFF_MASK},
+    {"ENGINE_FILTER_MASK", VT_ENGINE_FILTER_MASK_MASK},
 };
 
 /* Look a constant up by name; -1 when the header has none of that name */

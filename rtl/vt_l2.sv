@@ -34,18 +34,6 @@ module vt_l2
     return tower_a * (2 * NumTowers - tower_a - 1) / 2 + tower_b - tower_a - 1;
   endfunction
 
-  // Mark the pairs of one distance class
-  function automatic pair_vec_t class_pairs(int unsigned distance);
-    pair_vec_t pairs;
-    pairs = '0;
-    for (int unsigned tower_a = 0; tower_a < NumTowers; tower_a++) begin
-      for (int unsigned tower_b = tower_a + 1; tower_b < NumTowers; tower_b++) begin
-        pairs[pair_index(tower_a, tower_b)] = dist_class(tower_a, tower_b) == distance;
-      end
-    end
-    return pairs;
-  endfunction
-
   // Image words
   l2_ctrl_t ctrl_active;
   l2_limit_t [NumDistClasses-1:0] limit_active;
@@ -271,6 +259,18 @@ module vt_l2
   // Check the set against the span and cover its corners
   // The span vector and the record of crossed distance classes exist for these checks only.
 `ifndef SYNTHESIS
+  // Mark the pairs of one distance class
+  function automatic pair_vec_t class_pairs(int unsigned distance);
+    pair_vec_t pairs;
+    pairs = '0;
+    for (int unsigned tower_a = 0; tower_a < NumTowers; tower_a++) begin
+      for (int unsigned tower_b = tower_a + 1; tower_b < NumTowers; tower_b++) begin
+        pairs[pair_index(tower_a, tower_b)] = dist_class(tower_a, tower_b) == distance;
+      end
+    end
+    return pairs;
+  endfunction
+
   localparam int unsigned SpanAge = NumStages - 1;
 
   tower_vec_t span_towers;

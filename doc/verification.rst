@@ -1,12 +1,12 @@
 Verification
 ============
 
-The block is checked by a top-level testbench against a transaction-level reference model, by unit testbenches for the wrappers and the three hardest units, by formal proofs of the switch timing, the event streams and the tick counter, and by a table of deliberate one-line RTL faults. The model and the tests were written from ``doc/interface.rst`` and the top-level ports, not from the RTL. Where the two disagreed, the specification decided which side was changed.
+The block is checked by a top-level testbench against a transaction-level reference model, by unit testbenches for the wrappers and the four hardest units, by formal proofs of the switch timing, the event streams and the tick counter, and by a table of deliberate one-line RTL faults. The model and the tests were written from ``doc/interface.rst`` and the top-level ports, not from the RTL. Where the two disagreed, the specification decided which side was changed.
 
 Reference model
 ---------------
 
-The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` and ``irq_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the bound of an injection and an injection restarted by a switch). ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
+The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` and ``irq_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the bound of an injection and an injection restarted by a switch) and the track-direction filter (distance classes of chosen tower pairs in both builds, the class of hand-made tower sets and settle spans, the sample sequence for sample values of 0 to 3 and its restart at a switch, and the new image words with the CRC of the default image). ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
 
 Where the specification gives a bound instead of a tick, the model keeps its own pick inside the bound, and for every register field that the event changes it keeps a span of ticks. Before the span the field must hold its old value, from the end of the span its new value, and inside the span either. A read inside a span must return one of the values that the open spans allow, and ``irq_o`` must lie between the level of the bits that are certainly set and the level of those that may be set. A read or an ``irq_o`` level that shows on which side of its span an event is pins the span, so a field that goes back to its old value, or reaches its new value after its bound, fails. The spans, and the readings that the testbench takes where the specification's words are loose, are listed below. ``w`` is the access tick of the injection and ``E`` the number of ECC words.
 
@@ -61,6 +61,14 @@ corner_commands            both   Refused commands leave their error codes and i
 corner_table_single        both   A single-bit error in the table word of a request is corrected in line, stays while the scrubber is off, and is then scrubbed and counted once
 corner_table_double        both   A double-bit error in the table word of a request: the stored entry selects the engine, the record is flagged, and the fallback lands when the window closes
 corner_inject_switch       both   Injections into active and last-good whose read and write a commit or a rollback falls between, each switch held behind a window to land one or two ticks after the injection's access. The injected word is then read in every image, once without polling ``INJ_CTRL``
+filter_random              both   Poisson traffic of protons crossing neighbouring towers at random inclinations, gamma pairs starting mid-tower, backsplash, heavy ions, external lines and four noisy channels, with busy pulses and sinks ready on 60 to 80% of ticks, under five or six random filter images committed in traffic. Records of all four filter classes, a removed request and a sampled record must be seen
+filter_classes             both   Each filter class removed, sampled (sample value 2) and passed in turn, and limits with minimum above maximum that make every pair crossed
+filter_sampling            both   Sample values 0, 1 and 3 with hits on Live, Window, Busy and Fifo ticks, and the removed, sampled and lost counts that the test plans itself (L3)
+filter_settle              both   Towers of one track rising 0, C and C + 1 ticks apart with settle spans of 0, 3 and 15, the late tower's own request inside and past the span, and a first pair taken from the tower's first tick in the span (L2)
+filter_commit              both   A commit that changes the sample value, an engine's filter mask and a class limit while the sample count stands at 2 and a pair judged by the old image is in flight. The count restarts, and requests at random offsets around the decision tick follow
+filter_pileup              both   Removed requests at the edges of another accept's pre-window and window count in its pile-up flags and in-count, and those just outside do not
+filter_counter             both   Removals on Live, Window, Busy and Fifo ticks with a strobe one tick before, on and after each accept tick, and all eleven words of both snapshot sets read and summed (L3)
+filter_image               both   Every filter word written with distinct values and unstored bits set, ``pslverr`` on the holes around them, and every word of all three images read back after two commits (L1)
 =========================  =====  ==================================================================================
 
 Unit testbenches
@@ -71,8 +79,9 @@ Testbench                    What it shows
 ===========================  ==============================================================================================
 ``dv/unit/wrappers``         FIFO full, empty and back-pressure, the SEC-DED code on every single and double error, both RAMs, the image bank
 ``dv/unit/vt_in``            Random pulses against an independent channel model for every filter, delay and stretch, masks, and delay changes at commits and restores (R7, F1)
-``dv/unit/vt_cfg``           Every command in every state, the races of the specification, bound 0 and the largest bound, reset in every state, the lock, scrubbing across a switch (R5), rollback over a bad last-good word (S2), mask proposals and the monitor registers
+``dv/unit/vt_cfg``           Every command in every state, the races of the specification, bound 0 and the largest bound, reset in every state, the lock, scrubbing across a switch (R5), rollback over a bad last-good word (S2), mask proposals, the monitor registers, and every class-limit word written and every word of every unit read back (L1)
 ``dv/unit/vt_mon``           Exact counts at the maximum edge rate across strobes a few ticks apart (R8, S5), saturation and the detector
+``dv/unit/vt_l2``            The filter class on every tick against the testbench's own model, with random tower vectors and first pairs, settle spans of 0 to 15, random limits (minimum above, at and below maximum, at 0 and 15) for every distance class, read-back of all three images, and resets in traffic (L2)
 ===========================  ==============================================================================================
 
 The image bank test (``wrap_img_bank``) runs six benches of ``vt_img_bank`` side by side, each against its own model of the staging, active and last-good images. They cover the held and the look-ahead active view, the registered and the same-tick read, 32-bit words with undefined bits, 39-bit words as the shield map holds them, a single word at address 0, and five words that end at the last image address. Every bench drives seeded random writes and reads of all three images, commits, restores, addresses outside the bank and random read data from the unit's other words on every tick that reads no word of the bank, and compares ``active_o`` and ``cfg_rdata_o`` with the model on every tick. Directed steps put a commit or a restore right after a write to each image, read a word right after a write to active and right after every switch, and reset the bank in mid-traffic with an access on the first tick out of reset. The benches take the simulator's seed unless you give one with ``+seed=N``.
@@ -130,62 +139,80 @@ Simulator run
 
 The tests also run in the simulator, which is four-state, so every register starts at X instead of the random value that Verilator gives it. You run the whole list with ``make test`` and ``SIM`` set to the simulator's name, as given in ``tools/README.rst``. The simulator takes one job. To run a subset, you call ``dv/run_tests --only`` with the command template of ``tools/tools.mk``, as the Makefile does.
 
-Every test of ``dv/tests.list`` passed in the simulator on the release's RTL and testbench, with the property checkers bound into the top-level tests, and so did the model's self-test, which ``make test`` runs first. The unit tests do not take the checkers. Times are wall-clock seconds per test, elaboration included, on a shared 8-core machine.
+Every test of ``dv/tests.list`` passed in the simulator on release 1.1's RTL and testbench (commit ``210edae``, whose RTL differs from the release only in where a function of vt_l2's checks stands), with the property checkers bound into the top-level tests, and so did the model's self-test, which ``make test`` runs first. The unit tests do not take the checkers. Times are wall-clock seconds per test, elaboration included, on a shared 8-core machine.
 
-=======================  =====  =======  ========
-Test                     Build  Outcome  Time (s)
-=======================  =====  =======  ========
-wrap_sync                large  passed        0.1
-wrap_ram                 large  passed        0.4
-wrap_fifo                large  passed        0.3
-wrap_fifo_small          small  passed        0.4
-wrap_secded              large  passed        0.3
-wrap_img_bank            large  passed        1.0
-vt_in                    large  passed        4.9
-vt_in_small              small  passed        0.9
-vt_cfg                   large  passed        2.1
-vt_cfg_small             small  passed        1.3
-vt_mon                   large  passed        8.0
-vt_mon_small             small  passed        2.0
-tb_latency_large         large  passed        7.2
-tb_throughput_large      large  passed        6.9
-tb_commits_large         large  passed        6.2
-tb_reset_large           large  passed        5.9
-tb_commit_accept_large   large  passed        5.3
-tb_map_pipeline_large    large  passed        7.3
-tb_prescale_large        large  passed        4.4
-tb_window_edge_large     large  passed        4.1
-tb_stale_switch_large    large  passed        5.1
-tb_delay_change_large    large  passed        4.3
-tb_consecutive_large     large  passed        3.9
-tb_held_commit_large     large  passed        5.4
-tb_locked_staging_large  large  passed       10.2
-tb_active_dbe_large      large  passed        5.6
-tb_double_error_large    large  passed        6.4
-tb_scrub_large           large  passed        5.2
-tb_stretch_shrink_large  large  passed        4.3
-tb_hold_pileup_large     large  passed        5.0
-tb_unmask_veto_large     large  passed        3.9
-tb_pps_flywheel_large    large  passed        4.8
-tb_commands_large        large  passed        5.3
-tb_table_single_large    large  passed        4.5
-tb_table_double_large    large  passed        4.1
-tb_inject_switch_large   large  passed        4.4
-tb_latency_small         small  passed        4.9
-tb_throughput_small      small  passed        6.2
-tb_commits_small         small  passed        3.7
-tb_commits1000_small     small  passed       17.1
-tb_accounting_small      small  passed        4.6
-tb_reset_small           small  passed        3.8
-tb_backpressure_small    small  passed        3.8
-tb_monitor_small         small  passed        4.2
-tb_table_single_small    small  passed        3.0
-tb_table_double_small    small  passed        2.7
-tb_commands_small        small  passed        3.1
-tb_detect_storm_large    large  passed        6.4
-tb_detect_storm_small    small  passed        3.0
-tb_inject_switch_small   small  passed        2.8
-=======================  =====  =======  ========
+=========================  =====  =======  ========
+Test                       Build  Outcome  Time (s)
+=========================  =====  =======  ========
+wrap_sync                  large  passed       0.1
+wrap_ram                   large  passed       0.3
+wrap_fifo                  large  passed       0.3
+wrap_fifo_small            small  passed       0.3
+wrap_secded                large  passed       0.2
+wrap_img_bank              large  passed       0.7
+vt_in                      large  passed       3.5
+vt_in_small                small  passed       0.8
+vt_cfg                     large  passed       2.5
+vt_cfg_small               small  passed       2.5
+vt_mon                     large  passed      10.3
+vt_mon_small               small  passed       2.7
+vt_l2                      large  passed       1.0
+vt_l2_small                small  passed       0.4
+tb_latency_large           large  passed      10.3
+tb_throughput_large        large  passed      10.4
+tb_commits_large           large  passed       9.8
+tb_reset_large             large  passed      12.4
+tb_commit_accept_large     large  passed       6.6
+tb_map_pipeline_large      large  passed       8.9
+tb_prescale_large          large  passed       9.0
+tb_window_edge_large       large  passed       7.2
+tb_stale_switch_large      large  passed       7.3
+tb_delay_change_large      large  passed       7.7
+tb_consecutive_large       large  passed       6.5
+tb_held_commit_large       large  passed       8.7
+tb_locked_staging_large    large  passed      15.5
+tb_active_dbe_large        large  passed       6.7
+tb_double_error_large      large  passed       9.8
+tb_scrub_large             large  passed       9.6
+tb_stretch_shrink_large    large  passed       6.9
+tb_hold_pileup_large       large  passed       6.8
+tb_unmask_veto_large       large  passed       7.1
+tb_pps_flywheel_large      large  passed       8.2
+tb_commands_large          large  passed       8.7
+tb_table_single_large      large  passed       9.3
+tb_table_double_large      large  passed       6.8
+tb_inject_switch_large     large  passed       6.3
+tb_latency_small           small  passed       5.4
+tb_throughput_small        small  passed       8.5
+tb_commits_small           small  passed       4.9
+tb_commits1000_small       small  passed      17.6
+tb_accounting_small        small  passed       4.5
+tb_reset_small             small  passed       4.1
+tb_backpressure_small      small  passed       4.6
+tb_monitor_small           small  passed       3.9
+tb_table_single_small      small  passed       3.1
+tb_table_double_small      small  passed       3.2
+tb_commands_small          small  passed       3.3
+tb_detect_storm_large      large  passed       7.8
+tb_detect_storm_small      small  passed       3.1
+tb_inject_switch_small     small  passed       3.3
+tb_filter_random_large     large  passed      10.4
+tb_filter_classes_large    large  passed       7.2
+tb_filter_sampling_large   large  passed       7.8
+tb_filter_settle_large     large  passed       6.3
+tb_filter_commit_large     large  passed       6.5
+tb_filter_pileup_large     large  passed       5.9
+tb_filter_counter_large    large  passed       7.4
+tb_filter_image_large      large  passed       7.2
+tb_filter_random_small     small  passed       4.9
+tb_filter_classes_small    small  passed       3.8
+tb_filter_sampling_small   small  passed       3.1
+tb_filter_settle_small     small  passed       2.3
+tb_filter_commit_small     small  passed       2.9
+tb_filter_pileup_small     small  passed       3.4
+tb_filter_counter_small    small  passed       4.0
+tb_filter_image_small      small  passed       3.6
+=========================  =====  =======  ========
 
 Long runs
 ---------
@@ -201,21 +228,21 @@ commits1000_large        large  1,000 random commits under 100 kHz traffic
 commits1000_long_small   small  the same with another seed
 =======================  =====  ===============================================================
 
-Every run of the release passed, with as many messages and records as accepts and no error. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.08%. The release's runs took 20 minutes side by side with ``JOBS=2``, beside the layout runs.
+Every run of release 1.1 passed, with as many messages and records as accepts and no error. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.07% (large) and 0.08% (small). The runs took 24 minutes side by side with ``JOBS=3``, on a machine that was also running the layout, the test list and the mutants. Since release 1.0 every snapshot check reads eleven words, so the APB driver's random draws, and with them the runs' traffic, differ from release 1.0's.
 
 =======================  ==========  ========  =======  =======  ========
 Run                      Ticks       Requests  Accepts  Commits  Run time
 =======================  ==========  ========  =======  =======  ========
-throughput_long_small    20,160,962  10,559    7,028    0        642 s
-throughput_long_large    4,225,138   2,188     1,473    0        997 s
-commits1000_large        1,297,529   257       120      1,000    327 s
-commits1000_long_small   929,754     199       98       1,000    32 s
+throughput_long_small    20,160,962  10,559    7,028    0        953 s
+throughput_long_large    4,222,486   2,108     1,387    0        1,441 s
+commits1000_large        1,322,894   277       141      1,000    543 s
+commits1000_long_small   937,572     182       92       1,000    56 s
 =======================  ==========  ========  =======  =======  ========
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn with ``shuf`` across the units by ``dv/mutants/mutants draw``, half of them in control logic. These are deliberate test bugs. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
+``dv/mutants/mutants.tsv`` holds 38 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, half of them in control logic. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The draw skips the code under ```ifndef SYNTHESIS``, which holds only assertion and cover logic and never reaches a port. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
 
 Coverage
 --------

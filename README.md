@@ -1,19 +1,19 @@
 # Vulpecula-TRG
 
-Vulpecula-TRG is the first-level trigger block of a pair-conversion gamma-ray telescope. It samples 584 discriminator lines (16 tracker towers of 12 layer pairs, a 96-tile anticoincidence shield and 8 external lines), forms a three-in-a-row tracker coincidence in every tower, applies a region-of-interest veto through a reloadable tile geometry map, and decides through a menu of 16 engines whether to accept. Every accept leaves on `trig_accept_o` exactly 40 ticks (at 480 MHz) after the tick on which its condition first held. Each accept produces an accept message at once and, when its readout window closes, an eight-beat summary record, both on 64-bit AXI4-Stream ports. Configuration is written through APB4 into a staging image, checked by CRC-32 and switched in only on a quiet tick, so every event is judged by one image and the record's epoch names it.
+Vulpecula-TRG is the first-level trigger block of a pair-conversion gamma-ray telescope. It samples 584 discriminator lines (16 tracker towers of 12 layer pairs, a 96-tile anticoincidence shield and 8 external lines), forms a three-in-a-row tracker coincidence in every tower, applies a region-of-interest veto through a reloadable tile geometry map, and decides through a menu of 16 engines whether to accept. A track-direction filter compares the first triggering layer pairs of the towers that trigger in a short span after each request, and an engine can remove, or only sample, requests of chosen filter classes. Every accept leaves on `trig_accept_o` exactly 40 ticks (at 480 MHz) after the tick on which its condition first held. Each accept produces an accept message at once and, when its readout window closes, an eight-beat summary record, both on 64-bit AXI4-Stream ports. Configuration is written through APB4 into a staging image, checked by CRC-32 and switched in only on a quiet tick, so every event is judged by one image and the record's epoch names it.
 
 A small build (4 towers of 8 layer pairs, 32 tiles, 136 lines) comes from the same RTL, selected by `rtl/vt_small.f`.
 
-## Release 1.0
+## Release 1.1
 
-This tree is release 1.0 of the block, which the `VERSION` register reads as 0x00000100. It contains:
+This tree is release 1.1 of the block, which the `VERSION` register reads as 0x00000101. Release 1.1 adds the track-direction filter (the unit vt_l2, the filter gate and sample count in vt_menu, the `filtered` counter and the record's filter fields) to release 1.0. With the default image every decision, message, record and counter is that of release 1.0, apart from the filter class that the record's beat 7 now carries. The tree contains:
 
 - the RTL of every unit in both builds, with the register header `sw/vt_regs.h`,
 - the specification `doc/interface.rst`, the design review and the verification notes,
 - the reference model, the top-level and unit testbenches, the proofs and the mutant table,
 - the synthesis and layout scripts with their constraints, and the figures below.
 
-Every check of the release passes: `make lint test elab coverage formal mutants` through `.ci/run`, and `make synth`, `make pnr` and `make long` outside CI. The release is tagged `v1.0`.
+Every check of the release passes: `make lint test elab coverage formal mutants` through `.ci/run`, and `make synth`, `make pnr` and `make long` outside CI.
 
 ## Block diagram
 
@@ -29,11 +29,17 @@ Every check of the release passes: `make lint test elab coverage formal mutants`
  +--------+  +--------+     |                              +-----------+
  | vt_trk |  | vt_acd |     |                              |  vt_cfg   |==> image bus
  +--------+  +--------+     |                              +-----------+
-   | towers    | shield     |                                    ^ mask proposals
-   v           v            v                                    |
+   |  | towers | shield     |                                    ^ mask proposals
+   |  v        |            |                                    |
+   | +-------+ |            |                                    |
+   | | vt_l2 | |            |                                    |
+   | +-------+ |            |                                    |
+   |  | class  |            |                                    |
+   v  v        v            v                                    |
  +--------------------------------+        select          +-----------+
- | vt_menu  requests, 16 engines  |----------------------->|  vt_mon   |<-- raw edges
- +--------------------------------+                        +-----------+
+ | vt_menu  requests, 16 engines, |----------------------->|  vt_mon   |<-- raw edges
+ |          filter gate           |                        +-----------+
+ +--------------------------------+
    | slot, context
    v
  +--------------------------------+ accept  +-------+ pile-up +--------+
@@ -44,7 +50,7 @@ Every check of the release passes: `make lint test elab coverage formal mutants`
                                     +--> trig_accept_o
 ```
 
-The units vt_in, vt_trk, vt_acd, vt_menu, vt_ro and vt_pu each keep their own part of the staging, active and last-good images, which vt_cfg reads and writes over the image bus and switches in every unit on the same quiet tick. vt_cfg also blocks or holds request formation in vt_menu and gives vt_evt the epoch. The accept also goes to vt_evt and vt_mon directly, and vt_pu takes the low-threshold tile edges from vt_in. vt_time sends the tick count and the snapshot strobe to vt_ro, vt_evt, vt_mon and vt_regs, and vt_regs reads the rate counters of vt_mon and sets its detector.
+vt_l2 takes the towers and first pairs from vt_trk beside vt_menu and hands the menu each request's filter class. The units vt_in, vt_trk, vt_l2, vt_acd, vt_menu, vt_ro and vt_pu each keep their own part of the staging, active and last-good images, which vt_cfg reads and writes over the image bus and switches in every unit on the same quiet tick. vt_cfg also blocks or holds request formation in vt_menu and gives vt_evt the epoch. The accept also goes to vt_evt and vt_mon directly, and vt_pu takes the low-threshold tile edges from vt_in. vt_time sends the tick count and the snapshot strobe to vt_ro, vt_evt, vt_mon and vt_regs, and vt_regs reads the rate counters of vt_mon and sets its detector.
 
 ## Features
 
@@ -52,7 +58,8 @@ The units vt_in, vt_trk, vt_acd, vt_menu, vt_ro and vt_pu each keep their own pa
 - Tracker n-in-a-row (n from 2 to 4) with an AND or OR pair condition and per-layer masks, and the first triggering pair of every tower.
 - Shield geometry map with SEC-DED on every word, decoded in line every tick, ROI veto, CNO tag and multiplicity.
 - A 256-entry engine table with SEC-DED, 16 engines with prescaler, readout mode and inhibit, and fixed priority.
-- An accept stage with five tick classes (window, busy, FIFO, config, live), a readout window of 64 to 65,535 ticks, and exact live and dead-time accounting in two snapshot sets.
+- A track-direction filter over the towers that trigger within a settle span of 0 to 15 ticks after each request: every pair of towers is tested on every tick against the first-pair limits of its distance class on the tower grid, and each request gets one of four filter classes (no track, single tower, aligned, crossed). Each engine's filter mask removes the requests of chosen classes, and a sample value lets every n-th of them through with a flag.
+- An accept stage with five tick classes (window, busy, FIFO, config, live), a readout window of 64 to 65,535 ticks, exact live and dead-time accounting, and counts of lost and filtered requests, in two snapshot sets.
 - Pile-up flags: pre-window, in-window with a count, late tiles and stale layers.
 - Accept messages and records with contiguous sequence numbers and queue space reserved at the accept.
 - Safe reconfiguration: CRC-checked staging, arm, keyed commit, rollback over a checked last-good image, a quiet-tick switch with bound and hold, epoch, scrubber, double-error fallback and error injection.

@@ -242,7 +242,7 @@ commits1000_long_small   937,572     182       92       1,000    56 s
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 38 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, half of them in control logic. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The draw skips the code under ```ifndef SYNTHESIS``, which holds only assertion and cover logic and never reaches a port. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
+``dv/mutants/mutants.tsv`` holds 38 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 23 of them in control logic and 15 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. The draw skips the code under ```ifndef SYNTHESIS``, which holds only assertion and cover logic and never reaches a port. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
 
 Coverage
 --------

@@ -90,41 +90,43 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Measured results
 
-The figures below were taken on commit `0a4f090`, and the eight-core CI run on `496f81a`, which changes only documents. Later commits change documents, and share one verdict module between the wrapper tests and one log check in the test runner, with nothing checked changed. `.ci/run` passed again on them (94 checks).
+The figures below are those of release 1.1. `make synth` and `make pnr` ran on commit `98fbc07`, `make long` on `6d9f23a`, and `.ci/run` on `ff179ea`. The commits between them change the testbench, the mutant table and the documents, and move a function that only vt_l2's assertions use, so the synthesized logic is the same in all of them. The layout run's own gate-level latency test used the testbench of `98fbc07`, which predates the filter's image words, so its arm was refused and the test failed. The same routed netlist then passed the latency test with the testbench of `ff179ea`, run by hand with the same simulator command.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency from the aligned tick of the condition to `trig_accept_o` | exactly 40 ticks in both builds | 40 ticks on every accept, both builds, over random legal settings and across commits | `make test` (`tb_latency_large`, `tb_latency_small`) |
-| Throughput at 250 kHz Poisson, 2 µs window, record sink ready 75% | no record lost or duplicated | none lost or duplicated over 10,559 requests and 7,028 accepts in the small build and 2,188 requests and 1,473 accepts in the large build. The record port carries beats on 0.3% of ticks | `make long` |
-| Commit cost | at most 44 dead ticks per commit | at most 44 Config ticks on each of 1,000 random commits under 100 kHz traffic in each build (257 requests and 120 accepts in the large build, 199 and 98 in the small), and on a commit held behind a chattering channel | `make long`, `make test` (`tb_held_commit_large`) |
+| Latency from the aligned tick of the condition to `trig_accept_o` | exactly 40 ticks in both builds | 40 ticks on every accept, both builds, over random legal settings and across commits, with and without the filter | `make test` (`tb_latency_large`, `tb_latency_small`, every `tb_filter_*` test) |
+| Defaults of the filter | release 1.0's decisions | every test of release 1.0 passes against the model, whose default image removes nothing | `make test` |
+| Throughput at 250 kHz Poisson, 2 µs window, record sink ready 75% | no record lost or duplicated | none lost or duplicated over 10,559 requests and 7,028 accepts in the small build and 2,108 requests and 1,387 accepts in the large build. The record port carries beats on 0.3% of ticks | `make long` |
+| Commit cost | at most 44 dead ticks per commit | at most 44 Config ticks on each of 1,000 random commits under 100 kHz traffic in each build (277 requests and 141 accepts in the large build, 182 and 92 in the small), and on a commit held behind a chattering channel | `make long`, `make test` (`tb_held_commit_large`) |
 | Records judged by the image their epoch names | every record over 1,000 commits | every record of both 1,000-commit runs matches the model's prediction from that image | `make long` |
-| Accounting | live plus dead equals elapsed at every PPS | exact at every snapshot that the tests read | `make test` (`tb_accounting_small` and every snapshot check) |
-| Clock of the large build, slow corner | 480 MHz (2,083 ps) | +109 ps in synthesis's estimate with wires, +415 ps setup and +17 ps hold without wires before clock-tree synthesis | `make synth` |
-| Units synthesized alone, estimate with wires | 100 ps on every path | at least +101.8 ps on every unit (vt_mon +101.8 ps, vt_cfg +108.7 ps, every other unit more). Synthesis aims at 1,983 ps, because it otherwise spends all spare time on area | `make synth` |
-| Size of the large build | | 334,942 cells, 80,962 of them registers, 60,311 µm² | `make synth` |
+| Accounting | live plus dead equals elapsed at every PPS | exact at every snapshot that the tests read, with removed requests counted in `filtered` on Live, Window, Busy and Fifo ticks | `make test` (`tb_accounting_small`, `tb_filter_counter_*` and every snapshot check) |
+| Clock of the large build, slow corner | 480 MHz (2,083 ps) | +104 ps in synthesis's estimate with wires, +423 ps setup and +13 ps hold without wires before clock-tree synthesis | `make synth` |
+| Units synthesized alone, estimate with wires | 100 ps on every path | at least +101.0 ps on every unit (vt_menu +101.0 ps, vt_mon +101.8 ps, vt_evt +119.5 ps, every other unit more, vt_l2 +601.8 ps). Synthesis aims at 1,983 ps, because it otherwise spends all spare time on area | `make synth` |
+| Size of the large build | | 343,192 cells, 83,492 of them registers, 61,927 µm² | `make synth` |
 | Proofs | proved | 7 of 7: switch only on a quiet tick, switch within its bound, no record or message lost or duplicated (small and large), the 64-bit tick counter through its carry, each with a cover trace where it has one | `make formal` |
-| Mutants | every row killed, at most 2 waived | 28 killed, 2 waived with their reasons, out of 30 deliberate faults | `make mutants` |
-| Coverage of the RTL | 90% of lines and branches, every cover point | 98.7% of lines (1,794 of 1,818), 97.5% of branches (460 of 472), 124 of 124 cover points, and one cover point excluded with its reason (the tick counter's carry, proved instead) | `make coverage` |
-| CI on this 8-core machine | half an hour | 94 checks passed in 13 minutes with nothing else running (lint 19 s, elab 2 s, formal 74 s beside them, test 350 s, mutants 272 s, coverage 93 s) | `.ci/run` |
-| CI pinned to two CPUs | well inside two hours | 94 checks passed in 44 minutes (lint 30 s, elab 2 s, formal 106 s beside them, test 1,303 s, mutants 1,103 s, coverage 150 s) | `.ci/run` |
+| Mutants | every row killed, at most 2 waived | 36 killed, 2 waived with their reasons, out of 38 deliberate faults (8 of them in vt_l2 and the filter gate, all killed) | `make mutants` |
+| Coverage of the RTL | 90% of lines and branches, every cover point | 98.4% of lines (1,917 of 1,949), 97.6% of branches (486 of 498), 159 of 159 cover points, and one cover point excluded with its reason (the tick counter's carry, proved instead). vt_l2 has 92.4% of its lines and every branch, and vt_menu_gate every line and branch | `make coverage` |
+| CI on this 8-core machine | half an hour | 120 checks passed in 37 minutes on a clean clone with an empty HOME, while the layout run took four of the cores (lint 100 s, elab 6 s, formal 270 s beside them, test 821 s, mutants 981 s, coverage 111 s) | `.ci/run` |
+| CI pinned to two CPUs | well inside two hours | not measured for release 1.1. Release 1.0 passed 94 checks in 44 minutes, and release 1.1 adds 18 tests and 8 mutant rows | `.ci/run` |
 
 Every test of `dv/tests.list` also passed in the simulator with the property checkers bound, as `doc/verification.rst` records.
 
-Place and route (`make pnr`, one run of 48 minutes on this machine) takes the small build whole and each unit of the large build from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays. Every block below has every net routed, no router violation, no negative setup or hold slack at WC and BC, and a routed netlist that the equivalence check proves equal to its RTL. The small build's synthesized netlist leaves reset from X with every control output known and passes the `latency` test.
+Place and route (`make pnr`, one run of 98 minutes on this machine while the test list, the mutants and the long runs shared it) takes the small build whole and each unit of the large build from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays. Every block below has every net routed, no router violation, no negative setup or hold slack at WC and BC, and a routed netlist that the equivalence check proves equal to its RTL. The small build's synthesized netlist leaves reset from X with every control output known. It failed that run's `latency` test only because the run's testbench predated the filter's image words, and it passes the `latency` test with the release's testbench.
 
 | Block | Cells | Area (µm²) | WC setup (ps) | BC hold (ps) | Router violations | Equivalence |
 |---|---|---|---|---|---|---|
-| small build | 179,104 | 30,507.4 | +100.2 | +16.4 | 0 | proved |
+| small build | 182,090 | 31,105.1 | +99.7 | +18.2 | 0 | proved |
 | vt_in | 141,237 | 22,053.6 | +321.4 | +15.3 | 0 | proved |
 | vt_trk | 8,992 | 1,289.4 | +997.9 | +19.4 | 0 | proved |
+| vt_l2 | 10,749 | 1,595.0 | +941.3 | +19.2 | 0 | proved |
 | vt_acd | 40,122 | 6,382.3 | +610.3 | +19.7 | 0 | proved |
-| vt_menu | 101,344 | 15,109.0 | +281.8 | +18.8 | 0 | proved |
-| vt_ro | 7,591 | 971.0 | +514.7 | +20.1 | 0 | proved |
+| vt_menu | 105,205 | 15,477.4 | +336.2 | +16.8 | 0 | proved |
+| vt_ro | 7,901 | 1,032.6 | +515.5 | +20.6 | 0 | proved |
 | vt_pu | 13,940 | 2,008.6 | +456.0 | +20.1 | 0 | proved |
 | vt_time | 1,007 | 142.5 | +573.9 | +23.0 | 0 | proved |
-| vt_evt | 15,261 | 2,037.0 | +445.5 | +25.4 | 0 | proved |
-| vt_cfg | 4,209 | 546.6 | +226.9 | +20.5 | 0 | proved |
-| vt_regs | 4,362 | 522.0 | +651.3 | +24.9 | 0 | proved |
+| vt_evt | 15,537 | 2,056.5 | +476.0 | +23.4 | 0 | proved |
+| vt_cfg | 4,223 | 549.8 | +195.6 | +19.4 | 0 | proved |
+| vt_regs | 4,478 | 533.2 | +610.1 | +25.2 | 0 | proved |
 | vt_mon | 100,913 | 17,576.0 | +163.0 | +10.8 | 0 | proved |
 
 The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in back-to-back pairs with each pin edge facing its own channel of cells and every pin on an M4 track halfway between M5 tracks. The automatic macro placement left its pins off the tracks, and the router could not clear the pin edges.
@@ -134,3 +136,6 @@ The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in b
 - The specification bounds some ticks loosely, and the tests accept any tick inside the bound: the end of an injection, the start of a fallback, the scrubber's schedule and its interrupts, and the check of a rollback that meets a bad last-good word. It gives no figure for how long an APB image access, a monitor window read, a walk or an injection delays a noisy-channel detector run, so after one of them the model checks only the order of the run's writes. The `detect_storm` tests make none of them during a run.
 - The specification refuses an arm made while an injection is still running, but no test makes one. The model cannot tell on which tick within its bound an injection ends, and the vt_cfg unit testbench waits out every injection.
 - The model refuses to judge a strobe that comes while a detector run may still be writing, so the top-level tests keep strobes apart from runs. The vt_mon unit testbench cuts runs with strobes.
+- The specification does not say from which tick an injection into an active filter, class-limit or engine word acts on a request that is already in flight, and no test makes one. The model reads those words at the request's accept stage, while the RTL reads the settle span and class limits as the filter class is formed, the filter mask at the grant and the sample value at the gate.
+- The unit testbench of vt_l2 drives first pairs up to the build's highest layer pair (11 or 7), as the tracker reports them, so class limits of 12 to 15 are seen only as limits above every difference.
+- `.ci/run` was timed only once for release 1.1, on eight cores beside the layout run, at 37 minutes, which is above the half-hour aim. It was not timed alone or on two CPUs.

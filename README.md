@@ -90,7 +90,7 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Measured results
 
-The figures below are those of release 1.1. `make synth` and `make pnr` ran on commit `98fbc07`, `make long` on `6d9f23a`, and `.ci/run` on `ff179ea`. The commits between them change the testbench, the mutant table and the documents, and move a function that only vt_l2's assertions use, so the synthesized logic is the same in all of them. The layout run's own gate-level latency test used the testbench of `98fbc07`, which predates the filter's image words, so its arm was refused and the test failed. The same routed netlist then passed the latency test with the testbench of `ff179ea`, run by hand with the same simulator command.
+The figures below are those of release 1.1. `make synth` and `make pnr` ran on commit `98fbc07`, `make long` on `6d9f23a`, and `.ci/run` on `ff179ea`. The commits between them change the testbench, the mutant table and the documents, and move a function that only vt_l2's assertions use, so the synthesized logic is the same in all of them. The layout run's own gate-level latency test used the testbench of `98fbc07`, which predates the filter's image words, so its arm was refused and the test failed. The small build was therefore laid out again on `a7777f2` with `make pnr PNR_UNITS=` (20 minutes), with the same figures, and its netlist passed the latency test.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -111,7 +111,7 @@ The figures below are those of release 1.1. `make synth` and `make pnr` ran on c
 
 Every test of `dv/tests.list` also passed in the simulator with the property checkers bound, as `doc/verification.rst` records.
 
-Place and route (`make pnr`, one run of 98 minutes on this machine while the test list, the mutants and the long runs shared it) takes the small build whole and each unit of the large build from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays. Every block below has every net routed, no router violation, no negative setup or hold slack at WC and BC, and a routed netlist that the equivalence check proves equal to its RTL. The small build's synthesized netlist leaves reset from X with every control output known. It failed that run's `latency` test only because the run's testbench predated the filter's image words, and it passes the `latency` test with the release's testbench.
+Place and route (`make pnr`, one run of 98 minutes on this machine while the test list, the mutants and the long runs shared it) takes the small build whole and each unit of the large build from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays. Every block below has every net routed, no router violation, no negative setup or hold slack at WC and BC, and a routed netlist that the equivalence check proves equal to its RTL. The small build's synthesized netlist leaves reset from X with every control output known and passes the `latency` test (in the second run of the small build, as said above).
 
 | Block | Cells | Area (µm²) | WC setup (ps) | BC hold (ps) | Router violations | Equivalence |
 |---|---|---|---|---|---|---|

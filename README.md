@@ -107,7 +107,7 @@ The figures below are those of release 1.1. `make synth` and `make pnr` ran on c
 | Mutants | every row killed, at most 2 waived | 36 killed, 2 waived with their reasons, out of 38 deliberate faults (8 of them in vt_l2 and the filter gate, all killed) | `make mutants` |
 | Coverage of the RTL | 90% of lines and branches, every cover point | 98.4% of lines (1,917 of 1,949), 97.6% of branches (486 of 498), 159 of 159 cover points, and one cover point excluded with its reason (the tick counter's carry, proved instead). vt_l2 has 92.4% of its lines and every branch, and vt_menu_gate every line and branch | `make coverage` |
 | CI on this 8-core machine | half an hour | 120 checks passed in 37 minutes on a clean clone with an empty HOME, while the layout run took four of the cores (lint 100 s, elab 6 s, formal 270 s beside them, test 821 s, mutants 981 s, coverage 111 s) | `.ci/run` |
-| CI pinned to two CPUs | well inside two hours | not measured for release 1.1. Release 1.0 passed 94 checks in 44 minutes, and release 1.1 adds 18 tests and 8 mutant rows | `.ci/run` |
+| CI pinned to two CPUs | well inside two hours | not measured whole for release 1.1. On two CPUs of this machine, beside other work, lint (40 s), elab (2 s), formal (148 s) and test (1,606 s, 69 passed) passed, and the run had not ended its mutants when this release was written. Release 1.0 passed 94 checks in 44 minutes | `.ci/run` |
 
 Every test of `dv/tests.list` also passed in the simulator with the property checkers bound, as `doc/verification.rst` records.
 
@@ -138,4 +138,4 @@ The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in b
 - The model refuses to judge a strobe that comes while a detector run may still be writing, so the top-level tests keep strobes apart from runs. The vt_mon unit testbench cuts runs with strobes.
 - The specification does not say from which tick an injection into an active filter, class-limit or engine word acts on a request that is already in flight, and no test makes one. The model reads those words at the request's accept stage, while the RTL reads the settle span and class limits as the filter class is formed, the filter mask at the grant and the sample value at the gate.
 - The unit testbench of vt_l2 drives first pairs up to the build's highest layer pair (11 or 7), as the tracker reports them, so class limits of 12 to 15 are seen only as limits above every difference.
-- `.ci/run` was timed only once for release 1.1, on eight cores beside the layout run, at 37 minutes, which is above the half-hour aim. It was not timed alone or on two CPUs.
+- `.ci/run` was timed whole only once for release 1.1, on eight cores beside the layout run, at 37 minutes, which is above the half-hour aim. It was not timed alone, and the two-CPU run was not waited for past its test target.

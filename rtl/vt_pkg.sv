@@ -4,7 +4,7 @@ package vt_pkg;
 
   // Release read in the VERSION register
   localparam int unsigned ReleaseMajor = 1;
-  localparam int unsigned ReleaseMinor = 1;
+  localparam int unsigned ReleaseMinor = 2;
 
   // Build size
 `ifdef VT_BUILD_SMALL
@@ -143,17 +143,19 @@ package vt_pkg;
     return tower / GridColumns;
   endfunction
 
+  function automatic int unsigned abs_diff(int unsigned a, int unsigned b);
+    return (a > b) ? a - b : b - a;
+  endfunction
+
   // Distance class of two different towers on the grid
   function automatic int unsigned dist_class(int unsigned tower_a, int unsigned tower_b);
     int unsigned dc;
     int unsigned dr;
     int unsigned far;
     int unsigned near;
-    dc = (tower_column(tower_a) > tower_column(tower_b)) ? tower_column(tower_a) -
-        tower_column(tower_b) : tower_column(tower_b) - tower_column(tower_a);
-    dr = (tower_row(tower_a) > tower_row(tower_b)) ? tower_row(tower_a) - tower_row(tower_b) :
-        tower_row(tower_b) - tower_row(tower_a);
-    far = (dc > dr) ? dc : dr;
+    dc   = abs_diff(tower_column(tower_a), tower_column(tower_b));
+    dr   = abs_diff(tower_row(tower_a), tower_row(tower_b));
+    far  = (dc > dr) ? dc : dr;
     near = (dc > dr) ? dr : dc;
     return far * (far + 1) / 2 - 1 + near;
   endfunction
@@ -161,6 +163,9 @@ package vt_pkg;
   // Readout and pile-up
   localparam int unsigned WindowWidth = 16;
   localparam int unsigned MinWindow = 64;
+  localparam int unsigned MaxWindow = (1 << WindowWidth) - 1;
+  localparam int unsigned TowerStepWidth = 12;
+  localparam int unsigned TowerCountWidth = $clog2(NumTowers + 1);
   localparam int unsigned PreWindowWidth = 10;
   localparam int unsigned PileCountWidth = 16;
   localparam int unsigned PairIdxWidth = 4;
@@ -172,7 +177,7 @@ package vt_pkg;
   localparam int unsigned SeqWidth = 32;
   localparam int unsigned EpochWidth = 16;
   localparam int unsigned BeatWidth = 64;
-  localparam int unsigned MsgBeats = 2;
+  localparam int unsigned MsgBeats = 3;
   localparam int unsigned RecBeats = 8;
   localparam int unsigned MsgDepth = 8;
   localparam int unsigned RecDepth = 4;
@@ -249,6 +254,7 @@ package vt_pkg;
   localparam img_addr_t ImgAcdCtrl = 9'h002;
   localparam img_addr_t ImgMenuCtrl = 9'h003;
   localparam img_addr_t ImgL2Ctrl = 9'h004;
+  localparam img_addr_t ImgRoTowers = 9'h005;
   localparam img_addr_t ImgL2LimitBase = 9'h006;
   localparam img_addr_t ImgInClassBase = 9'h010;
   localparam img_addr_t ImgTrkBase = 9'h020;
@@ -270,7 +276,7 @@ package vt_pkg;
     int unsigned count;
   } img_range_t;
 
-  localparam int unsigned NumImgRanges = 13;
+  localparam int unsigned NumImgRanges = 14;
 
   localparam img_range_t ImgRanges[NumImgRanges] = '{
       '{ImgRoCtrl, 1},
@@ -278,6 +284,7 @@ package vt_pkg;
       '{ImgAcdCtrl, 1},
       '{ImgMenuCtrl, 1},
       '{ImgL2Ctrl, 1},
+      '{ImgRoTowers, 1},
       '{ImgL2LimitBase, NumDistClasses},
       '{ImgInClassBase, NumInClasses},
       '{ImgTrkBase, NumTowers},
@@ -321,12 +328,38 @@ package vt_pkg;
 
   localparam bit ImgLayoutDisjoint = img_ranges_disjoint();
 
+  // Readout scope of an engine
+  typedef enum logic [1:0] {
+    ScopeEnabled    = 2'd0,
+    ScopeSet        = 2'd1,
+    ScopeNeighbours = 2'd2,
+    ScopeNone       = 2'd3
+  } readout_scope_e;
+
+  typedef logic [NumTowers-1:0] tower_set_t;
+
+  // Towers next to a tower on the grid, diagonals included
+  function automatic tower_set_t tower_neighbours(int unsigned tower);
+    tower_set_t near;
+    near = '0;
+    for (int unsigned other = 0; other < NumTowers; other++) begin
+      near[other] = other != tower && abs_diff(tower_column(tower), tower_column(other)) <= 1 &&
+          abs_diff(tower_row(tower), tower_row(other)) <= 1;
+    end
+    return near;
+  endfunction
+
   // Image word fields
   typedef struct packed {
-    logic [11:0]            reserved;
-    logic [NumBusy-1:0]     busy_enable;
-    logic [WindowWidth-1:0] window_len;
+    logic [TowerStepWidth-1:0] tower_step;
+    logic [NumBusy-1:0]        busy_enable;
+    logic [WindowWidth-1:0]    window_len;
   } ro_ctrl_t;
+
+  typedef struct packed {
+    logic [DataWidth-NumTowers-1:0] reserved;
+    logic [NumTowers-1:0]           enable;
+  } ro_towers_t;
 
   typedef struct packed {
     logic [21:0]               reserved;
@@ -360,7 +393,8 @@ package vt_pkg;
   } trk_ctrl_t;
 
   typedef struct packed {
-    logic [6:0]                 reserved;
+    logic [4:0]                 reserved;
+    readout_scope_e             scope;
     logic [FilterMaskWidth-1:0] filter_mask;
     logic                       inhibit;
     mode_t                      mode;
@@ -386,6 +420,7 @@ package vt_pkg;
   localparam logic [31:0] DefaultAcdCtrl = 32'h0000_0001;
   localparam logic [31:0] DefaultMenuCtrl = 32'h0000_0F01;
   localparam logic [31:0] DefaultL2Ctrl = 32'h0000_0000;
+  localparam logic [31:0] DefaultRoTowers = 32'((64'd1 << NumTowers) - 1);
   localparam logic [31:0] DefaultL2Limit = 32'h0000_0F00;
   localparam logic [31:0] DefaultInClass = 32'h001F_F210;
   localparam logic [31:0] DefaultTrkCtrl = 32'h0006_0000;
@@ -433,29 +468,40 @@ package vt_pkg;
     logic [NumPairs-1:0]                    stale_layers;
   } evt_ctx_t;
 
+  // Readout settings of the image in use, read by the menu's readout stages
+  typedef struct packed {
+    logic [WindowWidth-1:0]    window_len;
+    logic [TowerStepWidth-1:0] tower_step;
+    tower_set_t                tower_enable;
+  } readout_cfg_t;
+
   // Decision slot presented to the accept stage
   // A removed request is a filter hit that was not sampled. It never passes.
   typedef struct packed {
-    logic          req;
-    logic          pass;
-    logic          removed;
+    logic                   req;
+    logic                   pass;
+    logic                   removed;
     logic sample;
-    filter_class_e filter_class;
-    engine_t       engine;
-    mode_t         mode;
-    logic          ecc_err;
-    logic          cfg_dead;
-    logic          pile_req;
+    filter_class_e          filter_class;
+    engine_t                engine;
+    mode_t                  mode;
+    logic                   ecc_err;
+    logic                   cfg_dead;
+    logic                   pile_req;
+    tower_set_t             tower_read;
+    logic [WindowWidth-1:0] window_len;
   } menu_slot_t;
 
   // Accepted event handed to vt_evt and vt_pu
   typedef struct packed {
-    engine_t       engine;
-    mode_t         mode;
-    logic          ecc_err;
+    engine_t                engine;
+    mode_t                  mode;
+    logic                   ecc_err;
     logic sample;
-    filter_class_e filter_class;
-    evt_ctx_t      ctx;
+    filter_class_e          filter_class;
+    tower_set_t             tower_read;
+    logic [WindowWidth-1:0] window_len;
+    evt_ctx_t               ctx;
   } accept_info_t;
 
   // Pile-up result, valid with its done strobe

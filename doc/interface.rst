@@ -1,7 +1,7 @@
 Vulpecula-TRG interface specification
 =====================================
 
-Vulpecula-TRG is the first-level trigger of a pair-conversion gamma-ray telescope. Every tick it samples the discriminator lines of the tracker towers, the anticoincidence shield and the external inputs, conditions each line, forms tracker and shield primitives, folds them into an 8-bit condition word and decides through a menu of 16 engines, with a track-direction filter over the triggering towers, whether to accept. An accept leaves on ``trig_accept_o`` exactly 40 ticks after the tick on which its condition first held. Each accept produces a two-beat accept message at once and an eight-beat summary record when its readout window closes. Configuration is held in three images (staging, active and last-good), and the active image changes only on a quiet tick, so every event is judged by one image.
+Vulpecula-TRG is the first-level trigger of a pair-conversion gamma-ray telescope. Every tick it samples the discriminator lines of the tracker towers, the anticoincidence shield and the external inputs, conditions each line, forms tracker and shield primitives, folds them into an 8-bit condition word and decides through a menu of 16 engines, with a track-direction filter over the triggering towers, whether to accept. An accept leaves on ``trig_accept_o`` exactly 40 ticks after the tick on which its condition first held. Each accept names the towers to be read on ``tower_read_o`` and produces a three-beat accept message at once and an eight-beat summary record when its readout window closes. Configuration is held in three images (staging, active and last-good), and the active image changes only on a quiet tick, so every event is judged by one image.
 
 This page states everything that can be seen at the ports and registers. The reference model and the tests are written from it.
 
@@ -37,10 +37,11 @@ Port                   Width               Direction  Description
 ``pps_i``              1                   in         pulse per second, asynchronous
 ``fe_busy_i``          4                   in         front-end busy, asynchronous
 ``trig_accept_o``      1                   out        high for one tick per accept
+``tower_read_o``       towers              out        towers to read, high with ``trig_accept_o`` only
 ``acc_tdata_o``        64                  out        accept-message stream
 ``acc_tvalid_o``       1                   out
 ``acc_tready_i``       1                   in
-``acc_tlast_o``        1                   out        high on the second beat
+``acc_tlast_o``        1                   out        high on the third beat
 ``rec_tdata_o``        64                  out        record stream
 ``rec_tvalid_o``       1                   out
 ``rec_tready_i``       1                   in
@@ -65,7 +66,7 @@ Inside the block every line is a channel. Channel numbers run over the tracker l
 Clock, reset and tick numbering
 -------------------------------
 
-There is one clock and one reset domain. ``rst_ni`` is asserted asynchronously and released through a two-flop synchronizer. While the block is in reset ``pready_o``, ``acc_tvalid_o``, ``rec_tvalid_o``, ``trig_accept_o`` and ``irq_o`` are low, so no port accepts a transfer. A reset returns every register, counter and all three configuration images to their reset values.
+There is one clock and one reset domain. ``rst_ni`` is asserted asynchronously and released through a two-flop synchronizer. While the block is in reset ``pready_o``, ``acc_tvalid_o``, ``rec_tvalid_o``, ``trig_accept_o``, ``tower_read_o`` and ``irq_o`` are low, so no port accepts a transfer. A reset returns every register, counter and all three configuration images to their reset values.
 
 A register holds a value "on tick t" during the clock cycle that follows clock edge ``t``. Tick 0 is the first tick on which the block is out of reset: if ``rst_ni`` is high at two consecutive rising edges ``e`` and ``e+1``, tick 0 follows edge ``e+1``. The tick counter reads ``t`` on tick ``t``.
 
@@ -163,6 +164,32 @@ A removed request is not a passing request. It is never accepted and never count
 
 The filter class is given for every request in its record. The tower set of a formed request is always judged under one image, because no switch comes within 28 ticks of a formed request and the set ends by aligned tick ``a + 15``.
 
+Partial readout
+---------------
+
+Each accept tells the front ends which towers to read, and its readout window grows with the number of towers read. With the default image every enabled tower is read and the window length is that of the readout word, as in release 1.1.
+
+The towers read by an accept are chosen by the readout scope of the request's engine and then masked with the tower enable word (image word ``0x005``), so a disabled tower is never read.
+
+=====  ======================  ===========================================================
+Scope  Name                    Towers read before the enable mask
+=====  ======================  ===========================================================
+0      enabled                 every tower
+1      tower set               the request's tower set
+2      set and neighbours      the tower set and every tower next to one of its towers
+3      none                    no tower
+=====  ======================  ===========================================================
+
+The tower set is the one that the track-direction filter judges: every tower that triggers on some aligned tick from ``a`` to ``a + C``. Two towers are next to each other when their columns and their rows each differ by at most one, so a tower in the middle of the grid has eight neighbours, one on an edge five and one in a corner three. An empty set reads no tower under scopes 1 and 2, and a request may read no tower at all.
+
+``tower_read_o`` carries bit ``t`` for tower ``t``, and in the message and the record the bits of towers that the build does not have are zero. The port is high on the accept tick ``A`` with the towers read by that accept, and zero on every other tick, so a request that is lost or removed reads nothing.
+
+Let ``n`` be the number of towers read and ``Lt`` the per-tower increment of the readout word. The window length of the accept is
+
+``L(A) = min(65535, max(L, 64) + n * Lt)``
+
+and every rule that uses a window length uses ``L(A)``: the Window class, the quiet test, the pile-up fields, the late tiles and the record's timing. With ``Lt = 0`` it is the release 1.1 window. The scope, the enables, ``L`` and ``Lt`` are taken from the image in use when the request is judged, which no switch can change while a request is in flight.
+
 Accept stage and dead time
 --------------------------
 
@@ -171,7 +198,7 @@ Every tick is put into exactly one of five classes, in this priority order.
 =========  ==================================================================================
 Class      The tick ``t`` is in it when
 =========  ==================================================================================
-Window     some earlier accept ``A'`` has ``A' < t <= A' + L - 1``
+Window     some earlier accept ``A'`` has ``A' < t <= A' + L(A') - 1``
 Busy       an enabled front-end busy line is high on ``t``
 Fifo       either output queue has no room on ``t`` (see below)
 Config     request formation was blocked or held on request tick ``t - 28``
@@ -180,11 +207,11 @@ Live       none of the above
 
 A request that is formed, selects an engine, passes its prescaler and is not removed by the filter is a passing request. It is accepted when its accept tick is Live, and ``trig_accept_o`` is high on that tick only. A passing request on a Window, Busy or Fifo tick is lost and counted by that cause. Requests are never formed on Config ticks.
 
-A busy level captured on tick ``k`` is the busy level of tick ``k + 3``. Each of the four busy lines has an enable bit in the image. The class of tick ``t`` and the window length of an accept on ``t`` are taken from the image in use on tick ``t``.
+A busy level captured on tick ``k`` is the busy level of tick ``k + 3``. Each of the four busy lines has an enable bit in the image. The class of tick ``t`` is taken from the image in use on tick ``t``.
 
 A tick ``t`` is a Fifo tick when the number of accepts before ``t``, less the number of last-beat handshakes (``tvalid``, ``tready`` and ``tlast`` high) on ticks up to ``t - 2``, is at least 8 on the message stream or at least 4 on the record stream. Room is reserved at the accept, so nothing is ever dropped.
 
-The readout window of an accept on tick ``A`` covers ticks ``A`` to ``A + L - 1``, both ends inclusive, where ``L`` is the window length of 64 to 65,535 ticks (values below 64 act as 64). No accept can fall inside it, so a request whose accept tick is ``A + L - 1`` is lost and one whose accept tick is ``A + L`` can be accepted.
+The readout window of an accept on tick ``A`` covers ticks ``A`` to ``A + L(A) - 1``, both ends inclusive, where ``L(A)`` is the accept's window length of 64 to 65,535 ticks (see Partial readout). No accept can fall inside it, so a request whose accept tick is ``A + L(A) - 1`` is lost and one whose accept tick is ``A + L(A)`` can be accepted.
 
 Nine 32-bit counters run all the time and saturate: live, the four dead classes, the lost requests by window, busy and fifo, and the requests removed by the filter (``filtered``). On every snapshot strobe they are captured together with the strobe's tick count and restart, so the capture on strobe tick ``s`` covers the ticks after the previous strobe up to and including ``s`` (the first interval starts on tick 0). In every interval live plus the four dead counts equals the ticks elapsed, exactly. Two captures are kept: the last interval and the one before it, so that two strobes close together never lose a full interval.
 
@@ -194,7 +221,7 @@ Pile-up
 Pile-up is judged in accept time. A pile-up request belongs to accept time ``t`` when a request was formed, or would have been formed but for a configuration hold, on request tick ``t - 28``. The accepted request itself belongs to ``A``. A request removed by the filter is a pile-up request like any other. Rises during the post-switch block form nothing and never count.
 
 ==============  ===========================================================================
-Field           Value for an accept on tick ``A`` with window length ``L``
+Field           Value for an accept on tick ``A`` with window length ``L = L(A)``
 ==============  ===========================================================================
 pre flag        some pile-up request in ``A - P`` to ``A - 1`` (``P`` of 0 to 1,023, 0 means none)
 in flag         some pile-up request in ``A + 1`` to ``A + L - 1``
@@ -210,7 +237,7 @@ Accept messages and records
 
 Each accept has a 32-bit sequence number. It is 0 for the first accept after reset and adds one per accept. The accept message and the record of one accept carry the same number, and both streams deliver them in sequence order, one message and one record per accept. The epoch, time, engine and context are latched at the accept.
 
-The accept message has two beats, with ``tlast`` on beat 1. Its first beat is presented no later than tick ``A + 4`` when nothing is ahead of it.
+The accept message has three beats, with ``tlast`` on beat 2. Its first beat is presented no later than tick ``A + 4`` when nothing is ahead of it.
 
 ====  =========  ==============================================
 Beat  Bits       Field
@@ -221,9 +248,13 @@ Beat  Bits       Field
 0     55:52      readout mode
 0     63:56      condition word
 1     63:0       tick count of ``A``
+2     15:0       towers read, bit ``t`` for tower ``t``
+2     31:16      window length ``L(A)``
+2     33:32      filter class
+2     34         sample flag
 ====  =========  ==============================================
 
-The record has eight beats, with ``tlast`` on beat 7. It is written when the window closes, and its first beat is presented from tick ``A + L`` at the earliest and no later than ``A + L + 4`` when nothing is ahead of it. Fields of towers, pairs and tiles that the build does not have are zero, as are all bits not listed.
+The record has eight beats, with ``tlast`` on beat 7. It is written when the window closes, and its first beat is presented from tick ``A + L(A)`` at the earliest and no later than ``A + L(A) + 4`` when nothing is ahead of it. Fields of towers, pairs and tiles that the build does not have are zero, as are all bits not listed.
 
 ====  =========  ==============================================
 Beat  Bits       Field
@@ -243,8 +274,7 @@ Beat  Bits       Field
 5     31:0       prompt tiles hit low, tiles 64 to 95
 5     63:32      late tiles 0 to 31
 6     63:0       late tiles 32 to 95
-7     33:32      filter class
-7     34         sample flag
+7     63:0       as beat 2 of the accept message
 ====  =========  ==============================================
 
 The prompt tiles, tower vector, first pairs, multiplicity, CNO tag and stale layers are those of the request's aligned tick. The ECC flag is set when the decision read an uncorrectable map or table word. The filter class is the request's own, and the sample flag is set when the filter sampled the request.
@@ -276,7 +306,7 @@ The table and the map are ECC words. They carry seven check bits, which are comp
      - Fields
    * - 0x000
      - 1
-     - readout: [15:0] window length ``L``, [19:16] busy enables
+     - readout: [15:0] window length ``L``, [19:16] busy enables, [31:20] per-tower increment ``Lt``
    * - 0x001
      - 1
      - pile-up: [9:0] pre-window ``P``
@@ -289,6 +319,9 @@ The table and the map are ECC words. They carry seven check bits, which are comp
    * - 0x004
      - 1
      - filter: [15:0] sample value ``M``, [19:16] settle span ``C``
+   * - 0x005
+     - 1
+     - readout towers: bit ``t`` enables tower ``t``
    * - 0x006
      - distance classes
      - distance class ``k`` in word ``0x006 + k``: [3:0] minimum ``dl``, [11:8] maximum ``dl``
@@ -300,7 +333,7 @@ The table and the map are ECC words. They carry seven check bits, which are comp
      - tower ``t``: [15:0] layer mask (1 masks the pair), [16] OR mode, [19:17] run length ``n``
    * - 0x030
      - 16
-     - engine ``e``: [15:0] prescale ``N``, [19:16] readout mode, [20] inhibit, [24:21] filter mask
+     - engine ``e``: [15:0] prescale ``N``, [19:16] readout mode, [20] inhibit, [24:21] filter mask, [26:25] readout scope
    * - 0x040
      - ceil(lines / 32)
      - channel ``c`` masked when bit ``c % 32`` of word ``0x040 + c / 32`` is set
@@ -314,14 +347,15 @@ The table and the map are ECC words. They carry seven check bits, which are comp
      - towers x ceil(tiles / 32)
      - tower ``t``, tile ``i`` in bit ``i % 32`` of word ``0x180 + t * ceil(tiles / 32) + i / 32`` (ECC)
 
-The class limits span 0x006 to 0x00E in the large build and 0x006 to 0x007 in the small build. The mask words span 0x040 to 0x052 and the delay words 0x080 to 0x0C8 in the large build, and 0x040 to 0x044 and 0x080 to 0x090 in the small build. The map spans 0x180 to 0x1AF in the large build and 0x180 to 0x183 in the small build. In all, the image has 318 words in the large build and 185 in the small build, of which 176 and 132 are ECC words.
+The class limits span 0x006 to 0x00E in the large build and 0x006 to 0x007 in the small build. The mask words span 0x040 to 0x052 and the delay words 0x080 to 0x0C8 in the large build, and 0x040 to 0x044 and 0x080 to 0x090 in the small build. The map spans 0x180 to 0x1AF in the large build and 0x180 to 0x183 in the small build. In all, the image has 319 words in the large build and 186 in the small build, of which 176 and 132 are ECC words.
 
 After reset all three images hold the default image, last-good is valid and the epoch is 0.
 
 ============================  ==================================
 Word                          Default
 ============================  ==================================
-readout                       0x000F03C0 (``L`` = 960, all busy lines enabled)
+readout                       0x000F03C0 (``L`` = 960, all busy lines enabled, ``Lt`` = 0)
+readout towers                0x0000FFFF large, 0x0000000F small (every tower)
 pile-up                       0
 shield                        1
 menu                          0x00000F01 (request on TKR, all spares enabled)
@@ -329,7 +363,7 @@ filter                        0 (``M`` = 0, ``C`` = 0)
 class limits                  0x00000F00 (every pair aligned)
 class words                   0x001FF210 (``S`` = 16, ``F`` = 1, ``H`` = 511)
 tower words                   0x00060000 (AND mode, ``n`` = 3)
-engine words                  0
+engine words                  0 (scope 0, no filter mask)
 masks and delays              0
 table words                   0x00010001 (every entry selects engine 0)
 map words                     0
@@ -377,12 +411,12 @@ Rollback     Refused as no valid last-good when last-good is invalid, or as busy
 
 Staging is locked from the arm's command tick until the arm fails, a disarm cancels it or the switch is applied. While it is locked, APB writes to staging complete with ``pslverr`` and no effect.
 
-The arm walk reads one image word per tick in ascending address order, holes skipped. With no APB image access during it, ``CFG_STATUS`` and ``CFG_LAST_CRC`` show its result (armed, or the error) from tick ``w + N + 8``, where ``w`` is the arm's access tick and ``N`` is the number of image words (318 large, 185 small). The last-good walk of a rollback reads the ECC words the same way, and the restore is pending from tick ``w + E + 6``, where ``E`` is the number of ECC words (176 large, 132 small), so the switch can come on that tick. Every APB image access made during a walk delays it by one tick, and an injection by two. The bound of a switch is sampled when it becomes pending.
+The arm walk reads one image word per tick in ascending address order, holes skipped. With no APB image access during it, ``CFG_STATUS`` and ``CFG_LAST_CRC`` show its result (armed, or the error) from tick ``w + N + 8``, where ``w`` is the arm's access tick and ``N`` is the number of image words (319 large, 186 small). The last-good walk of a rollback reads the ECC words the same way, and the restore is pending from tick ``w + E + 6``, where ``E`` is the number of ECC words (176 large, 132 small), so the switch can come on that tick. Every APB image access made during a walk delays it by one tick, and an injection by two. The bound of a switch is sampled when it becomes pending.
 
 Quiet tick and switch
 ~~~~~~~~~~~~~~~~~~~~~
 
-A tick is quiet when no request was formed on any of the 28 ticks before it and no readout window is open on it (an accept ``A < t`` with ``t <= A + L - 1``). The quiet test reads nothing ahead of request formation, so a noisy channel cannot delay a switch.
+A tick is quiet when no request was formed on any of the 28 ticks before it and no readout window is open on it (an accept ``A < t`` with ``t <= A + L(A) - 1``). The quiet test reads nothing ahead of request formation, so a noisy channel cannot delay a switch.
 
 The decision tick ``D`` is the first quiet tick on which a switch is pending. On ``D`` the images are copied in every unit, and the new active image is in use from tick ``D + 1``. A commit copies active into last-good and staging into active. A rollback or fallback copies last-good into active. The epoch adds one on every switch and shows the new value from tick ``D + 1``. The prescalers and the sample count restart.
 
@@ -417,7 +451,7 @@ Offset   Name             Access  Reset         Fields
 =======  ===============  ======  ============  =========================================================================
 0x000    ID               RO      0x56544731
 0x004    BUILD            RO      build         [7:0] towers, [15:8] layer pairs, [23:16] tiles, [31:24] external lines
-0x008    VERSION          RO      0x00000101    [7:0] minor release, [15:8] major release (release 1.1)
+0x008    VERSION          RO      0x00000102    [7:0] minor release, [15:8] major release (release 1.2)
 0x010    CFG_CMD          WO                    1 arm, 2 disarm, 3 rollback, any other value is refused
 0x014    CFG_KEY          WO                    0x5654434B commits, any other value is refused
 0x018    CFG_CRC          RW      0             expected CRC-32 of staging

@@ -77,13 +77,13 @@
 
 /* Reset values */
 #define VT_ID_VALUE 0x56544731u
-#define VT_VERSION_VALUE 0x00000101u
+#define VT_VERSION_VALUE 0x00000102u
 #define VT_CFG_BOUND_RESET 0x400u
 #define VT_CFG_STATUS_RESET 0x10u
 #define VT_SCRUB_CTRL_RESET 0x1u
 #define VT_FLY_PERIOD_RESET 480000480u
 
-/* VERSION, release 1.1 */
+/* VERSION, release 1.2 */
 #define VT_VERSION_MINOR_SHIFT 0u
 #define VT_VERSION_MAJOR_SHIFT 8u
 #define VT_VERSION_FIELD_MASK 0xFFu
@@ -199,6 +199,7 @@
 #define VT_IMG_ACD_CTRL 0x002u
 #define VT_IMG_MENU_CTRL 0x003u
 #define VT_IMG_L2_CTRL 0x004u
+#define VT_IMG_RO_TOWERS 0x005u
 #define VT_IMG_L2_LIMIT_BASE 0x006u
 #define VT_IMG_IN_CLASS_BASE 0x010u
 #define VT_IMG_TRK_BASE 0x020u
@@ -216,7 +217,7 @@
 #define VT_NUM_TABLE_WORDS 128u
 #define VT_NUM_ECC_WORDS (VT_NUM_TABLE_WORDS + VT_NUM_MAP_WORDS)
 #define VT_NUM_DEFINED_WORDS                                                               \
-  (9u + VT_NUM_DIST_CLASSES + VT_NUM_TOWERS + VT_NUM_ENGINES + VT_NUM_MASK_WORDS +          \
+  (10u + VT_NUM_DIST_CLASSES + VT_NUM_TOWERS + VT_NUM_ENGINES + VT_NUM_MASK_WORDS +          \
    VT_NUM_DELAY_WORDS + VT_NUM_ECC_WORDS)
 
 /* Channel settings words */
@@ -236,6 +237,11 @@
 #define VT_RO_WINDOW_LEN_MASK 0xFFFFu
 #define VT_RO_BUSY_ENABLE_SHIFT 16u
 #define VT_RO_BUSY_ENABLE_MASK (0xFu << VT_RO_BUSY_ENABLE_SHIFT)
+#define VT_RO_TOWER_STEP_SHIFT 20u
+#define VT_RO_TOWER_STEP_MASK (0xFFFu << VT_RO_TOWER_STEP_SHIFT)
+
+/* RO_TOWERS, one enable bit per tower */
+#define VT_RO_TOWERS_MASK ((1u << VT_NUM_TOWERS) - 1u)
 
 /* PU_CTRL */
 #define VT_PU_PRE_WINDOW_MASK 0x3FFu
@@ -288,6 +294,14 @@
 #define VT_ENGINE_INHIBIT (1u << 20)
 #define VT_ENGINE_FILTER_MASK_SHIFT 21u
 #define VT_ENGINE_FILTER_MASK_MASK (0xFu << VT_ENGINE_FILTER_MASK_SHIFT)
+#define VT_ENGINE_SCOPE_SHIFT 25u
+#define VT_ENGINE_SCOPE_MASK (0x3u << VT_ENGINE_SCOPE_SHIFT)
+
+/* Readout scopes */
+#define VT_SCOPE_ENABLED 0u
+#define VT_SCOPE_SET 1u
+#define VT_SCOPE_NEIGHBOURS 2u
+#define VT_SCOPE_NONE 3u
 
 /* Filter classes, one bit each in the engine's filter mask */
 #define VT_FILTER_NO_TRACK 0u
@@ -301,12 +315,23 @@
 #define VT_DEFAULT_ACD_CTRL 0x00000001u
 #define VT_DEFAULT_MENU_CTRL 0x00000F01u
 #define VT_DEFAULT_L2_CTRL 0x00000000u
+#define VT_DEFAULT_RO_TOWERS VT_RO_TOWERS_MASK
 #define VT_DEFAULT_L2_LIMIT 0x00000F00u
 #define VT_DEFAULT_IN_CLASS 0x001FF210u
 #define VT_DEFAULT_TRK_CTRL 0x00060000u
 #define VT_DEFAULT_ENGINE_CTRL 0x00000000u
 #define VT_DEFAULT_TABLE_WORD 0x00010001u
 #define VT_DEFAULT_MAP_WORD 0x00000000u
+
+/* Accept message beat 2 and record beat 7 */
+#define VT_MSG_BEATS 3u
+#define VT_READOUT_TOWERS_SHIFT 0u
+#define VT_READOUT_TOWERS_MASK 0xFFFFull
+#define VT_READOUT_WINDOW_SHIFT 16u
+#define VT_READOUT_WINDOW_MASK (0xFFFFull << VT_READOUT_WINDOW_SHIFT)
+#define VT_READOUT_CLASS_SHIFT 32u
+#define VT_READOUT_CLASS_MASK (0x3ull << VT_READOUT_CLASS_SHIFT)
+#define VT_READOUT_SAMPLE (1ull << 34)
 
 /* Condition word bits */
 #define VT_COND_TKR (1u << 0)

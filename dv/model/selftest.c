@@ -55,6 +55,7 @@ static unsigned default_image_bytes(int small, uint8_t *out, uint32_t class0)
     words[count++] = 1;
     words[count++] = 0x00000F01u;
     words[count++] = 0;
+    words[count++] = (1u << towers) - 1;
     for (int k = 0; k < distance_classes; k++)
         words[count++] = 0x00000F00u;
     words[count++] = class0;
@@ -96,7 +97,7 @@ static void test_crc(void)
         n = default_image_bytes(small, image, 0x001FF210u);
         snprintf(label, sizeof label, "%s build: %d image words, %d ECC words", small ? "small" : "large",
                  vt_model_image_words(), vt_model_ecc_words());
-        check(vt_model_image_words() == (small ? 185 : 318) && vt_model_ecc_words() == (small ? 132 : 176) &&
+        check(vt_model_image_words() == (small ? 186 : 319) && vt_model_ecc_words() == (small ? 132 : 176) &&
                   n == 4u * (unsigned)vt_model_image_words(),
               label);
         uint32_t ours = vt_model_image_crc(0), theirs = crc_by_table(image, n);
@@ -105,8 +106,8 @@ static void test_crc(void)
 
         /* zlib's crc32 of the default image's bytes */
         snprintf(label, sizeof label, "%s default image CRC is the zlib value 0x%08X", small ? "small" : "large",
-                 small ? 0xDD2323EDu : 0xCFF0E16Eu);
-        check(ours == (small ? 0xDD2323EDu : 0xCFF0E16Eu), label);
+                 small ? 0xF0DCB3E2u : 0x710E47CFu);
+        check(ours == (small ? 0xF0DCB3E2u : 0x710E47CFu), label);
     }
 }
 
@@ -239,11 +240,12 @@ static unsigned image_bytes(int small, const struct change *changes, int count, 
 
     memset(present, 0, sizeof present);
     memset(words, 0, sizeof words);
-    for (int i = 0; i < 5; i++)
+    for (int i = 0; i < 6; i++)
         present[i] = 1;
     words[0] = 0x000F03C0u;
     words[2] = 1;
     words[3] = 0x00000F01u;
+    words[5] = (1u << towers) - 1;
     for (int k = 0; k < distance_classes; k++) {
         present[6 + k] = 1;
         words[6 + k] = 0x00000F00u;
@@ -287,7 +289,7 @@ static long long commit_from(long long base, int small, const struct change *cha
 {
     uint8_t image[4 * 512];
     unsigned n = image_bytes(small, changes, count, image);
-    long long arm_access = base + 86, words = small ? 185 : 318;
+    long long arm_access = base + 86, words = small ? 186 : 319;
 
     advance(base + 80 - 2 * count);
     for (int i = 0; i < count; i++) {
@@ -324,7 +326,7 @@ static long long commit(int small, const struct change *changes, int count, int 
 
 static void test_latency(void)
 {
-    svBitVecVal beat0[2], beat1[2], record[16];
+    svBitVecVal beat0[2], beat1[2], beat2[2], record[16];
 
     printf("Latency and events\n");
     scenario(0);
@@ -341,7 +343,7 @@ static void test_latency(void)
     pulse(384 + 70, 20, 20);
     pulse(480 + 1, 20, 20);
     advance(60);
-    check(vt_model_pop_msg(beat0, beat1) == 1, "message due on its accept tick");
+    check(vt_model_pop_msg(beat0, beat1, beat2) == 1, "message due on its accept tick");
     check(beat0[0] == 0 && beat0[1] == 0x11000000u && beat1[0] == 60 && beat1[1] == 0,
           "message: sequence 0, epoch 0, engine 0, word TKR and CNO, tick 60");
     advance(1019);
@@ -352,7 +354,8 @@ static void test_latency(void)
     check(record[4] == (1u | 2u << 16 | 1u << 24) && record[5] == 0 && record[6] == 0,
           "record: tower 0, multiplicity 2, CNO, first pair 0");
     check(record[8] == 1u << 5 && record[9] == 0 && record[10] == 1u << 6, "prompt tiles 5 and 70");
-    check(record[14] == 0 && record[15] == 1, "beat 7: single tower class, no sample flag, by default");
+    check(record[14] == (0xFFFFu | 960u << 16) && record[15] == 1,
+          "beat 7: every tower, L(A) 960, single tower class, no sample flag, by default");
     check(reg(0x0E0) == 1, "EVT_SEQ is 1 after one accept");
     check(reg(0x040) == 1019, "TIME_LO reads the setup tick");
 }
@@ -385,7 +388,7 @@ static void test_stretch(void)
 
 static void test_window_and_pileup(void)
 {
-    svBitVecVal beat0[2], beat1[2], record[16];
+    svBitVecVal beat0[2], beat1[2], beat2[2], record[16];
 
     printf("Window, pile-up and counters\n");
     scenario(0);
@@ -403,7 +406,7 @@ static void test_window_and_pileup(void)
     check(window == 153 - 60 && lost == 1, "dead window 93, lost window 1");
 
     advance(1020);
-    vt_model_pop_msg(beat0, beat1);
+    vt_model_pop_msg(beat0, beat1, beat2);
     check(vt_model_pop_rec(record) == 1, "record of the first accept");
     check(((record[5] >> 16) & 0xFFFF) == 1 && ((record[4] >> 27) & 1) && !((record[4] >> 26) & 1),
           "pile-up in flag and count 1, no pre flag");
@@ -413,7 +416,7 @@ static void test_window_and_pileup(void)
 static void test_commit(void)
 {
     struct change filter3 = { 0x010, 0x001FF010u | (3u << 9) };
-    svBitVecVal beat0[2], beat1[2], record[16];
+    svBitVecVal beat0[2], beat1[2], beat2[2], record[16];
 
     printf("Commit, block and filter\n");
     scenario(0);
@@ -432,7 +435,7 @@ static void test_commit(void)
     tower_pulse(0, 412, 414);
     commit(0, &filter3, 1, 0);
     check(first_accept(416, 600) == 415 + 37, "rise on request tick D + 9 accepted on D + 37");
-    vt_model_pop_msg(beat0, beat1);
+    vt_model_pop_msg(beat0, beat1, beat2);
     check(beat0[1] == 0x01000001u, "its message carries epoch 1");
 
     scenario(0);
@@ -456,7 +459,7 @@ static void test_commit(void)
     commit(0, &stale4, 1, 0);
     check(first_accept(416, 600) == 475, "coincidence on aligned tick 435");
     advance(475 + 960);
-    vt_model_pop_msg(beat0, beat1);
+    vt_model_pop_msg(beat0, beat1, beat2);
     vt_model_pop_rec(record);
     check(record[5] == 3, "pairs 0 and 1 stale at age 5 with H = 4");
 }
@@ -494,7 +497,7 @@ static void test_delay(void)
 static void test_hold(void)
 {
     struct change filter1 = { 0x011, 0x001FF211u };
-    svBitVecVal beat0[2], beat1[2], record[16];
+    svBitVecVal beat0[2], beat1[2], beat2[2], record[16];
 
     printf("Hold behind a window\n");
     scenario(0);
@@ -512,7 +515,7 @@ static void test_hold(void)
     check((reg(0x020) & 0xC) == 0x4 && (reg(0x020) >> 16) == 0, "decision tick 1020 after the window, hold ended");
     advance(1022);
     check((reg(0x020) >> 16) == 1, "epoch 1 from 1021");
-    vt_model_pop_msg(beat0, beat1);
+    vt_model_pop_msg(beat0, beat1, beat2);
     vt_model_pop_rec(record);
     check(((record[5] >> 16) & 0xFFFF) == 1 && ((record[4] >> 27) & 1), "held rise still counted as pile-up");
     advance(1210);
@@ -719,9 +722,9 @@ static void test_filter_image(void)
 
         scenario(small);
         advance(2);
-        check(reg(0x008) == 0x00000101u, small ? "small build: VERSION reads release 1.1" : "VERSION reads release 1.1");
+        check(reg(0x008) == 0x00000102u, small ? "small build: VERSION reads release 1.2" : "VERSION reads release 1.2");
         for (unsigned window = 0x1000; window <= 0x2000; window += 0x800) {
-            defaults_ok &= reg(window + 4 * 0x004) == 0 && reg(window + 4 * 0x005) == 0;
+            defaults_ok &= reg(window + 4 * 0x004) == 0;
             for (int k = 0; k < classes; k++)
                 defaults_ok &= reg(window + 4 * (0x006 + (unsigned)k)) == 0x00000F00u;
             defaults_ok &= reg(window + 4 * (0x006 + (unsigned)classes)) == 0;
@@ -735,11 +738,10 @@ static void test_filter_image(void)
         check(vt_model_apb_write(0x1000 + 4 * (0x005 + (unsigned)classes), 0xFFFFFFFFu, 0xF) == 0 &&
                   reg(0x1000 + 4 * (0x005 + (unsigned)classes)) == 0x00000F0Fu,
               "last limit word keeps [11:8] and [3:0]");
-        check(vt_model_apb_write(0x1000 + 4 * 0x03F, 0xFFFFFFFFu, 0xF) == 0 && reg(0x1000 + 4 * 0x03F) == 0x01FFFFFFu,
+        check(vt_model_apb_write(0x1000 + 4 * 0x03F, 0x01FFFFFFu, 0xF) == 0 && reg(0x1000 + 4 * 0x03F) == 0x01FFFFFFu,
               "engine word keeps the filter mask in [24:21]");
-        check(vt_model_apb_write(0x1000 + 4 * 0x005, 1, 0xF) == 1 &&
-                  vt_model_apb_write(0x1000 + 4 * (0x006 + (unsigned)classes), 1, 0xF) == 1,
-              "words 0x005 and the one after the limits are holes");
+        check(vt_model_apb_write(0x1000 + 4 * (0x006 + (unsigned)classes), 1, 0xF) == 1,
+              "the word after the limits is a hole");
         vt_model_apb_read(0x1800 + 4 * 0x004, &value);
         check(value == 0, "active filter word unchanged by the staging write");
     }
@@ -842,10 +844,10 @@ static void tower_pairs(int tower, int pair, long long first, long long last)
 /* Record of the next accept, popped once its window has closed */
 static int next_record(long long due, svBitVecVal *record)
 {
-    svBitVecVal beat0[2], beat1[2];
+    svBitVecVal beat0[2], beat1[2], beat2[2];
 
     advance(due);
-    vt_model_pop_msg(beat0, beat1);
+    vt_model_pop_msg(beat0, beat1, beat2);
     return vt_model_pop_rec(record);
 }
 
@@ -878,7 +880,9 @@ static void test_span(void)
         commit(0, span4, 2, 0);
         check(first_accept(416, 600) == 540, "request on aligned tick 500 accepted on 540");
         snprintf(label, sizeof label, "C = 4, tower 5 rising on a + %d: class %d", late, late <= 4 ? 3 : 1);
-        check(next_record(1500, record) == 1 && record[14] == 0 && record[15] == (late <= 4 ? 3u : 1u), label);
+        check(next_record(1500, record) == 1 && record[14] == (0xFFFFu | 960u << 16) &&
+                  record[15] == (late <= 4 ? 3u : 1u),
+              label);
     }
 
     /* first pair of the first triggering tick, not of a later one */
@@ -924,7 +928,8 @@ static void test_span(void)
     pulse(576, 500, 500);
     commit(0, cal, 3, 0);
     check(first_accept(416, 600) == 540, "CAL_LO request accepted on 540");
-    check(next_record(1500, record) == 1 && record[14] == 0 && record[15] == 4, "class 0 with the sample flag");
+    check(next_record(1500, record) == 1 && record[14] == (0xFFFFu | 960u << 16) && record[15] == 4,
+          "class 0 with the sample flag");
 
     /* small build, limits in word 0x007 */
     struct change small_limit = { 0x007, 0x00000203u };
@@ -967,7 +972,7 @@ static void test_sample(void)
     check(vt_model_counter(0, 10) == 6 && vt_model_counter(0, 7) == 0, "filtered 6, lost 0 in the strobe of 1403");
     check(reg(0x060 + 4 * 10) == 6, "SNAP_LAST word 10 reads 6");
     for (int i = 0; i < 3; i++)
-        flags_ok &= next_record(list[i] + 64, record) == 1 && record[14] == 0 && record[15] == 5;
+        flags_ok &= next_record(list[i] + 64, record) == 1 && record[14] == (0xFFFFu | 64u << 16) && record[15] == 5;
     check(flags_ok, "each record: class 1 with the sample flag");
     pps_tick = 1500;
     advance(1510);

@@ -94,19 +94,20 @@ struct build {
     int mask_words, delay_words, map_words_per_tower;
     int grid_columns, distance_classes;
     uint8_t distance[MAX_TOWERS][MAX_TOWERS];
+    uint16_t neighbours[MAX_TOWERS];
     int image_words, ecc_words;
     uint32_t build_register;
 };
 
 /* Active image decoded for the datapath */
 struct config {
-    unsigned window, busy_enable, pre_window, cno_threshold, request_mask, spare_enable;
+    unsigned window, tower_step, tower_enable, busy_enable, pre_window, cno_threshold, request_mask, spare_enable;
     unsigned sample_value, settle;
     uint8_t limit_min[MAX_DISTANCE_CLASSES], limit_max[MAX_DISTANCE_CLASSES];
     unsigned stretch[4], filter[4], stale[4];
     uint16_t layer_mask[MAX_TOWERS];
     uint8_t or_mode[MAX_TOWERS], run[MAX_TOWERS];
-    unsigned prescale[ENGINES], mode[ENGINES], filter_mask[ENGINES];
+    unsigned prescale[ENGINES], mode[ENGINES], filter_mask[ENGINES], scope[ENGINES];
     uint16_t inhibit;
     uint8_t masked[MAX_LINES], delay[MAX_LINES];
     uint16_t table[256];
@@ -130,7 +131,7 @@ struct request {
     uint8_t config, pass, engine, mode, word, ecc;
 };
 
-struct message { uint64_t beat[2]; long long due; };
+struct message { uint64_t beat[3]; long long due; };
 
 /* One register field whose change is bounded in time */
 struct span {
@@ -205,6 +206,7 @@ static struct model {
     long long window_accept, window_last;
     int window_record;
     int accept_now;
+    unsigned tower_read;
 
     /* dead-time counters */
     uint32_t counter[COUNTERS];
@@ -379,11 +381,13 @@ static void layout_init(void)
     memset(m.default_word, 0, sizeof m.default_word);
 
     /* lay out global words */
-    layout_plain(VT_IMG_RO_CTRL, VT_RO_WINDOW_LEN_MASK | VT_RO_BUSY_ENABLE_MASK, VT_DEFAULT_RO_CTRL);
+    layout_plain(VT_IMG_RO_CTRL, VT_RO_WINDOW_LEN_MASK | VT_RO_BUSY_ENABLE_MASK | VT_RO_TOWER_STEP_MASK,
+                 VT_DEFAULT_RO_CTRL);
     layout_plain(VT_IMG_PU_CTRL, VT_PU_PRE_WINDOW_MASK, VT_DEFAULT_PU_CTRL);
     layout_plain(VT_IMG_ACD_CTRL, VT_ACD_CNO_MIN_MASK, VT_DEFAULT_ACD_CTRL);
     layout_plain(VT_IMG_MENU_CTRL, VT_MENU_REQUEST_MASK_MASK | VT_MENU_SPARE_ENABLE_MASK, VT_DEFAULT_MENU_CTRL);
     layout_plain(VT_IMG_L2_CTRL, VT_L2_SAMPLE_MASK | VT_L2_SETTLE_MASK, VT_DEFAULT_L2_CTRL);
+    layout_plain(VT_IMG_RO_TOWERS, (1u << b->towers) - 1, (1u << b->towers) - 1);
     for (int k = 0; k < b->distance_classes; k++)
         layout_plain(VT_IMG_L2_LIMIT_BASE + k, VT_L2_MIN_DIFF_MASK | VT_L2_MAX_DIFF_MASK, VT_DEFAULT_L2_LIMIT);
 
@@ -397,7 +401,8 @@ static void layout_init(void)
                      VT_DEFAULT_TRK_CTRL);
     for (int e = 0; e < ENGINES; e++)
         layout_plain(VT_IMG_ENGINE_BASE + e,
-                     VT_ENGINE_PRESCALE_MASK | VT_ENGINE_MODE_MASK | VT_ENGINE_INHIBIT | VT_ENGINE_FILTER_MASK_MASK,
+                     VT_ENGINE_PRESCALE_MASK | VT_ENGINE_MODE_MASK | VT_ENGINE_INHIBIT | VT_ENGINE_FILTER_MASK_MASK |
+                         VT_ENGINE_SCOPE_MASK,
                      VT_DEFAULT_ENGINE_CTRL);
 
     /* lay out masks and delays, the last word may be partial */
@@ -496,6 +501,8 @@ static void config_decode(void)
     if (c->window < 64)
         c->window = 64;
     c->busy_enable = (w & VT_RO_BUSY_ENABLE_MASK) >> VT_RO_BUSY_ENABLE_SHIFT;
+    c->tower_step = (w & VT_RO_TOWER_STEP_MASK) >> VT_RO_TOWER_STEP_SHIFT;
+    c->tower_enable = image_read(ACTIVE, VT_IMG_RO_TOWERS, &status) & ((1u << b->towers) - 1);
     c->pre_window = image_read(ACTIVE, VT_IMG_PU_CTRL, &status) & VT_PU_PRE_WINDOW_MASK;
     c->cno_threshold = image_read(ACTIVE, VT_IMG_ACD_CTRL, &status) & VT_ACD_CNO_MIN_MASK;
     w = image_read(ACTIVE, VT_IMG_MENU_CTRL, &status);
@@ -533,6 +540,7 @@ static void config_decode(void)
         c->prescale[e] = (w & VT_ENGINE_PRESCALE_MASK) >> VT_ENGINE_PRESCALE_SHIFT;
         c->mode[e] = (w & VT_ENGINE_MODE_MASK) >> VT_ENGINE_MODE_SHIFT;
         c->filter_mask[e] = (w & VT_ENGINE_FILTER_MASK_MASK) >> VT_ENGINE_FILTER_MASK_SHIFT;
+        c->scope[e] = (w & VT_ENGINE_SCOPE_MASK) >> VT_ENGINE_SCOPE_SHIFT;
         if (w & VT_ENGINE_INHIBIT)
             c->inhibit |= (uint16_t)(1u << e);
     }
@@ -2148,7 +2156,7 @@ static int set_class(unsigned towers, const uint8_t *first, const uint8_t *minim
  * accept stage asks on a + 40, when a + 15 is long computed, and no
  * switch can fall between the request tick and then.
  */
-static int filter_class(long long a)
+static int filter_class(long long a, unsigned *set)
 {
     const struct config *c = &m.cfg;
     uint8_t first[MAX_TOWERS];
@@ -2163,7 +2171,44 @@ static int filter_class(long long a)
                 first[t] = (uint8_t)((al->first_pairs >> (4 * t)) & 0xF);
         towers |= fresh;
     }
+    *set = towers;
     return set_class(towers, first, c->limit_min, c->limit_max);
+}
+
+/* Partial readout */
+
+/* Towers read under the engine's scope for a tower set, enable mask applied */
+static unsigned readout_towers(unsigned engine, unsigned set)
+{
+    const struct config *c = &m.cfg;
+    unsigned towers = 0;
+
+    switch (c->scope[engine]) {
+    case VT_SCOPE_ENABLED:
+        towers = (1u << m.b.towers) - 1;
+        break;
+    case VT_SCOPE_SET:
+        towers = set;
+        break;
+    case VT_SCOPE_NEIGHBOURS:
+        towers = set;
+        for (int t = 0; t < m.b.towers; t++)
+            if ((set >> t) & 1)
+                towers |= m.b.neighbours[t];
+        break;
+    default:
+        break;
+    }
+    return towers & c->tower_enable;
+}
+
+/* Window length of an accept that reads these towers, with L already raised to 64 */
+static unsigned readout_window(unsigned towers)
+{
+    const struct config *c = &m.cfg;
+    unsigned length = c->window + (unsigned)__builtin_popcount(towers) * c->tower_step;
+
+    return length > 0xFFFFu ? 0xFFFFu : length;
 }
 
 /*
@@ -2194,10 +2239,11 @@ static struct record *record_current(void)
     return &m.rec[m.window_record];
 }
 
-static void event_accept(long long t, const struct request *r, int filter, int sampled)
+static void event_accept(long long t, const struct request *r, int filter, int sampled, unsigned towers)
 {
     const struct aligned *al = &m.aligned[(t - ACCEPT_LAG) & (ALIGNED_DEPTH - 1)];
     const struct config *c = &m.cfg;
+    unsigned length = readout_window(towers);
     struct message *msg;
     struct record *rec;
     int pre = 0;
@@ -2217,6 +2263,8 @@ static void event_accept(long long t, const struct request *r, int filter, int s
     msg->beat[0] = m.seq_next | (uint64_t)(m.epoch & 0xFFFF) << 32 | (uint64_t)(r->engine & 0xF) << 48 |
                    (uint64_t)(r->mode & 0xF) << 52 | (uint64_t)r->word << 56;
     msg->beat[1] = (uint64_t)t;
+    msg->beat[2] = (uint64_t)towers << VT_READOUT_TOWERS_SHIFT | (uint64_t)length << VT_READOUT_WINDOW_SHIFT |
+                   (uint64_t)(filter & 3) << VT_READOUT_CLASS_SHIFT | (sampled ? VT_READOUT_SAMPLE : 0);
     msg->due = t;
 
     m.window_record = (int)(m.rec_tail % QUEUE_DEPTH);
@@ -2229,15 +2277,15 @@ static void event_accept(long long t, const struct request *r, int filter, int s
     rec->beat[3] = al->first_pairs;
     rec->beat[4] = al->prompt[0];
     rec->beat[5] = al->prompt[1] & 0xFFFFFFFFu;
-    rec->beat[7] = (uint64_t)(filter & 3) << 32 | (uint64_t)(sampled & 1) << 34;
-    rec->due = t + c->window;
+    rec->beat[7] = msg->beat[2];
+    rec->due = t + length;
 
     m.mon_live[m.b.lines + ENGINES + r->engine] = saturate_add32(m.mon_live[m.b.lines + ENGINES + r->engine]);
     m.seq_next++;
     m.accepts++;
     m.window_valid = 1;
     m.window_accept = t;
-    m.window_last = t + c->window - 1;
+    m.window_last = t + length - 1;
 }
 
 /* Add pile-up and late tiles of accept time t to the open window */
@@ -2286,19 +2334,23 @@ static int accept_stage(long long t)
     m.lost_prev = -1;
     m.filtered_prev = 0;
     m.accept_now = 0;
+    m.tower_read = 0;
 
     if (window_open_at(t))
         window_collect(t);
 
     if (r && r->pass) {
-        int filter = filter_class(t - ACCEPT_LAG), sampled;
+        unsigned set;
+        int filter = filter_class(t - ACCEPT_LAG, &set), sampled;
 
         if (filter_gate(r, filter, &sampled)) {
             trace("request of class %d removed by the filter", filter);
             m.filtered_prev = 1;
         } else if (tick_class == CLASS_LIVE) {
-            trace("accept, word 0x%02x engine %d class %d%s", r->word, r->engine, filter, sampled ? " sampled" : "");
-            event_accept(t, r, filter, sampled);
+            m.tower_read = readout_towers(r->engine, set);
+            trace("accept, word 0x%02x engine %d class %d%s, towers 0x%04x, window %u", r->word, r->engine, filter,
+                  sampled ? " sampled" : "", m.tower_read, readout_window(m.tower_read));
+            event_accept(t, r, filter, sampled, m.tower_read);
             m.accept_now = 1;
         } else if (tick_class == CLASS_WINDOW)
             m.lost_prev = COUNT_LOST_WINDOW;
@@ -2692,7 +2744,7 @@ static void put64(svBitVecVal *out, int index, uint64_t value)
     out[2 * index + 1] = (svBitVecVal)(uint32_t)(value >> 32);
 }
 
-int vt_model_pop_msg(svBitVecVal *beat0, svBitVecVal *beat1)
+int vt_model_pop_msg(svBitVecVal *beat0, svBitVecVal *beat1, svBitVecVal *beat2)
 {
     struct message *msg;
 
@@ -2703,6 +2755,7 @@ int vt_model_pop_msg(svBitVecVal *beat0, svBitVecVal *beat1)
         return 0;
     put64(beat0, 0, msg->beat[0]);
     put64(beat1, 0, msg->beat[1]);
+    put64(beat2, 0, msg->beat[2]);
     m.msg_head++;
     return 1;
 }
@@ -2721,6 +2774,8 @@ int vt_model_pop_rec(svBitVecVal *record)
     m.rec_head++;
     return 1;
 }
+
+unsigned vt_model_tower_read(void) { return m.tower_read; }
 
 /* Checks of values whose tick is bounded */
 
@@ -2891,9 +2946,10 @@ void vt_model_init(int small_build)
     b->delay_words = ceil_div(b->lines, 8);
     b->map_words_per_tower = ceil_div(b->tiles, 32);
 
-    /* grade every tower pair on the grid */
+    /* grade every tower pair on the grid and find each tower's neighbours */
     b->grid_columns = m.small ? 2 : 4;
     b->distance_classes = 0;
+    memset(b->neighbours, 0, sizeof b->neighbours);
     for (int i = 0; i < b->towers; i++)
         for (int j = 0; j < b->towers; j++) {
             int dc = abs(i % b->grid_columns - j % b->grid_columns);
@@ -2902,6 +2958,8 @@ void vt_model_init(int small_build)
 
             if (i == j)
                 continue;
+            if (far == 1)
+                b->neighbours[i] |= (uint16_t)(1u << j);
             b->distance[i][j] = (uint8_t)(far * (far + 1) / 2 - 1 + near);
             if (b->distance[i][j] >= b->distance_classes)
                 b->distance_classes = b->distance[i][j] + 1;

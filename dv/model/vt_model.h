@@ -31,8 +31,11 @@ int vt_model_apb_write(int addr, unsigned data, int strb);
 int vt_model_apb_read(int addr, unsigned *data);
 
 /* Expected stream contents in order */
-int vt_model_pop_msg(svBitVecVal *beat0, svBitVecVal *beat1);
+int vt_model_pop_msg(svBitVecVal *beat0, svBitVecVal *beat1, svBitVecVal *beat2);
 int vt_model_pop_rec(svBitVecVal *record);
+
+/* Expected tower_read_o on the tick of the last step */
+unsigned vt_model_tower_read(void);
 
 /* Checks of values whose tick is bounded: irq_o (bit 0 must, bit 1 may), the last read, model messages */
 int vt_model_irq(void);

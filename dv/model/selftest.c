@@ -7,7 +7,7 @@
 
 #include "vt_model.h"
 
-enum { LARGE_LINES = 584, LINE_WORDS = 19 };
+enum { LARGE_LINES = 584, LINE_WORDS = 19, TICKS = 1 << 17 };
 
 static int failures;
 
@@ -154,7 +154,21 @@ static void test_secded(void)
 /* ---------------------------------------------------------------- datapath cases */
 
 static svBitVecVal lines[LINE_WORDS];
-static unsigned char accepted[8192];
+static unsigned char accepted[TICKS];
+
+/* tower_read_o of every tick, and reads seen on a tick without an accept */
+static uint16_t read_at[TICKS];
+static int stray_reads;
+
+/*
+ * With collect set, every message and record is popped on the tick it is
+ * due, and its last beat is handshaken on the next step, so the queues
+ * never fill. Beat 2 and beat 7 are kept by accept tick.
+ */
+static int collect, msg_owed, rec_owed;
+static uint64_t beat2_at[TICKS], beat7_at[TICKS];
+static long long record_at[TICKS];
+static svBitVecVal last_record[16];
 
 /* Scenario: pulses on channels, one PPS edge, APB accesses between steps */
 struct pulse {
@@ -174,6 +188,12 @@ static void scenario(int small)
     pps_tick = -1;
     now = -1;
     memset(accepted, 0, sizeof accepted);
+    memset(read_at, 0, sizeof read_at);
+    collect = 0;
+    msg_owed = rec_owed = 0;
+    memset(beat2_at, 0, sizeof beat2_at);
+    memset(beat7_at, 0, sizeof beat7_at);
+    memset(record_at, 0, sizeof record_at);
 }
 
 static void pulse(int channel, long long first, long long last)
@@ -194,16 +214,58 @@ static void tower_pulse(int tower, long long first, long long last)
             pulse((tower * pairs_per_tower + p) * 2 + q, first, last);
 }
 
+static uint64_t join64(const svBitVecVal *words)
+{
+    return words[0] | (uint64_t)words[1] << 32;
+}
+
+/* Pop what is due now and keep beat 2, beat 7 and the record's tick by accept tick */
+static void collect_streams(void)
+{
+    svBitVecVal beat0[2], beat1[2], beat2[2];
+
+    while (vt_model_pop_msg(beat0, beat1, beat2)) {
+        long long accept = (long long)join64(beat1);
+
+        if (accept >= 0 && accept < TICKS)
+            beat2_at[accept] = join64(beat2);
+        msg_owed++;
+    }
+    while (vt_model_pop_rec(last_record)) {
+        long long accept = (long long)join64(last_record);
+
+        if (accept >= 0 && accept < TICKS) {
+            beat7_at[accept] = join64(last_record + 14);
+            record_at[accept] = now;
+        }
+        rec_owed++;
+    }
+}
+
 /* Step until the model is on tick t */
 static void advance(long long t)
 {
+    if (t >= TICKS) {
+        printf("  scenario runs past tick %d\n", TICKS - 1);
+        failures++;
+        t = TICKS - 1;
+    }
     while (now < t) {
+        int msg_last = collect && msg_owed > 0, rec_last = collect && rec_owed > 0;
+
         now++;
         memset(lines, 0, sizeof lines);
         for (int i = 0; i < pulse_count; i++)
             if (now >= pulses[i].first && now <= pulses[i].last)
                 lines[pulses[i].channel / 32] |= 1u << (pulses[i].channel % 32);
-        accepted[now] = (unsigned char)vt_model_step(lines, now == pps_tick, 0, 0, 0);
+        accepted[now] = (unsigned char)vt_model_step(lines, now == pps_tick, 0, msg_last, rec_last);
+        msg_owed -= msg_last;
+        rec_owed -= rec_last;
+        read_at[now] = (uint16_t)vt_model_tower_read();
+        if (!accepted[now] && read_at[now])
+            stray_reads++;
+        if (collect)
+            collect_streams();
     }
 }
 
@@ -346,6 +408,9 @@ static void test_latency(void)
     check(vt_model_pop_msg(beat0, beat1, beat2) == 1, "message due on its accept tick");
     check(beat0[0] == 0 && beat0[1] == 0x11000000u && beat1[0] == 60 && beat1[1] == 0,
           "message: sequence 0, epoch 0, engine 0, word TKR and CNO, tick 60");
+    check(beat2[0] == (0xFFFFu | 960u << 16) && beat2[1] == 1, "beat 2: every tower, L(A) 960, single tower class");
+    check(read_at[59] == 0 && read_at[60] == 0xFFFF && read_at[61] == 0,
+          "tower_read_o reads every tower on tick 60 only");
     advance(1019);
     check(vt_model_pop_rec(record) == 0, "record not due before A + L (1020)");
     advance(1020);
@@ -1034,6 +1099,258 @@ static void test_sample(void)
           "P = 110: pre flag from the removed request on 600");
 }
 
+/* ---------------------------------------------------------------- partial readout */
+
+/* Readout word with window length L and per-tower increment Lt, every busy line enabled */
+static uint32_t readout_word(unsigned length, unsigned step)
+{
+    return step << 20 | 0xFu << 16 | length;
+}
+
+/* One request from a tower set, captured on tick 500 and accepted on 540, after a commit */
+static void readout_scenario(int small, unsigned towers, const struct change *changes, int count)
+{
+    scenario(small);
+    collect = 1;
+    for (int t = 0; t < (small ? 4 : 16); t++)
+        if ((towers >> t) & 1)
+            tower_pulse(t, 500, 500);
+    commit(small, changes, count, 0);
+}
+
+/* Check the accept on 540: tower_read_o, beat 2, record beat 7 and the record on A + L(A) */
+static void check_readout(const char *what, unsigned towers, unsigned length, unsigned filter, int sampled)
+{
+    uint64_t beat2 = towers | (uint64_t)length << 16 | (uint64_t)filter << 32 | (uint64_t)sampled << 34;
+    long long accept = 540;
+    char label[128];
+    int ok;
+
+    advance(accept + length + 1);
+    ok = accepted[accept] && read_at[accept] == towers && beat2_at[accept] == beat2 && beat7_at[accept] == beat2 &&
+         record_at[accept] == accept + length;
+    snprintf(label, sizeof label, "%s: towers 0x%04X, L(A) %u", what, towers, length);
+    check(ok, label);
+    if (!ok)
+        printf("    seen: accept %d, towers 0x%04X, beat 2 0x%09llX, beat 7 0x%09llX, record on %lld\n",
+               accepted[accept], read_at[accept], (unsigned long long)beat2_at[accept],
+               (unsigned long long)beat7_at[accept], record_at[accept]);
+}
+
+static void test_readout_image(void)
+{
+    printf("Partial readout image words\n");
+    for (int small = 0; small < 2; small++) {
+        unsigned towers = small ? 0xFu : 0xFFFFu;
+        int defaults_ok = 1;
+        char label[96];
+
+        scenario(small);
+        check(vt_model_tower_read() == 0, small ? "small build: tower_read_o zero after reset" :
+                                                  "tower_read_o zero after reset");
+        advance(2);
+        for (unsigned window = 0x1000; window <= 0x2000; window += 0x800)
+            defaults_ok &= reg(window + 4 * 0x000) == 0x000F03C0u && reg(window + 4 * 0x005) == towers &&
+                           reg(window + 4 * 0x030) == 0;
+        snprintf(label, sizeof label, "%s build: readout word, towers word 0x%04X and scope 0 in every image",
+                 small ? "small" : "large", towers);
+        check(defaults_ok, label);
+
+        check(vt_model_apb_write(0x1000 + 4 * 0x000, 0xFFFFFFFFu, 0xF) == 0 && reg(0x1000 + 4 * 0x000) == 0xFFFFFFFFu,
+              "readout word keeps Lt in [31:20]");
+        snprintf(label, sizeof label, "towers word keeps one bit per tower, 0x%04X", towers);
+        check(vt_model_apb_write(0x1000 + 4 * 0x005, 0xFFFFFFFFu, 0xF) == 0 && reg(0x1000 + 4 * 0x005) == towers,
+              label);
+        check(vt_model_apb_write(0x1000 + 4 * 0x03F, 0xFFFFFFFFu, 0xF) == 0 && reg(0x1000 + 4 * 0x03F) == 0x07FFFFFFu,
+              "engine word keeps the scope in [26:25]");
+    }
+}
+
+static void test_readout_scopes(void)
+{
+    static const struct {
+        uint32_t engine;
+        unsigned towers, length, sampled;
+        const char *what;
+    } scopes[] = {
+        { 0u << 25, 0xFFFF, 224, 0, "scope 0" },
+        { 1u << 25 | 0x4u << 21, 0x0060, 84, 1, "scope 1, sampled" },
+        { 2u << 25, 0x0FFF, 184, 0, "scope 2" },
+        { 3u << 25, 0x0000, 64, 0, "scope 3" },
+    };
+
+    printf("Readout scopes, towers 5 and 6, L = 64, Lt = 10\n");
+    for (unsigned i = 0; i < sizeof scopes / sizeof scopes[0]; i++) {
+        struct change image[] = { { 0x000, readout_word(64, 10) }, { 0x004, 1 }, { 0x030, scopes[i].engine } };
+
+        readout_scenario(0, 1u << 5 | 1u << 6, image, 3);
+        check_readout(scopes[i].what, scopes[i].towers, scopes[i].length, 2, (int)scopes[i].sampled);
+    }
+
+    /* a removed request reads nothing */
+    struct change removal[] = { { 0x000, readout_word(64, 10) }, { 0x030, 1u << 25 | 0x4u << 21 } };
+    readout_scenario(0, 1u << 5 | 1u << 6, removal, 2);
+    advance(700);
+    check(!accepted[540] && read_at[540] == 0, "M = 0: request removed, tower_read_o stays zero");
+}
+
+static void test_neighbours(void)
+{
+    static const struct {
+        int tower;
+        unsigned towers;
+        const char *what;
+    } large[] = {
+        { 0, 0x0033, "corner tower 0" },  { 3, 0x00CC, "corner tower 3" },   { 12, 0x3300, "corner tower 12" },
+        { 15, 0xCC00, "corner tower 15" }, { 1, 0x0077, "edge tower 1" },     { 4, 0x0333, "edge tower 4" },
+        { 11, 0xCCC0, "edge tower 11" },  { 14, 0xEE00, "edge tower 14" },   { 5, 0x0777, "middle tower 5" },
+        { 10, 0xEEE0, "middle tower 10" },
+    };
+    struct change image[] = { { 0x000, readout_word(64, 1) }, { 0x030, 2u << 25 } };
+
+    printf("Neighbour sets under scope 2, L = 64, Lt = 1\n");
+    for (unsigned i = 0; i < sizeof large / sizeof large[0]; i++) {
+        readout_scenario(0, 1u << large[i].tower, image, 2);
+        check_readout(large[i].what, large[i].towers, 64 + (unsigned)__builtin_popcount(large[i].towers), 1, 0);
+    }
+    for (int tower = 0; tower < 4; tower++) {
+        char what[64];
+
+        snprintf(what, sizeof what, "small build: tower %d", tower);
+        readout_scenario(1, 1u << tower, image, 2);
+        check_readout(what, 0xF, 68, 1, 0);
+    }
+}
+
+static void test_enables(void)
+{
+    static const struct {
+        unsigned scope, set, towers, length, filter;
+        const char *what;
+    } cases[] = {
+        { 0, 0x0060, 0xFFBF, 214, 2, "scope 0, tower 6 disabled" },
+        { 1, 0x0060, 0x0020, 74, 2, "scope 1, set 5 and 6, tower 6 disabled" },
+        { 2, 0x0060, 0x0FBF, 174, 2, "scope 2, set 5 and 6, tower 6 disabled" },
+        { 1, 0x0040, 0x0000, 64, 1, "scope 1, set of disabled tower 6 reads nothing" },
+    };
+
+    printf("Tower enables, L = 64, Lt = 10\n");
+    for (unsigned i = 0; i < sizeof cases / sizeof cases[0]; i++) {
+        struct change image[] = { { 0x000, readout_word(64, 10) }, { 0x005, 0xFFBF }, { 0x030, cases[i].scope << 25 } };
+
+        readout_scenario(0, cases[i].set, image, 3);
+        check_readout(cases[i].what, cases[i].towers, cases[i].length, cases[i].filter, 0);
+    }
+
+    struct change small[] = { { 0x000, readout_word(64, 10) }, { 0x005, 0xB }, { 0x030, 2u << 25 } };
+    readout_scenario(1, 1u << 0, small, 3);
+    check_readout("small build: scope 2 from tower 0, tower 2 disabled", 0xB, 94, 1, 0);
+}
+
+static void test_empty_set(void)
+{
+    static const struct {
+        int small;
+        unsigned scope, towers, length;
+        const char *what;
+    } cases[] = {
+        { 0, 1, 0x0000, 64, "CAL_LO request, scope 1" },
+        { 0, 2, 0x0000, 64, "CAL_LO request, scope 2" },
+        { 0, 0, 0xFFFF, 224, "CAL_LO request, scope 0" },
+        { 1, 2, 0x0000, 64, "small build: CAL_LO request, scope 2" },
+    };
+
+    printf("Empty tower set, L = 64, Lt = 10\n");
+    for (unsigned i = 0; i < sizeof cases / sizeof cases[0]; i++) {
+        struct change image[] = { { 0x000, readout_word(64, 10) }, { 0x003, 0x00000F05u },
+                                  { 0x030, cases[i].scope << 25 } };
+
+        readout_scenario(cases[i].small, 0, image, 3);
+        pulse(cases[i].small ? 128 : 576, 500, 500);
+        check_readout(cases[i].what, cases[i].towers, cases[i].length, 0, 0);
+    }
+}
+
+static void test_window_length(void)
+{
+    static const struct {
+        int small;
+        uint32_t readout, engine;
+        unsigned set, towers, length;
+        const char *what;
+    } cases[] = {
+        { 0, 300, 0, 0x0060, 0xFFFF, 300, "Lt = 0: L(A) is L = 300" },
+        { 0, 10 | 5u << 20, 0, 0x0060, 0xFFFF, 144, "L = 10 acts as 64, then 16 towers at Lt = 5" },
+        { 0, 100 | 25u << 20, 1u << 25, 0x0060, 0x0060, 150, "L = 100, two towers at Lt = 25" },
+        { 0, 64 | 4095u << 20, 1u << 25, 0x0001, 0x0001, 4159, "L = 64, one tower at Lt = 4095" },
+        { 1, 65000 | 200u << 20, 0, 0x0001, 0x000F, 65535, "small build: L = 65000, four towers at Lt = 200 saturate" },
+    };
+
+    printf("Window length L(A)\n");
+    for (unsigned i = 0; i < sizeof cases / sizeof cases[0]; i++) {
+        struct change image[] = { { 0x000, cases[i].readout | 0xFu << 16 }, { 0x030, cases[i].engine } };
+
+        readout_scenario(cases[i].small, cases[i].set, image, 2);
+        check_readout(cases[i].what, cases[i].towers, cases[i].length, cases[i].set & (cases[i].set - 1) ? 2 : 1, 0);
+    }
+}
+
+/*
+ * Tower 0 alone under scope 1 with L = 64 and Lt = 20, so the accept on
+ * 540 has L(A) = 84 and its window ends on 623.
+ */
+static void test_window_edge(void)
+{
+    struct change image[] = { { 0x000, readout_word(64, 20) }, { 0x030, 1u << 25 } };
+    long long list[8];
+
+    printf("Per-accept window, L = 64, Lt = 20, one tower\n");
+    readout_scenario(0, 1u << 0, image, 2);
+    tower_pulse(0, 583, 583);
+    pulse(384 + 1, 583, 583);
+    pulse(384 + 2, 584, 584);
+    pps_tick = 700;
+    check(accepts_in(416, 710, list, 8) == 1 && list[0] == 540 && beat2_at[540] == (1u | 84u << 16 | 1ull << 32),
+          "accept on 540 with L(A) 84, request on A + L(A) - 1 = 623 lost");
+    check(vt_model_counter(0, 7) == 1 && vt_model_counter(0, 3) == 83, "lost window 1, dead window 83 (541 to 623)");
+    check(record_at[540] == 624, "record on A + L(A) = 624");
+    check(((last_record[4] >> 27) & 1) && (last_record[5] >> 16) == 1, "pile-up in flag and count 1 from tick 623");
+    check(last_record[11] == 1u << 1 && last_record[12] == 0, "late tile 1 at accept time 623, tile 2 at 624 not");
+
+    readout_scenario(0, 1u << 0, image, 2);
+    tower_pulse(0, 584, 584);
+    pps_tick = 700;
+    check(accepts_in(416, 710, list, 8) == 2 && list[0] == 540 && list[1] == 624 && read_at[624] == 1,
+          "request on A + L(A) = 624 accepted, reading tower 0");
+    check(vt_model_counter(0, 7) == 0 && record_at[540] == 624 && !((last_record[4] >> 27) & 1),
+          "nothing lost, first record on 624 without pile-up");
+}
+
+/* A commit pending from 1415 waits for the window of an accept on 1400 with L(A) = 114 */
+static void test_readout_quiet(void)
+{
+    struct change image[] = { { 0x000, readout_word(64, 50) }, { 0x030, 1u << 25 } };
+
+    printf("Quiet test with L(A)\n");
+    scenario(0);
+    collect = 1;
+    tower_pulse(0, 1360, 1360);
+    commit(0, image, 2, 0);
+    commit_from(1000, 0, image, 2, 0);
+    check(first_accept(1000, 1410) == 1400 && beat2_at[1400] == (1u | 114u << 16 | 1ull << 32),
+          "accept on 1400 with L(A) 114");
+    advance(1514);
+    check((reg(0x020) & 0x4) && (reg(0x020) >> 16) == 1, "commit still pending on 1513, the window's last tick");
+    advance(1515);
+    check((reg(0x020) >> 16) == 1, "decision tick 1514 = A + L(A)");
+    advance(1516);
+    check((reg(0x020) & 0x4) == 0 && (reg(0x020) >> 16) == 2, "epoch 2 from 1515");
+
+    vt_model_reset();
+    check(vt_model_tower_read() == 0, "tower_read_o zero after a reset");
+    check(stray_reads == 0, "tower_read_o zero on every tick without an accept, in every scenario");
+}
+
 static void test_speed(void)
 {
     clock_t start;
@@ -1076,6 +1393,14 @@ int main(void)
     test_set_class();
     test_span();
     test_sample();
+    test_readout_image();
+    test_readout_scopes();
+    test_neighbours();
+    test_enables();
+    test_empty_set();
+    test_window_length();
+    test_window_edge();
+    test_readout_quiet();
     test_speed();
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;

@@ -16,6 +16,7 @@ module tb_top;
     .pps_i        (bus.pps),
     .fe_busy_i    (bus.fe_busy),
     .trig_accept_o(bus.trig_accept),
+    .tower_read_o (bus.tower_read),
     .acc_tdata_o  (bus.acc_tdata),
     .acc_tvalid_o (bus.acc_tvalid),
     .acc_tready_i (bus.acc_tready),

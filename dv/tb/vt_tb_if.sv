@@ -25,7 +25,7 @@ package vt_tb_build_pkg;
   localparam int GridRows = Towers / GridColumns;
   localparam int GridSpan = GridColumns > GridRows ? GridColumns : GridRows;
   localparam int DistClasses = GridSpan * (GridSpan + 1) / 2 - 1;
-  localparam int ImageWords = SmallBuild ? 185 : 318;
+  localparam int ImageWords = SmallBuild ? 186 : 319;
   localparam int EccWords = SmallBuild ? 132 : 176;
 
   // first channel of each group
@@ -47,6 +47,7 @@ interface vt_tb_if;
   logic                pps;
   logic [BusyLines-1:0] fe_busy;
   logic                trig_accept;
+  logic [  Towers-1:0] tower_read;
   logic [        63:0] acc_tdata;
   logic                acc_tvalid;
   logic                acc_tready;

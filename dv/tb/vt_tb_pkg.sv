@@ -17,8 +17,11 @@ package vt_tb_pkg;
                                             input int acc_last_hs, input int rec_last_hs);
   import "DPI-C" function int vt_model_apb_write(input int addr, input int unsigned data, input int strb);
   import "DPI-C" function int vt_model_apb_read(input int addr, output int unsigned data);
-  import "DPI-C" function int vt_model_pop_msg(output bit [63:0] beat0, output bit [63:0] beat1);
+  import "DPI-C" function int vt_model_pop_msg(output bit [63:0] beat0, output bit [63:0] beat1,
+                                               output bit [63:0] beat2);
   import "DPI-C" function int vt_model_pop_rec(output bit [511:0] record);
+  import "DPI-C" function int unsigned vt_model_tower_read();
+  import "DPI-C" function int unsigned vt_model_image_word(input int image, input int address);
   import "DPI-C" function longint unsigned vt_model_tick();
   import "DPI-C" function int vt_model_epoch();
   import "DPI-C" function int vt_model_window_open();
@@ -33,6 +36,7 @@ package vt_tb_pkg;
 
   // constants of the software register header
   import "DPI-C" function int vt_tb_const(input string name);
+  import "DPI-C" function longint vt_tb_const64(input string name);
 
   // Condition word bits
   localparam int CondTkr = 0;
@@ -51,12 +55,74 @@ package vt_tb_pkg;
   localparam int SnapWords = 11;
   localparam int SnapFiltered = 10;
 
-  // Filter fields of a record, in beat 7
+  // Beats of an accept message and a record
+  localparam int MsgBeats = 3;
+  localparam int RecBeats = 8;
+
+  // Readout fields, in beat 2 of a message and beat 7 of a record
+  localparam int MsgTowersBit = 2 * 64;
+  localparam int MsgWindowBit = 2 * 64 + 16;
+  localparam int MsgClassBit = 2 * 64 + 32;
+  localparam int MsgSampleBit = 2 * 64 + 34;
+  localparam int RecTowersBit = 7 * 64;
+  localparam int RecWindowBit = 7 * 64 + 16;
   localparam int RecClassBit = 7 * 64 + 32;
   localparam int RecSampleBit = 7 * 64 + 34;
 
+  // Readout scopes of an engine
+  localparam int ScopeEnabled = 0;
+  localparam int ScopeSet = 1;
+  localparam int ScopeNeighbours = 2;
+  localparam int ScopeNone = 3;
+
+  // Every tower of the build, one bit each
+  localparam bit [15:0] AllTowers = 16'((32'd1 << Towers) - 1);
+
+  // Image numbers of the model
+  localparam int ModelActive = 1;
+
+  // Window of an accept against its readout word: max(L, 64), longer by n * Lt, or held at 65,535
+  localparam int SpanBase = 0;
+  localparam int SpanExtended = 1;
+  localparam int SpanSaturated = 2;
+
   function automatic int trk_chan(int tower, int pair, int plane);
     return (tower * Pairs + pair) * 2 + plane;
+  endfunction
+
+  // Tower grid
+  function automatic int tower_column(int t);
+    return t % GridColumns;
+  endfunction
+
+  function automatic int tower_row(int t);
+    return t / GridColumns;
+  endfunction
+
+  // Tower at a column and row, or -1 off the grid
+  function automatic int tower_at(int col, int row);
+    if (col < 0 || col >= GridColumns || row < 0 || row >= GridRows) return -1;
+    return row * GridColumns + col;
+  endfunction
+
+  function automatic bit next_to(int a, int b);
+    int dc = tower_column(a) - tower_column(b);
+    int dr = tower_row(a) - tower_row(b);
+    return a != b && dc >= -1 && dc <= 1 && dr >= -1 && dr <= 1;
+  endfunction
+
+  // Towers next to tower t, not t itself
+  function automatic bit [15:0] neighbours(int t);
+    bit [15:0] n = 0;
+    for (int u = 0; u < Towers; u++) n[u] = next_to(t, u);
+    return n;
+  endfunction
+
+  // A tower set and every tower next to one of its towers
+  function automatic bit [15:0] with_neighbours(bit [15:0] set);
+    bit [15:0] n = set & AllTowers;
+    for (int t = 0; t < Towers; t++) if (set[t]) n |= neighbours(t);
+    return n;
   endfunction
 
   // xorshift64* generator
@@ -112,7 +178,7 @@ package vt_tb_pkg;
     endfunction
 
     static function bit listed(int a);
-      if (a >= 0 && a <= 4) return 1;
+      if (a >= 0 && a <= 5) return 1;
       if (a >= 'h006 && a < 'h006 + DistClasses) return 1;
       if (a >= 'h010 && a <= 'h013) return 1;
       if (a >= 'h020 && a < 'h020 + Towers) return 1;
@@ -133,6 +199,7 @@ package vt_tb_pkg;
       word['h001] = 0;
       word['h002] = 1;
       word['h003] = 32'h0000_0F01;
+      word['h005] = 32'(AllTowers);
       for (int k = 0; k < DistClasses; k++) word['h006 + k] = 32'h0000_0F00;
       for (int c = 0; c < 4; c++) word['h010 + c] = 32'h001F_F210;
       for (int t = 0; t < Towers; t++) word['h020 + t] = 32'h0006_0000;
@@ -172,6 +239,23 @@ package vt_tb_pkg;
       word['h000][19:16] = en;
     endfunction
 
+    function void set_tower_step(int lt);
+      word['h000][31:20] = 12'(lt);
+    endfunction
+
+    function int tower_step();
+      return int'(word['h000][31:20]);
+    endfunction
+
+    // Bits of towers that the build does not have are not stored
+    function void set_tower_enable(bit [15:0] enables);
+      word['h005] = 32'(enables & AllTowers);
+    endfunction
+
+    function bit [15:0] tower_enable();
+      return word['h005][15:0];
+    endfunction
+
     function void set_menu(bit [7:0] request_mask, bit [3:0] spares);
       word['h003] = {20'h0, spares, request_mask};
     endfunction
@@ -198,6 +282,32 @@ package vt_tb_pkg;
 
     function bit [3:0] filter_mask(int e);
       return word['h030 + e][24:21];
+    endfunction
+
+    function void set_scope(int e, int scope);
+      word['h030 + e][26:25] = 2'(scope);
+    endfunction
+
+    function int scope(int e);
+      return int'(word['h030 + e][26:25]);
+    endfunction
+
+    // Towers read by an accept of engine e whose request has the given tower set
+    function bit [15:0] towers_read(int e, bit [15:0] set);
+      bit [15:0] towers;
+      case (scope(e))
+        ScopeEnabled: towers = AllTowers;
+        ScopeSet: towers = set & AllTowers;
+        ScopeNeighbours: towers = with_neighbours(set);
+        default: towers = 0;
+      endcase
+      return towers & tower_enable();
+    endfunction
+
+    // Window length L(A) of an accept that reads the given towers
+    function int read_window(bit [15:0] towers);
+      longint length = longint'(window()) + longint'($countones(towers & AllTowers)) * longint'(tower_step());
+      return length > 65535 ? 65535 : int'(length);
     endfunction
 
     function void set_class(int cls, int stretch, int filter, int stale);
@@ -307,6 +417,23 @@ package vt_tb_pkg;
         else set_limits(k, low, low + rng.below(16 - low));
       end
       for (int e = 0; e < 16; e++) set_filter_mask(e, rng.chance(0.2) ? 4'h0 : 4'(rng.below(16)));
+    endfunction
+
+    // Random readout settings on top of the rest of the image, drawn only by the readout tests.
+    // Steps are at most max_step, so that windows stay short unless a test asks for more.
+    function void randomize_readout(vt_rng rng, int max_step = 32);
+      bit [15:0] enables = AllTowers;
+      for (int e = 0; e < 16; e++)
+        case (rng.below(8))
+          0, 1: set_scope(e, ScopeEnabled);
+          2, 3, 4: set_scope(e, ScopeSet);
+          5, 6: set_scope(e, ScopeNeighbours);
+          default: set_scope(e, ScopeNone);
+        endcase
+      if (rng.chance(0.6))
+        for (int t = 0; t < Towers; t++) enables[t] = rng.chance(0.75);
+      set_tower_enable(enables);
+      set_tower_step(rng.chance(0.25) ? 0 : rng.range(1, max_step));
     endfunction
 
     // Route one condition word to a plain engine: lowest in its set, not inhibited, no prescale
@@ -486,6 +613,7 @@ package vt_tb_pkg;
     int unsigned next_rec_seq;
     item_t exp_msg[$];
     longint exp_msg_due[$];
+    int exp_msg_span[$];
     item_t exp_rec[$];
     longint exp_rec_due[$];
     longint msg_last_hs_tick;
@@ -501,6 +629,18 @@ package vt_tb_pkg;
     bit irq_prev;
     item_t last_msg;
     item_t last_rec;
+
+    // readout of the accepts: towers read on the last accept tick, and the model's L(A) by accept tick
+    bit [15:0] last_read;
+    int window_of[longint];
+
+    // message beats and their copies in the record, by sequence number until the other one arrives
+    bit [191:0] msg_copy[int unsigned];
+    bit [191:0] rec_copy[int unsigned];
+
+    // compared messages by number of towers read, and by window kind
+    int read_counts[17];
+    int window_kinds[3];
 
     // filter classes of the records seen, all and sampled
     int rec_class[4];
@@ -520,6 +660,8 @@ package vt_tb_pkg;
     int cov_class;
     bit [1:0] cov_filter_class;
     bit cov_sample;
+    int cov_read_count;
+    int cov_span;
 
     covergroup cg_msg;
       cp_tkr: coverpoint cov_cond[CondTkr];
@@ -574,12 +716,26 @@ package vt_tb_pkg;
       cx_class_sample: cross cp_filter_class, cp_sample;
     endgroup
 
+    covergroup cg_readout;
+      cp_read: coverpoint cov_read_count {
+        bins none = {0};
+        bins one = {1};
+        bins some = {[2:Towers-1]};
+        bins every = {Towers};
+      }
+      cp_span: coverpoint cov_span {
+        bins base = {SpanBase};
+        bins extended = {SpanExtended};
+        bins saturated = {SpanSaturated};
+      }
+    endgroup
+
     function new(virtual vt_tb_if vif, longint unsigned seed);
       this.vif = vif;
       rng = new(seed);
       lines = new(rng);
-      acc = new("acc", 2, rng);
-      rec = new("rec", 8, rng);
+      acc = new("acc", MsgBeats, rng);
+      rec = new("rec", RecBeats, rng);
       staged = new();
       active = new();
       lastgood = new();
@@ -593,6 +749,7 @@ package vt_tb_pkg;
       cg_cmd = new();
       cg_class = new();
       cg_filter = new();
+      cg_readout = new();
     endfunction
 
     // Reporting
@@ -623,17 +780,43 @@ package vt_tb_pkg;
       return reg_cache[name];
     endfunction
 
-    // The header's image layout and snapshot order must be the ones the images here are built with
+    function longint c64(string name);
+      longint v = vt_tb_const64(name);
+      if (v == -1) $fatal(1, "register header has no constant %s", name);
+      return v;
+    endfunction
+
+    // The header's image layout, fields and snapshot order must be the ones the images here are built with
     function void check_header();
+      bit header_small = c64("BUILD_SMALL") != 0;
+      int listed_words = 0;
       string names[$] = '{"IMG_TRK_BASE", "IMG_ENGINE_BASE", "IMG_MASK_BASE", "IMG_DELAY_BASE", "IMG_TABLE_BASE",
                           "IMG_MAP_BASE", "IN_FILTER_MASK", "IN_STALE_MASK", "TRK_RUN_LEN_MASK", "ENGINE_INHIBIT",
                           "SNAP_LIVE", "SNAP_DEAD_WINDOW", "SNAP_DEAD_BUSY", "SNAP_DEAD_FIFO", "SNAP_DEAD_CONFIG",
                           "SNAP_LOST_WINDOW", "SNAP_LOST_BUSY", "SNAP_LOST_FIFO", "SNAP_FILTERED", "IMG_L2_CTRL",
-                          "IMG_L2_LIMIT_BASE", "L2_SETTLE_MASK", "L2_MAX_DIFF_MASK", "ENGINE_FILTER_MASK"};
-      int values[$] = '{'h020, 'h030, 'h040, 'h080, 'h100, 'h180, 'h600, 'h1F_F000, 'hE_0000, 'h10_0000,
-                        8, 12, 16, 20, 24, 28, 32, 36, 40, 'h004, 'h006, 'hF_0000, 'hF00, 'h1E0_0000};
+                          "IMG_L2_LIMIT_BASE", "L2_SETTLE_MASK", "L2_MAX_DIFF_MASK", "ENGINE_FILTER_MASK",
+                          "VERSION_VALUE", "IMG_RO_CTRL", "IMG_RO_TOWERS", "RO_WINDOW_LEN_MASK", "RO_BUSY_ENABLE_MASK",
+                          "RO_TOWER_STEP_SHIFT", "RO_TOWER_STEP_MASK", "DEFAULT_RO_CTRL", "DEFAULT_ENGINE_CTRL",
+                          "ENGINE_SCOPE_SHIFT", "ENGINE_SCOPE_MASK", "SCOPE_ENABLED", "SCOPE_SET", "SCOPE_NEIGHBOURS",
+                          "SCOPE_NONE", "MSG_BEATS", "READOUT_TOWERS_SHIFT", "READOUT_TOWERS_MASK",
+                          "READOUT_WINDOW_SHIFT", "READOUT_WINDOW_MASK", "READOUT_CLASS_SHIFT", "READOUT_CLASS_MASK",
+                          "READOUT_SAMPLE", "NUM_TOWERS", "RO_TOWERS_MASK", "DEFAULT_RO_TOWERS", "NUM_DEFINED_WORDS",
+                          "NUM_ECC_WORDS"};
+      longint values[$] = '{'h020, 'h030, 'h040, 'h080, 'h100, 'h180, 'h600, 'h1F_F000, 'hE_0000, 'h10_0000,
+                            8, 12, 16, 20, 24, 28, 32, 36, 40, 'h004, 'h006, 'hF_0000, 'hF00, 'h1E0_0000,
+                            'h102, 'h000, 'h005, 'hFFFF, 'hF_0000, 20, 'hFFF0_0000, 'h000F_03C0, 0,
+                            25, 'h600_0000, ScopeEnabled, ScopeSet, ScopeNeighbours, ScopeNone, MsgBeats, 0, 'hFFFF,
+                            16, 'hFFFF_0000, 32, 'h3_0000_0000, 'h4_0000_0000,
+                            // the C side does not see the Verilog defines, so these follow its own BUILD_SMALL
+                            header_small ? 4 : 16, header_small ? 'hF : 'hFFFF, header_small ? 'hF : 'hFFFF,
+                            header_small ? 186 : 319, header_small ? 132 : 176};
       foreach (names[i])
-        if (c(names[i]) != values[i]) err($sformatf("register header gives %s = 0x%0h, expected 0x%0h", names[i], c(names[i]), values[i]));
+        if (c64(names[i]) != values[i])
+          err($sformatf("register header gives %s = 0x%0h, expected 0x%0h", names[i], c64(names[i]), values[i]));
+
+      // count the image words of the testbench's own layout
+      for (int a = 0; a < 512; a++) if (vt_image::listed(a)) listed_words++;
+      if (listed_words != ImageWords) err($sformatf("testbench image lists %0d words, expected %0d", listed_words, ImageWords));
     endfunction
 
     // Per-cycle loop: edge bookkeeping, drive at the falling edge, check before the next edge
@@ -739,6 +922,7 @@ package vt_tb_pkg;
       if (vif.acc_tvalid !== 1'b0) err("acc_tvalid_o not low in reset");
       if (vif.rec_tvalid !== 1'b0) err("rec_tvalid_o not low in reset");
       if (vif.trig_accept !== 1'b0) err("trig_accept_o not low in reset");
+      if (vif.tower_read !== '0) err($sformatf("tower_read_o %b in reset", vif.tower_read));
       if (vif.irq !== 1'b0) err("irq_o not low in reset");
       // a transfer in progress across the reset is dropped
       if (apb_state != 0 && vif.rst_n !== 1'b1) begin
@@ -791,7 +975,8 @@ package vt_tb_pkg;
     function void check_tick();
       bit acc_hs, rec_hs, acc_start, rec_start;
       int exp_accept;
-      bit [63:0] b0, b1;
+      bit [Towers-1:0] exp_read;
+      bit [63:0] b0, b1, b2;
       item_t r;
 
       // streams
@@ -803,9 +988,9 @@ package vt_tb_pkg;
       if (vt_model_tick() != longint'(tick)) err($sformatf("model tick %0d out of step", vt_model_tick()));
 
       if (trace)
-        $display("[tick %0d] ext %b pps %b busy %b, epoch %0d, window %0d, accept %b model %0d", tick,
-                 cap_lines[ChanExt+:ExtLines], cap_pps, cap_busy, vt_model_epoch(), vt_model_window_open(),
-                 vif.trig_accept, exp_accept);
+        $display("[tick %0d] ext %b pps %b busy %b, epoch %0d, window %0d, accept %b model %0d, towers %h model %h",
+                 tick, cap_lines[ChanExt+:ExtLines], cap_pps, cap_busy, vt_model_epoch(), vt_model_window_open(),
+                 vif.trig_accept, exp_accept, vif.tower_read, vt_model_tower_read());
 
       // interrupt line, within the span of every bounded event
       check_irq();
@@ -817,11 +1002,28 @@ package vt_tb_pkg;
         if (vif.trig_accept !== 1'b1) err("testbench-predicted accept missing");
         exp_acc.delete(tick);
       end else if (strict_accepts && vif.trig_accept === 1'b1) err("accept not predicted by the testbench");
+
+      // towers read
+      exp_read = Towers'(vt_model_tower_read());
+      if ($isunknown(vif.tower_read)) err($sformatf("tower_read_o %b unknown", vif.tower_read));
+      else if (vif.tower_read !== exp_read) err($sformatf("tower_read_o %h, model %h", vif.tower_read, exp_read));
+      if (exp_accept == 0 && exp_read != 0) err($sformatf("model reads towers %h without an accept", exp_read));
+
+      // window of the previous accept: the image floor, then its own L(A) from the model
       if (vif.trig_accept === 1'b1) begin
-        if ((last_accept >= 0 && tick - last_accept < window_floor) || vt_model_window_open() != 0)
-          err($sformatf("accept inside the window of the accept on tick %0d", last_accept));
+        if (last_accept >= 0 && tick - last_accept < window_floor)
+          err($sformatf("accept %0d ticks after the accept on tick %0d, under the window floor %0d",
+                        tick - last_accept, last_accept, window_floor));
+        if (last_accept >= 0 && !window_of.exists(last_accept))
+          err($sformatf("no window length from the model for the accept on tick %0d", last_accept));
+        else if (last_accept >= 0 && tick - last_accept < window_of[last_accept])
+          err($sformatf("accept inside the window of the accept on tick %0d, L(A) %0d", last_accept,
+                        window_of[last_accept]));
+        if (vt_model_window_open() != 0) err("accept while the model has a window open");
+        forget_windows(tick);
         accepts++;
         last_accept = tick;
+        last_read = 16'(vif.tower_read);
       end
 
       // APB access phase
@@ -841,9 +1043,11 @@ package vt_tb_pkg;
       end
 
       // expected stream contents
-      while (vt_model_pop_msg(b0, b1)) begin
-        exp_msg.push_back({384'h0, b1, b0});
+      while (vt_model_pop_msg(b0, b1, b2)) begin
+        exp_msg.push_back({320'h0, b2, b1, b0});
         exp_msg_due.push_back(tick);
+        exp_msg_span.push_back(model_span(b0, b2));
+        window_of[longint'(b1)] = int'(b2[31:16]);
       end
       while (vt_model_pop_rec(r)) begin
         exp_rec.push_back(r);
@@ -882,23 +1086,82 @@ package vt_tb_pkg;
       end
     endfunction
 
+    // Readout of a message the model has just given, checked against the model's active image, which
+    // is the image that judged the request. Returns the kind of window for the coverage.
+    function int model_span(bit [63:0] head, bit [63:0] readout);
+      bit [31:0] control = vt_model_image_word(ModelActive, 'h000);
+      bit [31:0] engine = vt_model_image_word(ModelActive, 'h030 + int'(head[51:48]));
+      bit [15:0] enables = 16'(vt_model_image_word(ModelActive, 'h005)) & AllTowers;
+      bit [15:0] towers = readout[15:0];
+      int scope = int'(engine[26:25]);
+      longint base = control[15:0] < 64 ? 64 : longint'(control[15:0]);
+      longint span = base + longint'($countones(towers)) * longint'(control[31:20]);
+      bit fits;
+      case (scope)
+        ScopeEnabled: fits = towers == enables;
+        ScopeNone: fits = towers == 0;
+        default: fits = (towers & ~enables) == 0;
+      endcase
+      if (!fits)
+        err($sformatf("model reads towers %h for engine %0d, scope %0d, enables %h", towers, head[51:48], scope, enables));
+      if (longint'(readout[31:16]) != (span > 65535 ? 65535 : span))
+        err($sformatf("model window length %0d, the readout word gives %0d", readout[31:16], span));
+      if (span > 65535) return SpanSaturated;
+      return span > base ? SpanExtended : SpanBase;
+    endfunction
+
+    // Drop the window lengths of accepts before the given tick
+    function void forget_windows(longint limit);
+      longint k;
+      while (window_of.first(k) && k < limit) window_of.delete(k);
+    endfunction
+
+    // The record repeats its message's beat 0 in beat 1, the accept tick in beat 0 and beat 2 in beat 7
+    function void match_copy(int unsigned seq, bit [191:0] copy, bit from_record);
+      bit [191:0] other;
+      if (from_record ? msg_copy.exists(seq) : rec_copy.exists(seq)) begin
+        other = from_record ? msg_copy[seq] : rec_copy[seq];
+        if (other != copy)
+          err($sformatf("record %0d does not repeat its message: %h_%h_%h against %h_%h_%h", seq,
+                        copy[191:128], copy[127:64], copy[63:0], other[191:128], other[127:64], other[63:0]));
+        if (from_record) msg_copy.delete(seq);
+        else rec_copy.delete(seq);
+      end else if (from_record) rec_copy[seq] = copy;
+      else msg_copy[seq] = copy;
+    endfunction
+
     function void compare_msg(item_t got);
       item_t want;
+      int span;
       if (exp_msg.size() == 0) begin
-        err($sformatf("unexpected accept message %h %h", got[127:64], got[63:0]));
+        err($sformatf("unexpected accept message %h %h %h", got[191:128], got[127:64], got[63:0]));
         return;
       end
       want = exp_msg.pop_front();
       void'(exp_msg_due.pop_front());
-      if (got[127:0] != want[127:0])
-        err($sformatf("accept message %h_%h, model %h_%h", got[127:64], got[63:0], want[127:64], want[63:0]));
+      span = exp_msg_span.pop_front();
+      if (got[191:0] != want[191:0])
+        err($sformatf("accept message %h_%h_%h, model %h_%h_%h", got[191:128], got[127:64], got[63:0],
+                      want[191:128], want[127:64], want[63:0]));
       if (got[31:0] != next_msg_seq) err($sformatf("message sequence %0d, next is %0d", got[31:0], next_msg_seq));
+      if ((got[MsgTowersBit+:16] & ~AllTowers) != 0)
+        err($sformatf("accept message %0d reads towers %h outside the build", got[31:0], got[MsgTowersBit+:16]));
+      if (got[MsgWindowBit+:16] < 64)
+        err($sformatf("accept message %0d gives window length %0d", got[31:0], got[MsgWindowBit+:16]));
+      match_copy(got[31:0], got[191:0], 0);
       next_msg_seq = got[31:0] + 1;
       last_msg = got;
       cov_cond = got[63:56];
       cov_engine = got[51:48];
       cov_mode = got[55:52];
       cg_msg.sample();
+
+      // readout coverage
+      cov_read_count = $countones(got[MsgTowersBit+:16]);
+      cov_span = span;
+      read_counts[cov_read_count]++;
+      window_kinds[cov_span]++;
+      cg_readout.sample();
     endfunction
 
     function void compare_rec(item_t got);
@@ -909,10 +1172,11 @@ package vt_tb_pkg;
       end
       want = exp_rec.pop_front();
       void'(exp_rec_due.pop_front());
-      for (int b = 0; b < 8; b++)
+      for (int b = 0; b < RecBeats; b++)
         if (got[64*b+:64] != want[64*b+:64])
           err($sformatf("record %0d beat %0d %h, model %h", got[95:64], b, got[64*b+:64], want[64*b+:64]));
       if (got[95:64] != next_rec_seq) err($sformatf("record sequence %0d, next is %0d", got[95:64], next_rec_seq));
+      match_copy(got[95:64], {got[RecTowersBit+:64], got[63:0], got[127:64]}, 1);
       next_rec_seq = got[95:64] + 1;
       last_rec = got;
       cov_filter_class = got[RecClassBit+:2];
@@ -990,6 +1254,11 @@ package vt_tb_pkg;
       rec.flush();
       exp_msg.delete();
       exp_msg_due.delete();
+      exp_msg_span.delete();
+      window_of.delete();
+      msg_copy.delete();
+      rec_copy.delete();
+      last_read = 0;
       exp_rec.delete();
       exp_rec_due.delete();
       exp_acc.delete();

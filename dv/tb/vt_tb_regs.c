@@ -9,10 +9,11 @@ extern "C" {
 #endif
 
 int vt_tb_const(const char *name);
+long long vt_tb_const64(const char *name);
 
 struct vt_tb_named {
   const char *name;
-  unsigned value;
+  unsigned long long value;
 };
 
 static const struct vt_tb_named vt_tb_table[] = {
@@ -123,14 +124,57 @@ static const struct vt_tb_named vt_tb_table[] = {
     {"L2_SETTLE_MASK", VT_L2_SETTLE_MASK},
     {"L2_MAX_DIFF_MASK", VT_L2_MAX_DIFF_MASK},
     {"ENGINE_FILTER_MASK", VT_ENGINE_FILTER_MASK_MASK},
+
+    /* build the header was compiled for; Verilator passes no define to the C side */
+#ifdef VT_BUILD_SMALL
+    {"BUILD_SMALL", 1},
+#else
+    {"BUILD_SMALL", 0},
+#endif
+    {"NUM_TOWERS", VT_NUM_TOWERS},
+    {"NUM_DEFINED_WORDS", VT_NUM_DEFINED_WORDS},
+    {"NUM_ECC_WORDS", VT_NUM_ECC_WORDS},
+
+    /* partial readout */
+    {"VERSION_VALUE", VT_VERSION_VALUE},
+    {"IMG_RO_CTRL", VT_IMG_RO_CTRL},
+    {"IMG_RO_TOWERS", VT_IMG_RO_TOWERS},
+    {"RO_WINDOW_LEN_MASK", VT_RO_WINDOW_LEN_MASK},
+    {"RO_BUSY_ENABLE_MASK", VT_RO_BUSY_ENABLE_MASK},
+    {"RO_TOWER_STEP_SHIFT", VT_RO_TOWER_STEP_SHIFT},
+    {"RO_TOWER_STEP_MASK", VT_RO_TOWER_STEP_MASK},
+    {"RO_TOWERS_MASK", VT_RO_TOWERS_MASK},
+    {"DEFAULT_RO_CTRL", VT_DEFAULT_RO_CTRL},
+    {"DEFAULT_RO_TOWERS", VT_DEFAULT_RO_TOWERS},
+    {"DEFAULT_ENGINE_CTRL", VT_DEFAULT_ENGINE_CTRL},
+    {"ENGINE_SCOPE_SHIFT", VT_ENGINE_SCOPE_SHIFT},
+    {"ENGINE_SCOPE_MASK", VT_ENGINE_SCOPE_MASK},
+    {"SCOPE_ENABLED", VT_SCOPE_ENABLED},
+    {"SCOPE_SET", VT_SCOPE_SET},
+    {"SCOPE_NEIGHBOURS", VT_SCOPE_NEIGHBOURS},
+    {"SCOPE_NONE", VT_SCOPE_NONE},
+    {"MSG_BEATS", VT_MSG_BEATS},
+    {"READOUT_TOWERS_SHIFT", VT_READOUT_TOWERS_SHIFT},
+    {"READOUT_TOWERS_MASK", VT_READOUT_TOWERS_MASK},
+    {"READOUT_WINDOW_SHIFT", VT_READOUT_WINDOW_SHIFT},
+    {"READOUT_WINDOW_MASK", VT_READOUT_WINDOW_MASK},
+    {"READOUT_CLASS_SHIFT", VT_READOUT_CLASS_SHIFT},
+    {"READOUT_CLASS_MASK", VT_READOUT_CLASS_MASK},
+    {"READOUT_SAMPLE", VT_READOUT_SAMPLE},
 };
 
 /* Look a constant up by name; -1 when the header has none of that name */
-int vt_tb_const(const char *name) {
+long long vt_tb_const64(const char *name) {
   unsigned i;
   for (i = 0; i < sizeof vt_tb_table / sizeof vt_tb_table[0]; i++)
-    if (strcmp(vt_tb_table[i].name, name) == 0) return (int)vt_tb_table[i].value;
+    if (strcmp(vt_tb_table[i].name, name) == 0) return (long long)vt_tb_table[i].value;
   return -1;
+}
+
+/* Low 32 bits of a constant, for register offsets, codes and fields of a 32-bit word */
+int vt_tb_const(const char *name) {
+  long long value = vt_tb_const64(name);
+  return value == -1 ? -1 : (int)(unsigned)value;
 }
 
 #ifdef __cplusplus

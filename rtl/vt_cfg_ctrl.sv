@@ -62,25 +62,16 @@ module vt_cfg_ctrl
   } state_e;
 
   // Step to the next defined image word
-  // The plain regions before the table are listed in address order; the table and the map are
-  // contiguous, so the walk ends on the last map word.
+  // The ranges of the image are listed in address order, so the last word of one range steps
+  // to the base of the next. The table and the map come last, and the walk ends on the last
+  // map word.
   function automatic img_addr_t next_word(img_addr_t addr);
     img_addr_t next;
     next = addr + 1'b1;
-    if (addr == ImgL2Ctrl) begin
-      next = ImgL2LimitBase;
-    end else if (addr == img_addr_t'(int'(ImgL2LimitBase) + NumDistClasses - 1)) begin
-      next = ImgInClassBase;
-    end else if (addr == img_addr_t'(int'(ImgInClassBase) + NumInClasses - 1)) begin
-      next = ImgTrkBase;
-    end else if (addr == img_addr_t'(int'(ImgTrkBase) + NumTowers - 1)) begin
-      next = ImgEngineBase;
-    end else if (addr == img_addr_t'(int'(ImgEngineBase) + NumEngines - 1)) begin
-      next = ImgMaskBase;
-    end else if (addr == img_addr_t'(int'(ImgMaskBase) + NumMaskWords - 1)) begin
-      next = ImgDelayBase;
-    end else if (addr == img_addr_t'(int'(ImgDelayBase) + NumDelayWords - 1)) begin
-      next = ImgTableBase;
+    for (int unsigned range = 0; range + 1 < NumImgRanges; range++) begin
+      if (addr == img_addr_t'(int'(ImgRanges[range].base) + ImgRanges[range].count - 1)) begin
+        next = ImgRanges[range+1].base;
+      end
     end
     return next;
   endfunction
@@ -411,6 +402,17 @@ module vt_cfg_ctrl
     return visited == defined;
   endfunction
 
+  // Ranges listed in ascending address order
+  function automatic logic ranges_ascend();
+    for (int unsigned range = 0; range + 1 < NumImgRanges; range++) begin
+      int unsigned range_end;
+      range_end = int'(ImgRanges[range].base) + ImgRanges[range].count;
+      if (range_end > int'(ImgRanges[range+1].base)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  `VT_ASSERT_INIT(RangesAscend, ranges_ascend())
   `VT_ASSERT_INIT(WalkCoversImage, walk_matches_image())
 
   // Control invariants

@@ -106,9 +106,22 @@ module tb;
     return crc;
   endfunction
 
+  // Image size of each build, and its tower enable word, which also is its default
+`ifdef VT_BUILD_SMALL
+  localparam int unsigned SpecImageWords = 186;
+  localparam int unsigned SpecEccWords = 132;
+  localparam int unsigned SpecDistClasses = 2;
+  localparam logic [31:0] SpecRoTowers = 32'h0000_000F;
+`else
+  localparam int unsigned SpecImageWords = 319;
+  localparam int unsigned SpecEccWords = 176;
+  localparam int unsigned SpecDistClasses = 9;
+  localparam logic [31:0] SpecRoTowers = 32'h0000_FFFF;
+`endif
+
   // Image word ownership and stored fields of the unit models
   function automatic int owner(img_addr_t addr);
-    if (addr == ImgRoCtrl) return 4;
+    if (addr == ImgRoCtrl || addr == ImgRoTowers) return 4;
     if (addr == ImgPuCtrl) return 5;
     if (addr == ImgAcdCtrl || img_in_range(addr, ImgMapBase, NumMapWords)) return 2;
     if (addr == ImgMenuCtrl || img_in_range(
@@ -127,7 +140,8 @@ module tb;
     int unsigned lines;
     if (!img_is_defined(addr)) return '0;
     if (img_is_ecc(addr)) return '1;
-    if (addr == ImgRoCtrl) return 32'h000F_FFFF;
+    if (addr == ImgRoCtrl) return 32'hFFFF_FFFF;
+    if (addr == ImgRoTowers) return SpecRoTowers;
     if (addr == ImgPuCtrl) return 32'h0000_03FF;
     if (addr == ImgAcdCtrl) return 32'h0000_007F;
     if (addr == ImgMenuCtrl) return 32'h0000_0FFF;
@@ -135,7 +149,7 @@ module tb;
     if (img_in_range(addr, ImgL2LimitBase, NumDistClasses)) return 32'h0000_0F0F;
     if (img_in_range(addr, ImgInClassBase, NumInClasses)) return 32'h001F_F7FF;
     if (img_in_range(addr, ImgTrkBase, NumTowers)) return 32'h000F_0000 | ((32'd1 << NumPairs) - 1);
-    if (img_in_range(addr, ImgEngineBase, NumEngines)) return 32'h01FF_FFFF;
+    if (img_in_range(addr, ImgEngineBase, NumEngines)) return 32'h07FF_FFFF;
     if (img_in_range(addr, ImgMaskBase, NumMaskWords)) begin
       lines = NumLines - 32 * (addr - ImgMaskBase);
       return lines >= 32 ? '1 : (32'd1 << lines) - 1;
@@ -150,6 +164,7 @@ module tb;
     if (addr == ImgAcdCtrl) return DefaultAcdCtrl;
     if (addr == ImgMenuCtrl) return DefaultMenuCtrl;
     if (addr == ImgL2Ctrl) return DefaultL2Ctrl;
+    if (addr == ImgRoTowers) return SpecRoTowers;
     if (img_in_range(addr, ImgL2LimitBase, NumDistClasses)) return DefaultL2Limit;
     if (img_in_range(addr, ImgInClassBase, NumInClasses)) return DefaultInClass;
     if (img_in_range(addr, ImgTrkBase, NumTowers)) return DefaultTrkCtrl;
@@ -619,17 +634,6 @@ module tb;
     end
     return ~crc;
   endfunction
-
-  // Image size of each build
-`ifdef VT_BUILD_SMALL
-  localparam int unsigned SpecImageWords = 185;
-  localparam int unsigned SpecEccWords = 132;
-  localparam int unsigned SpecDistClasses = 2;
-`else
-  localparam int unsigned SpecImageWords = 318;
-  localparam int unsigned SpecEccWords = 176;
-  localparam int unsigned SpecDistClasses = 9;
-`endif
 
   int unsigned num_defined;
   int unsigned seed_value = 1;

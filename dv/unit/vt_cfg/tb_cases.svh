@@ -29,7 +29,7 @@ task automatic case_reset_values();
   expect_reg("VT_REG_ID", '1, hdr("VT_ID_VALUE"));
   expect_reg("VT_REG_BUILD", '1, hdr("VT_BUILD_VALUE"));
   expect_reg("VT_REG_VERSION", '1, hdr("VT_VERSION_VALUE"));
-  expect_reg("VT_REG_VERSION", '1, 32'h0000_0101);
+  expect_reg("VT_REG_VERSION", '1, 32'h0000_0102);
   check(hdr("VT_NUM_DEFINED_WORDS") == SpecImageWords, $sformatf(
         "header image size %0d words", hdr("VT_NUM_DEFINED_WORDS")));
   expect_reg("VT_REG_CFG_STATUS", '1, hdr("VT_CFG_STATUS_RESET"));
@@ -99,10 +99,10 @@ task automatic case_apb_errors();
   wr(16'(hdr("VT_IMG_LASTGOOD") + 4 * ImgTableBase), 32'h1, 1);
   check(image[ImgActive][ImgRoCtrl] == code_t'(DefaultRoCtrl), "active written through the window");
   check(image[ImgLastGood][ImgTableBase] == tb_encode(DefaultTableWord), "last-good written");
-  wr(staging_addr(9'h005), 32'h1, 1);
+  wr(staging_addr(ImgInClassBase + 9'(NumInClasses)), 32'h1, 1);
   wr(staging_addr(ImgL2LimitBase + 9'(NumDistClasses)), 32'h1, 1);
   wr(staging_addr(9'h1FF), 32'h1, 1);
-  rd(staging_addr(9'h005), data);
+  rd(staging_addr(ImgInClassBase + 9'(NumInClasses)), data);
   check(data == 0, "hole reads as zero");
   rd(staging_addr(ImgL2LimitBase + 9'(NumDistClasses)), data);
   check(data == 0, "hole after the class limits reads as zero");
@@ -119,10 +119,14 @@ task automatic case_image_access();
   $display("[%0d] image window accesses", tick);
   wr(staging_addr(ImgRoCtrl), 32'hFFFF_FFFF);
   write_waits = waits;
-  check(image[ImgStaging][ImgRoCtrl] == code_t'(32'h000F_FFFF), "plain word stored fields");
+  check(image[ImgStaging][ImgRoCtrl] == code_t'(32'hFFFF_FFFF), "plain word stored fields");
   rd(staging_addr(ImgRoCtrl), data);
   read_waits = waits;
-  check(data == 32'h000F_FFFF, "plain word read back");
+  check(data == 32'hFFFF_FFFF, "plain word read back");
+  wr(staging_addr(ImgRoTowers), 32'hFFFF_FFF5);
+  rd(staging_addr(ImgRoTowers), data);
+  check(data == (32'hFFFF_FFF5 & SpecRoTowers), $sformatf(
+        "tower enables read back as 0x%08h", data));
   wr(staging_addr(table_word), 32'h1234_5678);
   check(image[ImgStaging][table_word] == tb_encode(32'h1234_5678), "ECC word encoded on write");
   rd(staging_addr(table_word), data);
@@ -185,6 +189,12 @@ task automatic case_class_limits_readback();
   check(hdr("VT_IMG_L2_CTRL") == 32'h004 && hdr("VT_IMG_L2_LIMIT_BASE") == 32'h006 &&
         hdr("VT_L2_LIMIT_WORD(1u)") == 32'h007 && hdr("VT_NUM_DIST_CLASSES") == SpecDistClasses,
         "header filter and class limit words");
+  check(hdr("VT_IMG_RO_TOWERS") == 32'h005 && hdr("VT_DEFAULT_RO_TOWERS") == SpecRoTowers &&
+        hdr("VT_RO_TOWERS_MASK") == SpecRoTowers, "header tower enable word");
+  check(hdr("VT_RO_TOWER_STEP_MASK") == 32'hFFF0_0000 && hdr("VT_RO_TOWER_STEP_SHIFT") == 20 &&
+        hdr("VT_ENGINE_SCOPE_MASK") == 32'h0600_0000 && hdr("VT_ENGINE_SCOPE_SHIFT") == 25,
+        "header tower step and readout scope fields");
+  check(hdr("VT_DEFAULT_RO_CTRL") == 32'h000F_03C0, "header default readout word");
 
   // Read the default image in all three windows, holes included
   for (int i = 0; i < 3; i++) begin
@@ -857,7 +867,7 @@ task automatic case_injection();
   wr(16'(hdr("VT_REG_INJ_CTRL")), hdr("VT_INJ_START") | 32'(ImgRoCtrl));
   rd(staging_addr(ImgRoCtrl), data);
   $display("  image read right behind an injection start: %0d wait states", waits);
-  check(data == (DefaultRoCtrl ^ 32'h8000_0001 & 32'h000F_FFFF), "plain word injection");
+  check(data == ((DefaultRoCtrl ^ 32'h8000_0001) & field_mask(ImgRoCtrl)), "plain word injection");
 endtask
 
 // A switch between an injection's read and its write

@@ -15,7 +15,9 @@ module vt_ro
     input  logic                           fifo_full_i,
     input  logic                           strobe_i,
     input  time_t                          strobe_time_i,
+    output readout_cfg_t                   readout_cfg_o,
     output logic                           trig_accept_o,
+    output tower_set_t                     tower_read_o,
     output accept_info_t                   accept_info_o,
     output logic         [WindowWidth-1:0] window_len_o,
     output logic                           pile_req_o,
@@ -30,13 +32,21 @@ module vt_ro
 
   typedef logic [WindowWidth-1:0] window_t;
 
-  window_t next_window_len;
+  // Window length of an accept that reads the given towers
+  function automatic window_t expected_window(window_t base, logic [TowerStepWidth-1:0] step,
+                                              tower_set_t towers);
+    int unsigned length;
+    length = (base < window_t'(MinWindow)) ? MinWindow : 32'(base);
+    length += $unsigned($countones(towers)) * 32'(step);
+    return (length > MaxWindow) ? window_t'(MaxWindow) : window_t'(length);
+  endfunction
+
   logic [NumBusy-1:0] next_busy_enable;
+  readout_cfg_t readout_cfg;
 
   logic [NumBusy-1:0] busy_sync;
   logic [NumBusy-1:0] busy_q;
 
-  window_t window_len;
   window_t window_left_d, window_left_q;
   logic window_next;
   logic window_q;
@@ -44,6 +54,7 @@ module vt_ro
   tick_class_e class_d, class_q;
   logic passing;
   logic accept_d, accept_q;
+  tower_set_t tower_read_d, tower_read_q;
   logic [NumLostCauses-1:0] lost_d, lost_q;
   logic filtered_d, filtered_q;
   accept_info_t info_q;
@@ -56,8 +67,8 @@ module vt_ro
       .rst_ni(rst_ni),
       .cfg_i(cfg_i),
       .cfg_rdata_o(cfg_rdata_o),
-      .next_window_len_o(next_window_len),
-      .next_busy_enable_o(next_busy_enable)
+      .next_busy_enable_o(next_busy_enable),
+      .readout_cfg_o(readout_cfg)
   );
 
   // Synchronize the busy lines
@@ -103,8 +114,9 @@ module vt_ro
   end
 
   // Accept or lose the passing request
-  assign passing  = slot_i.req & slot_i.pass;
-  assign accept_d = passing && (class_d == TickLive);
+  assign passing      = slot_i.req & slot_i.pass;
+  assign accept_d     = passing && (class_d == TickLive);
+  assign tower_read_d = accept_d ? slot_i.tower_read : '0;
 
   always_comb begin
     lost_d             = '0;
@@ -117,14 +129,11 @@ module vt_ro
   assign filtered_d = slot_i.req && slot_i.removed;
 
   // Count down the open window
-  // window_left_q is the number of window ticks after the current one. An accept loads L-1
-  // for the accept tick itself, so the window covers A+1 to A+L-1 behind it.
-  assign window_len = (next_window_len < window_t'(MinWindow)) ?
-      window_t'(MinWindow) : next_window_len;
-
+  // window_left_q is the number of window ticks after the current one. An accept loads its
+  // own length less one for the accept tick itself, so the window covers A+1 to A+L(A)-1.
   always_comb begin
     if (accept_d) begin
-      window_left_d = window_len - 1'b1;
+      window_left_d = slot_i.window_len - 1'b1;
     end else if (window_next) begin
       window_left_d = window_left_q - 1'b1;
     end else begin
@@ -138,6 +147,7 @@ module vt_ro
       window_q      <= 1'b0;
       class_q       <= TickLive;
       accept_q      <= 1'b0;
+      tower_read_q  <= '0;
       lost_q        <= '0;
       filtered_q    <= 1'b0;
       pile_req_q    <= 1'b0;
@@ -146,6 +156,7 @@ module vt_ro
       window_q      <= window_next;
       class_q       <= class_d;
       accept_q      <= accept_d;
+      tower_read_q  <= tower_read_d;
       lost_q        <= lost_d;
       filtered_q    <= filtered_d;
       pile_req_q    <= slot_i.pile_req;
@@ -160,8 +171,10 @@ module vt_ro
       info_q.ecc_err      <= slot_i.ecc_err;
       info_q.sample       <= slot_i.sample;
       info_q.filter_class <= slot_i.filter_class;
+      info_q.tower_read   <= slot_i.tower_read;
+      info_q.window_len   <= slot_i.window_len;
       info_q.ctx          <= ctx_i;
-      window_len_q        <= window_len;
+      window_len_q        <= slot_i.window_len;
     end
   end
 
@@ -178,7 +191,9 @@ module vt_ro
       .snap_prev_o(snap_prev_o)
   );
 
+  assign readout_cfg_o = readout_cfg;
   assign trig_accept_o = accept_q;
+  assign tower_read_o  = tower_read_q;
   assign accept_info_o = info_q;
   assign window_len_o  = window_len_q;
   assign pile_req_o    = pile_req_q;
@@ -190,6 +205,17 @@ module vt_ro
   `VT_ASSERT(WindowIsWindowClass, window_o == (class_q == TickWindow))
   `VT_ASSERT(AcceptOpensWindow, trig_accept_o |=> window_o)
   `VT_ASSERT(WindowLengthLegal, trig_accept_o |-> window_len_o >= window_t'(MinWindow))
+  `VT_ASSERT(WindowLengthCarried, trig_accept_o |-> accept_info_o.window_len == window_len_o)
+  `VT_ASSERT(TowerReadOnlyOnAccept, !trig_accept_o |-> tower_read_o == '0)
+  `VT_ASSERT(TowerReadCarried, trig_accept_o |-> accept_info_o.tower_read == tower_read_o)
+  `VT_ASSERT(TowerReadEnabled, (tower_read_o & ~readout_cfg.tower_enable) == '0)
+
+  // Check the readout fields of the slot against the image in use
+  `VT_ASSERT(SlotReadoutIdle, !slot_i.req |-> slot_i.tower_read == '0 && slot_i.window_len == '0)
+  `VT_ASSERT(SlotTowersEnabled,
+             slot_i.req |-> (slot_i.tower_read & ~readout_cfg.tower_enable) == '0)
+  `VT_ASSERT(SlotWindowLength, slot_i.req |-> slot_i.window_len == expected_window(
+                               readout_cfg.window_len, readout_cfg.tower_step, slot_i.tower_read))
   `VT_ASSERT(NoRequestOnConfigTick, slot_i.req |-> !slot_i.cfg_dead)
   `VT_ASSERT(PassOnlyWithRequest, slot_i.pass |-> slot_i.req)
   `VT_ASSERT(RemovedNeverPasses, slot_i.removed |-> !slot_i.pass)
@@ -203,5 +229,11 @@ module vt_ro
   `VT_COVER(FilteredOnLiveTick, filtered_q && class_q == TickLive)
   `VT_COVER(FilteredOnDeadTick, filtered_q && class_q != TickLive)
   `VT_COVER(SampledAccept, trig_accept_o && accept_info_o.sample)
+  `VT_COVER(AcceptReadsNoTower, trig_accept_o && tower_read_o == '0)
+  `VT_COVER(AcceptReadsSomeTowers, trig_accept_o && tower_read_o != '0 && !(&tower_read_o))
+  `VT_COVER(
+      LongWindowAccept,
+      trig_accept_o && window_len_o > readout_cfg.window_len && window_len_o > window_t'(MinWindow))
+  `VT_COVER(WindowAtCeiling, trig_accept_o && window_len_o == window_t'(MaxWindow))
 
 endmodule

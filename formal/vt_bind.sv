@@ -8,8 +8,6 @@ bind vt_cfg vt_cfg_check u_cfg_check (
 
 bind vt_evt vt_evt_check u_evt_check (
     .*,
-    .acc_seq_i       (acc_tdata_o[vt_pkg::SeqWidth-1:0]),
-    .rec_seq_i       (rec_tdata_o[vt_pkg::SeqWidth-1:0]),
     .msg_queue_full_i(u_msg.queue_full),
     .rec_queue_full_i(u_rec.queue_full)
 );

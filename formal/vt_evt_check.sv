@@ -11,11 +11,11 @@ module vt_evt_check
     input logic  pile_done_i,
     input logic  fifo_full_o,
     input seq_t  seq_o,
-    input seq_t  acc_seq_i,
+    input beat_t acc_tdata_o,
     input logic  acc_tvalid_o,
     input logic  acc_tready_i,
     input logic  acc_tlast_o,
-    input seq_t  rec_seq_i,
+    input beat_t rec_tdata_o,
     input logic  rec_tvalid_o,
     input logic  rec_tready_i,
     input logic  rec_tlast_o,
@@ -28,6 +28,18 @@ module vt_evt_check
   localparam logic [BeatCountWidth-1:0] MsgLastBeat = BeatCountWidth'(MsgBeats - 1);
   localparam logic [BeatCountWidth-1:0] RecLastBeat = BeatCountWidth'(RecBeats - 1);
   localparam logic [BeatCountWidth-1:0] RecSeqBeat = BeatCountWidth'(1);
+
+  // Bits of the readout beat that may be set: sample flag, filter class, window length and
+  // the build's towers
+  localparam beat_t ReadoutBits = beat_t'({3'b111, 16'hFFFF, 16'((32'd1 << NumTowers) - 1)});
+
+  seq_t acc_seq, rec_seq;
+  logic msg_readout_clean, rec_readout_clean;
+
+  assign acc_seq = acc_tdata_o[SeqWidth-1:0];
+  assign rec_seq = rec_tdata_o[SeqWidth-1:0];
+  assign msg_readout_clean = (acc_tdata_o & ~ReadoutBits) == '0;
+  assign rec_readout_clean = (rec_tdata_o & ~ReadoutBits) == '0;
 
   logic msg_take, msg_done, rec_take, rec_done;
   logic window_open_q;
@@ -114,10 +126,12 @@ module vt_evt_check
       MsgLastOnLastBeat : assert (!msg_take || (acc_tlast_o == (msg_beat_q == MsgLastBeat)));
       RecLastOnLastBeat : assert (!rec_take || (rec_tlast_o == (rec_beat_q == RecLastBeat)));
       MsgSeqInOrder :
-      assert (!(msg_take && msg_beat_q == '0) || acc_seq_i == msg_done_count_q);
+      assert (!(msg_take && msg_beat_q == '0) || acc_seq == msg_done_count_q);
       RecSeqInOrder :
       assert (!(rec_take && rec_beat_q == RecSeqBeat) ||
-              rec_seq_i == rec_done_count_q);
+              rec_seq == rec_done_count_q);
+      MsgReadoutClean : assert (!(msg_take && acc_tlast_o) || msg_readout_clean);
+      RecReadoutClean : assert (!(rec_take && rec_tlast_o) || rec_readout_clean);
       MsgProgress : assert (msg_wait_q <= WaitWidth'(MsgBeats));
       RecProgress : assert (rec_wait_q <= WaitWidth'(RecBeats));
       MsgQueueNoOverflow : assert (!(accept_i && msg_queue_full_i));
@@ -130,6 +144,7 @@ module vt_evt_check
     if (rst_ni) begin
       RecordDelivered : cover (rec_done);
       QueuesFull : cover (fifo_full_o);
+      MessageDelivered : cover (msg_done);
       AcceptOnDoneTick : cover (accept_i && pile_done_i);
     end
   end
@@ -148,9 +163,11 @@ module vt_evt_check
   `VT_ASSERT(MsgLastOnLastBeat, msg_take |-> acc_tlast_o == (msg_beat_q == MsgLastBeat))
   `VT_ASSERT(RecLastOnLastBeat, rec_take |-> rec_tlast_o == (rec_beat_q == RecLastBeat))
   `VT_ASSERT(MsgSeqInOrder,
-             msg_take && msg_beat_q == '0 |-> acc_seq_i == msg_done_count_q)
+             msg_take && msg_beat_q == '0 |-> acc_seq == msg_done_count_q)
   `VT_ASSERT(RecSeqInOrder,
-             rec_take && rec_beat_q == RecSeqBeat |-> rec_seq_i == rec_done_count_q)
+             rec_take && rec_beat_q == RecSeqBeat |-> rec_seq == rec_done_count_q)
+  `VT_ASSERT(MsgReadoutClean, msg_take && acc_tlast_o |-> msg_readout_clean)
+  `VT_ASSERT(RecReadoutClean, rec_take && rec_tlast_o |-> rec_readout_clean)
   `VT_ASSERT(MsgProgress, msg_wait_q <= WaitWidth'(MsgBeats))
   `VT_ASSERT(RecProgress, rec_wait_q <= WaitWidth'(RecBeats))
   `VT_ASSERT(MsgQueueNoOverflow, accept_i |-> !msg_queue_full_i)
@@ -159,6 +176,7 @@ module vt_evt_check
   // Reach the corners
   `VT_COVER(RecordDelivered, rec_done)
   `VT_COVER(QueuesFull, fifo_full_o)
+  `VT_COVER(MessageDelivered, msg_done)
   `VT_COVER(AcceptOnDoneTick, accept_i && pile_done_i)
 `endif
 

@@ -12,7 +12,8 @@ module vt_evt_formal
     input logic         pile_done_i,
     input pile_info_t   pile_info_i,
     input logic         acc_tready_i,
-    input logic         rec_tready_i
+    input logic         rec_tready_i,
+    input seq_t         watch_i
 );
 
   beat_t acc_tdata, rec_tdata;
@@ -57,11 +58,11 @@ module vt_evt_formal
       .pile_done_i,
       .fifo_full_o     (fifo_full),
       .seq_o           (seq),
-      .acc_seq_i       (acc_tdata[SeqWidth-1:0]),
+      .acc_tdata_o     (acc_tdata),
       .acc_tvalid_o    (acc_tvalid),
       .acc_tready_i,
       .acc_tlast_o     (acc_tlast),
-      .rec_seq_i       (rec_tdata[SeqWidth-1:0]),
+      .rec_tdata_o     (rec_tdata),
       .rec_tvalid_o    (rec_tvalid),
       .rec_tready_i,
       .rec_tlast_o     (rec_tlast),
@@ -77,6 +78,54 @@ module vt_evt_formal
       NumTowers * (1 + PairIdxWidth) + NumTiles + MultWidth + 1 + NumPairs;
   localparam int unsigned MsgPtrWidth = $clog2(MsgDepth);
   localparam int unsigned RecPtrWidth = $clog2(RecDepth);
+  localparam int unsigned ReadoutWidth = 1 + 2 + WindowWidth + NumTowers;
+  localparam int unsigned MsgReadoutLsb = MsgSeqLsb + BeatWidth;
+  localparam int unsigned RecReadoutLsb = RecSeqLsb + BeatWidth;
+
+  // Beat presented by a stream whose next beat to load is beat_next
+  function automatic int unsigned beat_shown(int unsigned beat_next, int unsigned beats);
+    return (beat_next == 0) ? beats - 1 : beat_next - 1;
+  endfunction
+
+  // Follow one accept, chosen freely, through both streams
+  // Its readout fields are captured at the accept, and its message's third beat and its
+  // record's eighth beat must carry them as the spec places them.
+  seq_t watch_q;
+  logic [ReadoutWidth-1:0] watch_fields_q;
+  beat_t watch_beat;
+
+  always_ff @(posedge clk_i) begin
+    watch_q <= watch_i;
+    if (accept_i && seq == watch_i) begin
+      watch_fields_q <= {accept_info_i.sample, accept_info_i.filter_class,
+                         accept_info_i.window_len, accept_info_i.tower_read};
+    end
+  end
+
+  always_comb begin
+    if (started) assume (watch_i == watch_q);
+  end
+
+  always_comb begin
+    watch_beat                 = '0;
+    watch_beat[34]             = watch_fields_q[ReadoutWidth-1];
+    watch_beat[33:32]          = watch_fields_q[ReadoutWidth-2-:2];
+    watch_beat[31:16]          = watch_fields_q[NumTowers+:WindowWidth];
+    watch_beat[NumTowers-1:0]  = watch_fields_q[NumTowers-1:0];
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      if (acc_tvalid && acc_tready_i && u_check.msg_beat_q == MsgBeats - 1 &&
+          u_check.msg_done_count_q == watch_q) begin
+        assert (acc_tdata == watch_beat);
+      end
+      if (rec_tvalid && rec_tready_i && u_check.rec_beat_q == RecBeats - 1 &&
+          u_check.rec_done_count_q == watch_q) begin
+        assert (rec_tdata == watch_beat);
+      end
+    end
+  end
 
   seq_t msg_next, rec_next;
 
@@ -98,8 +147,9 @@ module vt_evt_formal
               u_check.msg_held);
       assert (u_evt.u_msg.tvalid_q || u_evt.u_msg.beat_q == 0);
       assert (!u_evt.u_msg.tvalid_q || u_evt.u_msg.tlast_q == (u_evt.u_msg.beat_q == 0));
+      assert (u_evt.u_msg.beat_q < MsgBeats);
       assert (u_check.msg_beat_q == (u_evt.u_msg.tvalid_q ?
-                                     u_evt.u_msg.beat_q - 1'b1 : '0) % MsgBeats);
+                                     beat_shown(u_evt.u_msg.beat_q, MsgBeats) : 0));
       assert (!(u_evt.u_msg.tvalid_q && u_evt.u_msg.beat_q == 1) ||
               u_evt.u_msg.tdata_q[SeqWidth-1:0] == u_check.msg_done_count_q);
       assert (u_check.msg_wait_q <= (u_evt.u_msg.tvalid_q ? u_check.msg_beat_q + 1'b1 : '0));
@@ -115,8 +165,9 @@ module vt_evt_formal
               u_check.rec_pushed_held);
       assert (u_evt.u_rec.tvalid_q || u_evt.u_rec.beat_q == 0);
       assert (!u_evt.u_rec.tvalid_q || u_evt.u_rec.tlast_q == (u_evt.u_rec.beat_q == 0));
+      assert (u_evt.u_rec.beat_q < RecBeats);
       assert (u_check.rec_beat_q == (u_evt.u_rec.tvalid_q ?
-                                     u_evt.u_rec.beat_q - 1'b1 : '0) % RecBeats);
+                                     beat_shown(u_evt.u_rec.beat_q, RecBeats) : 0));
       assert (!(u_evt.u_rec.tvalid_q && u_evt.u_rec.beat_q == 2) ||
               u_evt.u_rec.tdata_q[SeqWidth-1:0] == u_check.rec_done_count_q);
       assert (u_check.rec_wait_q <= (u_evt.u_rec.tvalid_q ? u_check.rec_beat_q + 1'b1 : '0));
@@ -125,6 +176,15 @@ module vt_evt_formal
       assert (u_check.accept_count_q == u_check.pushed_count_q + u_evt.pending_valid_q);
       assert (!u_evt.pending_valid_q ||
               u_evt.pending_q.head.seq == u_check.pushed_count_q);
+
+      assert (!(u_evt.u_msg.tvalid_q && u_evt.u_msg.beat_q == 0) || u_check.msg_readout_clean);
+      assert (!(u_evt.u_rec.tvalid_q && u_evt.u_rec.beat_q == 0) || u_check.rec_readout_clean);
+      assert (!(u_evt.u_msg.tvalid_q && u_evt.u_msg.beat_q == 0) ||
+              u_check.msg_done_count_q != watch_q || u_evt.u_msg.tdata_q == watch_beat);
+      assert (!(u_evt.u_rec.tvalid_q && u_evt.u_rec.beat_q == 0) ||
+              u_check.rec_done_count_q != watch_q || u_evt.u_rec.tdata_q == watch_beat);
+      assert (!u_evt.pending_valid_q || u_evt.pending_q.head.seq != watch_q ||
+              u_evt.pending_q.readout == watch_fields_q);
     end
   end
 
@@ -136,6 +196,8 @@ module vt_evt_formal
     always_comb begin
       if (rst_ni && slot < u_evt.u_msg.u_queue.level_q) begin
         assert (u_evt.u_msg.u_queue.mem_q[index][MsgSeqLsb+:SeqWidth] == msg_next + slot);
+        assert (msg_next + slot != watch_q ||
+                u_evt.u_msg.u_queue.mem_q[index][MsgReadoutLsb+:ReadoutWidth] == watch_fields_q);
       end
     end
   end
@@ -148,6 +210,8 @@ module vt_evt_formal
     always_comb begin
       if (rst_ni && slot < u_evt.u_rec.u_queue.level_q) begin
         assert (u_evt.u_rec.u_queue.mem_q[index][RecSeqLsb+:SeqWidth] == rec_next + slot);
+        assert (rec_next + slot != watch_q ||
+                u_evt.u_rec.u_queue.mem_q[index][RecReadoutLsb+:ReadoutWidth] == watch_fields_q);
       end
     end
   end

@@ -59,15 +59,33 @@ module vt_evt
     logic [MaxTowers-1:0]      tower;
   } summary_beat_t;
 
-  // Eighth beat of a record
+  // Third beat of a message, eighth beat of a record
   typedef struct packed {
-    logic [28:0]   zero_63_35;
+    logic [28:0]            zero_63_35;
     logic sample;
-    filter_class_e filter_class;
-    logic [31:0]   zero_31_0;
-  } filter_beat_t;
+    filter_class_e          filter_class;
+    logic [WindowWidth-1:0] window_len;
+    logic [MaxTowers-1:0]   tower_read;
+  } readout_beat_t;
+
+  // Readout fields of an accept
+  // They sit above the head in both queue entries, so that the sequence number keeps its
+  // place there.
+  typedef struct packed {
+    logic sample;
+    filter_class_e          filter_class;
+    logic [WindowWidth-1:0] window_len;
+    tower_set_t             tower_read;
+  } readout_t;
+
+  typedef enum logic [MsgBeatWidth-1:0] {
+    MsgBeatHead    = 2'd0,
+    MsgBeatTime    = 2'd1,
+    MsgBeatReadout = 2'd2
+  } msg_beat_e;
 
   typedef struct packed {
+    readout_t   readout;
     head_beat_t head;
     time_t      accept_time;
   } msg_entry_t;
@@ -80,15 +98,12 @@ module vt_evt
     RecBeatTiles   = 3'd4,
     RecBeatMixed   = 3'd5,
     RecBeatLate    = 3'd6,
-    RecBeatFilter  = 3'd7
+    RecBeatReadout = 3'd7
   } rec_beat_e;
 
   // Fields latched at the accept
-  // The filter fields sit above the head so that the sequence number keeps its place in the
-  // queue entry.
   typedef struct packed {
-    logic sample;
-    filter_class_e                          filter_class;
+    readout_t                               readout;
     head_beat_t                             head;
     time_t                                  accept_time;
     logic                                   ecc_err;
@@ -105,18 +120,31 @@ module vt_evt
     pile_info_t pile;
   } rec_entry_t;
 
+  // Widen the readout fields to their beat
+  function automatic readout_beat_t readout_beat(readout_t readout);
+    readout_beat_t beat;
+    beat                           = '0;
+    beat.sample                    = readout.sample;
+    beat.filter_class              = readout.filter_class;
+    beat.window_len                = readout.window_len;
+    beat.tower_read[NumTowers-1:0] = readout.tower_read;
+    return beat;
+  endfunction
+
   localparam int unsigned HeadWidth = $bits(head_beat_t);
   localparam int unsigned SummaryWidth = $bits(summary_beat_t);
-  localparam int unsigned FilterBeatWidth = $bits(filter_beat_t);
+  localparam int unsigned ReadoutBeatWidth = $bits(readout_beat_t);
   localparam int unsigned MsgWidth = $bits(msg_entry_t);
   localparam int unsigned RecWidth = $bits(rec_entry_t);
 
   seq_t seq_q;
   head_beat_t accept_head;
+  readout_t accept_readout;
   msg_entry_t msg_wdata;
   msg_entry_t msg_head;
   logic [MsgBeatWidth-1:0] msg_beat;
   beat_t msg_beat_data;
+  readout_beat_t msg_readout;
   logic msg_full;
   logic [MsgLevelWidth-1:0] msg_level;
 
@@ -133,7 +161,7 @@ module vt_evt
   logic [MaxTiles-1:0] tile_lo_field;
   logic [MaxTiles-1:0] late_field;
   summary_beat_t summary;
-  filter_beat_t filter_fields;
+  readout_beat_t rec_readout;
 
   // Number the accepts
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -152,8 +180,16 @@ module vt_evt
     accept_head.seq    = seq_q;
   end
 
+  always_comb begin
+    accept_readout.sample       = accept_info_i.sample;
+    accept_readout.filter_class = accept_info_i.filter_class;
+    accept_readout.window_len   = accept_info_i.window_len;
+    accept_readout.tower_read   = accept_info_i.tower_read;
+  end
+
   // Queue the message on the accept
   always_comb begin
+    msg_wdata.readout     = accept_readout;
     msg_wdata.head        = accept_head;
     msg_wdata.accept_time = time_i;
   end
@@ -180,15 +216,23 @@ module vt_evt
   );
 
   // Format the message beats
-  assign msg_beat_data = (msg_beat == '0) ? beat_t'(msg_head.head) : msg_head.accept_time;
+  assign msg_readout = readout_beat(msg_head.readout);
+
+  always_comb begin
+    case (msg_beat_e'(msg_beat))
+      MsgBeatHead: msg_beat_data = beat_t'(msg_head.head);
+      MsgBeatTime: msg_beat_data = msg_head.accept_time;
+      MsgBeatReadout: msg_beat_data = beat_t'(msg_readout);
+      default: msg_beat_data = '0;
+    endcase
+  end
 
   // Hold the event while its window is open
   // Windows never overlap, so one event at most waits for its pile-up result. A new accept
   // on the done tick replaces it on the same edge that pushes the record.
   always_ff @(posedge clk_i) begin
     if (accept_i) begin
-      pending_q.sample       <= accept_info_i.sample;
-      pending_q.filter_class <= accept_info_i.filter_class;
+      pending_q.readout      <= accept_readout;
       pending_q.head         <= accept_head;
       pending_q.accept_time  <= time_i;
       pending_q.ecc_err      <= accept_info_i.ecc_err;
@@ -260,12 +304,7 @@ module vt_evt
     summary.tower[NumTowers-1:0]       = rec_head.event_fields.tower;
   end
 
-  // Fill the filter beat
-  always_comb begin
-    filter_fields              = '0;
-    filter_fields.sample       = rec_head.event_fields.sample;
-    filter_fields.filter_class = rec_head.event_fields.filter_class;
-  end
+  assign rec_readout = readout_beat(rec_head.event_fields.readout);
 
   // Format the record beats
   always_comb begin
@@ -278,7 +317,7 @@ module vt_evt
       RecBeatMixed:
       rec_beat_data = {late_field[MaxTiles-TileSplit-1:0], tile_lo_field[MaxTiles-1:TileSplit]};
       RecBeatLate: rec_beat_data = late_field[MaxTiles-1:MaxTiles-TileSplit];
-      RecBeatFilter: rec_beat_data = beat_t'(filter_fields);
+      RecBeatReadout: rec_beat_data = beat_t'(rec_readout);
       default: rec_beat_data = '0;
     endcase
   end
@@ -295,7 +334,8 @@ module vt_evt
 
   `VT_ASSERT_INIT(
       BeatsFitWidth,
-      SummaryWidth == BeatWidth && HeadWidth == BeatWidth && FilterBeatWidth == BeatWidth)
+      SummaryWidth == BeatWidth && HeadWidth == BeatWidth && ReadoutBeatWidth == BeatWidth)
+  `VT_ASSERT_INIT(MessageBeatsNamed, MsgBeats == 3)
   `VT_ASSERT_INIT(LevelsFitPort, MsgLevelWidth <= LevelWidth && RecLevelWidth <= LevelWidth)
 
   // Check the event flow
@@ -303,6 +343,7 @@ module vt_evt
   `VT_ASSERT(AcceptOnlyWhenIdle, accept_i |-> !pending_valid_q || pile_done_i)
   `VT_ASSERT(AcceptOnlyWithRoom, accept_i |-> !fifo_full_o)
   `VT_ASSERT(SequenceAdvances, accept_i |=> seq_o == $past(seq_o) + 1'b1)
+  `VT_ASSERT(AcceptWindowLegal, accept_i |-> accept_info_i.window_len >= WindowWidth'(MinWindow))
   `VT_COVER(AcceptOnDoneTick, accept_i && pile_done_i)
   `VT_COVER(BothStreamsStalled, acc_tvalid_o && !acc_tready_i && rec_tvalid_o && !rec_tready_i)
 

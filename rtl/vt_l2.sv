@@ -11,6 +11,7 @@ module vt_l2
     output code_t         cfg_rdata_o,
     input  trk_prim_t     trk_prim_i,
     output filter_class_e filter_class_o,
+    output tower_set_t    tower_set_o,
     output sample_t       sample_value_o
 );
 
@@ -203,6 +204,23 @@ module vt_l2
     end
   end
 
+  // Carry the set beside its class
+  tower_vec_t in_set_s30_q, in_set_s31_q, tower_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_set_s30_q <= '0;
+      in_set_s31_q <= '0;
+      tower_set_q  <= '0;
+    end else begin
+      in_set_s30_q <= in_set_s29_q;
+      in_set_s31_q <= in_set_s30_q;
+      tower_set_q  <= in_set_s31_q;
+    end
+  end
+
+  assign tower_set_o = tower_set_q;
+
   // Classify the set
   filter_class_e filter_class_d, filter_class_q;
 
@@ -249,7 +267,9 @@ module vt_l2
     `VT_ASSERT(FirstTickInSpan, (first_tick_s28_d[tower] & ~in_span) == '0)
   end
   `VT_ASSERT(CrossedNeedsTwo, crossed_s30_q != '0 |-> set_many_s30_q)
-  `VT_ASSERT(OutputsKnown, !$isunknown({filter_class_o, sample_value_o, cfg_rdata_o}))
+  `VT_ASSERT(OutputsKnown, !$isunknown({filter_class_o, tower_set_o, sample_value_o, cfg_rdata_o}))
+  `VT_ASSERT(EmptySetNoTrack, (tower_set_o == '0) == (filter_class_o == FilterNoTrack))
+  `VT_ASSERT(OneTowerOneClass, $onehot(tower_set_o) == (filter_class_o == FilterSingle))
 
   `VT_COVER(ClassNoTrack, filter_class_o == FilterNoTrack)
   `VT_COVER(ClassSingle, filter_class_o == FilterSingle)
@@ -319,6 +339,7 @@ module vt_l2
   `VT_ASSERT(TowerGivesTrack, !span_empty |-> ##SpanAge filter_class_o != FilterNoTrack)
   `VT_ASSERT(OneTowerSingle, span_single |-> ##SpanAge filter_class_o == FilterSingle)
   `VT_ASSERT(SingleNeedsOneTower, !span_single |-> ##SpanAge filter_class_o != FilterSingle)
+  `VT_ASSERT(SetLeavesWithClass, 1'b1 |-> ##SpanAge tower_set_o == $past(span_towers, SpanAge))
 
   `VT_COVER(InvertedLimitInUse, inverted_in_use != '0)
   `VT_COVER(SetOverSpan, late_first_tick)

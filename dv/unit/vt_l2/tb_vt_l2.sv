@@ -87,6 +87,7 @@ module tb_vt_l2;
   code_t cfg_rdata;
   trk_prim_t prim = '0;
   filter_class_e filter_class;
+  tower_set_t tower_set;
   sample_t sample_value;
 
   vt_l2 dut (
@@ -96,6 +97,7 @@ module tb_vt_l2;
       .cfg_rdata_o(cfg_rdata),
       .trk_prim_i(prim),
       .filter_class_o(filter_class),
+      .tower_set_o(tower_set),
       .sample_value_o(sample_value)
   );
 
@@ -165,6 +167,7 @@ module tb_vt_l2;
   bit want_due[RingDepth];
   longint want_tick[RingDepth];
   filter_class_e want_class[RingDepth];
+  tower_set_t want_set[RingDepth];
 
   longint tick = 0;
   longint last_reset_tick = 0;
@@ -204,6 +207,10 @@ module tb_vt_l2;
   longint late_member_ticks = 0;
   longint moved_pair_ticks = 0;
   longint outside_span_ticks = 0;
+  longint sets_checked = 0;
+  longint full_sets = 0;
+  longint switch_sets_checked = 0;
+  longint switch_sets_split = 0;
   longint reads_checked[NumImages];
   longint hole_reads = 0;
   longint sample_checks = 0;
@@ -218,6 +225,13 @@ module tb_vt_l2;
 
   function automatic trk_prim_t prim_at(longint at);
     return at <= last_reset_tick ? trk_prim_t'('0) : prim_ring[ring(at)];
+  endfunction
+
+  // Every tower that triggers on some tick of the span, from the recorded primitives
+  function automatic tower_set_t span_set(longint first_input, int unsigned span);
+    tower_set_t towers = '0;
+    for (int unsigned j = 0; j <= span; j++) towers |= prim_at(first_input + j).tower;
+    return towers;
   endfunction
 
   task automatic fail(string text);
@@ -257,6 +271,7 @@ module tb_vt_l2;
     bit crossed_in[NumDistClasses];
     int unsigned crossed_classes;
     filter_class_e expected;
+    tower_set_t expected_set;
     trk_prim_t past;
 
     words = active_ring[ring(x-1)];
@@ -352,6 +367,56 @@ module tb_vt_l2;
            ));
       show_span(first_input, span, words);
     end
+
+    // Check the set that the class was judged from
+    expected_set = '0;
+    for (int unsigned t = 0; t < NumTowers; t++) expected_set[t] = member[t];
+    sets_checked++;
+    if (expected_set == '1) full_sets++;
+    if (tower_set !== expected_set) begin
+      fail($sformatf(
+           "tower set %h, expected %h (aligned tick %0d, C %0d)",
+           tower_set,
+           expected_set,
+           x - longint'(ClassDelay),
+           span
+           ));
+      show_span(first_input, span, words);
+    end
+  endtask
+
+  // Check the set on a tick whose span meets a switch
+  // The settle span may change on any of the ticks that feed the set, so the set must match
+  // the one under some span in use on those ticks.
+  task automatic check_set_over_switch(longint x);
+    longint from = x - SpanLead;
+    longint first_input = x - SpanLead;
+    bit span_used[NumSettle];
+    tower_set_t candidates[$];
+    bit matched;
+    if (from <= last_reset_tick) from = last_reset_tick + 1;
+    foreach (span_used[span]) span_used[span] = 1'b0;
+    for (longint at = from; at < x; at++) span_used[active_ring[ring(at)][0][19:16]] = 1'b1;
+    matched = 1'b0;
+    foreach (span_used[span]) begin
+      if (!span_used[span]) continue;
+      candidates.push_back(span_set(first_input, span));
+      if (tower_set === candidates[$]) matched = 1'b1;
+    end
+    switch_sets_checked++;
+    foreach (candidates[n]) begin
+      if (candidates[n] != candidates[0]) begin
+        switch_sets_split++;
+        break;
+      end
+    end
+    if (!matched) begin
+      fail($sformatf(
+           "tower set %h across a switch matches none of the settle spans in use", tower_set));
+      foreach (span_used[span]) begin
+        if (span_used[span]) $display("  C %0d: set %h", span, span_set(first_input, span));
+      end
+    end
   endtask
 
   // A class is judged when no switch falls in the ticks that feed it since the last reset
@@ -372,10 +437,12 @@ module tb_vt_l2;
 
     if (reset_ring[ring(x-1)]) begin
       reset_ticks_checked++;
-      if (filter_class !== FilterNoTrack || cfg_rdata !== '0 || sample_value !== '0) begin
+      if (filter_class !== FilterNoTrack || tower_set !== '0 || cfg_rdata !== '0 ||
+          sample_value !== '0) begin
         fail($sformatf(
-             "in reset: class %0d, read data %h, sample value %h",
+             "in reset: class %0d, tower set %h, read data %h, sample value %h",
              filter_class,
+             tower_set,
              cfg_rdata,
              sample_value
              ));
@@ -400,9 +467,13 @@ module tb_vt_l2;
     end
     read_due[slot] = 1'b0;
 
-    // Check the filter class
-    if (judged(x)) judge_class(x);
-    else ticks_skipped++;
+    // Check the filter class and the tower set
+    if (judged(x)) begin
+      judge_class(x);
+    end else begin
+      ticks_skipped++;
+      check_set_over_switch(x);
+    end
 
     // Check the classes fixed by hand in the directed cases
     if (want_due[slot] && want_tick[slot] == x) begin
@@ -411,6 +482,9 @@ module tb_vt_l2;
       if (filter_class !== want_class[slot]) begin
         fail($sformatf(
              "directed case: filter class %0d, expected %0d", filter_class, want_class[slot]));
+      end
+      if (tower_set !== want_set[slot]) begin
+        fail($sformatf("directed case: tower set %h, expected %h", tower_set, want_set[slot]));
       end
       want_due[slot] = 1'b0;
     end
@@ -828,14 +902,23 @@ module tb_vt_l2;
     while (plan.size() != 0) run_tick();
   endtask
 
-  // Expect a class for the request whose first primitives arrive on tick at + offset
-  task automatic want(longint at, int offset, filter_class_e expected);
+  // Expect a class and a set for the request whose first primitives arrive on tick at + offset
+  task automatic want(longint at, int offset, filter_class_e expected, tower_set_t towers);
     longint x = at + longint'(offset) + longint'(SpanLead);
     want_due[ring(x)]   = 1'b1;
     want_tick[ring(x)]  = x;
     want_class[ring(x)] = expected;
+    want_set[ring(x)]   = towers;
     directed_planned++;
   endtask
+
+  // Set of one or two towers
+  function automatic tower_set_t towers_of(int unsigned tower_a, int tower_b = -1);
+    tower_set_t towers = '0;
+    towers[tower_a] = 1'b1;
+    if (tower_b >= 0) towers[tower_b] = 1'b1;
+    return towers;
+  endfunction
 
   // Plan quiet ticks after the hits
   task automatic plan_quiet(int unsigned n);
@@ -859,6 +942,7 @@ module tb_vt_l2;
     logic [31:0] words[NumOwned];
     longint start;
     filter_class_e expected[11];
+    tower_set_t expected_set[11];
     $display("[tick %0d] directed: first pair of a late tower", tick);
     expected = '{
         FilterNoTrack,
@@ -873,6 +957,19 @@ module tb_vt_l2;
         FilterSingle,
         FilterNoTrack
     };
+    expected_set = '{
+        '0,
+        towers_of(0),
+        towers_of(0),
+        towers_of(0),
+        towers_of(0, 1),
+        towers_of(0, 1),
+        towers_of(0, 1),
+        towers_of(0, 1),
+        towers_of(0, 1),
+        towers_of(0),
+        '0
+    };
     words[0] = {12'd0, 4'd3, 16'(rnd(65536))};
     for (int unsigned k = 0; k < NumDistClasses; k++) words[1+k] = 32'h0000_0000;
     queue_image(ImgStaging, words);
@@ -885,7 +982,9 @@ module tb_vt_l2;
     plan_hit(4, 1, 1);
     plan_quiet(PlanLead);
     start = tick + 1 + PlanLead;
-    for (int offset = -4; offset <= 6; offset++) want(start, offset, expected[offset+4]);
+    for (int offset = -4; offset <= 6; offset++) begin
+      want(start, offset, expected[offset+4], expected_set[offset+4]);
+    end
     drain_plan();
     run_ticks(SpanLead + 2);
   endtask
@@ -915,14 +1014,14 @@ module tb_vt_l2;
     plan_hit(16, 1, 9);
     plan_quiet(PlanLead);
     start = tick + 1 + PlanLead;
-    want(start, -16, FilterNoTrack);
-    want(start, -15, FilterSingle);
-    want(start, -1, FilterSingle);
-    want(start, 0, FilterCrossed);
-    want(start, 1, FilterAligned);
-    want(start, 15, FilterAligned);
-    want(start, 16, FilterSingle);
-    want(start, 17, FilterNoTrack);
+    want(start, -16, FilterNoTrack, '0);
+    want(start, -15, FilterSingle, towers_of(0));
+    want(start, -1, FilterSingle, towers_of(0));
+    want(start, 0, FilterCrossed, towers_of(0, last));
+    want(start, 1, FilterAligned, towers_of(1, last));
+    want(start, 15, FilterAligned, towers_of(1, last));
+    want(start, 16, FilterSingle, towers_of(1));
+    want(start, 17, FilterNoTrack, '0);
     drain_plan();
     run_ticks(SpanLead + 2);
   endtask
@@ -990,6 +1089,8 @@ module tb_vt_l2;
              reads_checked[2], hole_reads, sample_checks);
     $display("resets in traffic %0d, %0d ticks in reset, %0d classes judged just after",
              resets_in_traffic, reset_ticks_checked, after_reset_checked);
+    $display("tower sets: %0d checked, %0d full, %0d across a switch (%0d where the span mattered)",
+             sets_checked, full_sets, switch_sets_checked, switch_sets_split);
     $display("vt_l2: %0d ticks, %0d classes checked, %0d skipped at %0d switches, %0d errors",
              tick, ticks_checked, ticks_skipped, switches, errors);
   endtask
@@ -1018,6 +1119,14 @@ module tb_vt_l2;
     end
     if (late_member_ticks == 0 || moved_pair_ticks == 0 || outside_span_ticks == 0) begin
       fail("span cases not covered");
+    end
+    if (full_sets == 0 || switch_sets_checked == 0 || switch_sets_split == 0) begin
+      fail($sformatf(
+           "tower sets: %0d full, %0d across a switch, %0d where the span mattered",
+           full_sets,
+           switch_sets_checked,
+           switch_sets_split
+           ));
     end
     if (directed_checked != directed_planned || directed_planned == 0) begin
       fail($sformatf("%0d of %0d directed classes checked", directed_checked, directed_planned));
@@ -1086,6 +1195,7 @@ module tb_vt_l2;
       want_due[slot] = 1'b0;
       want_tick[slot] = -1;
       want_class[slot] = FilterNoTrack;
+      want_set[slot] = '0;
       for (int unsigned index = 0; index < NumOwned; index++) begin
         active_ring[slot][index] = reset_word(index);
       end

@@ -26,6 +26,7 @@ rtl/vt_time.sv
 rtl/vt_l2.sv
 rtl/vt_menu_image.sv
 rtl/vt_menu_gate.sv
+rtl/vt_menu_readout.sv
 rtl/vt_menu_engine.sv
 rtl/vt_menu_ring.sv
 rtl/vt_menu.sv

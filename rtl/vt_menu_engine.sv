@@ -17,6 +17,8 @@ module vt_menu_engine
     input  logic                              restart_i,
     input  filter_class_e                     filter_class_i,
     input  sample_t                           sample_value_i,
+    input  tower_set_t                        tower_set_i,
+    input  readout_cfg_t                      readout_cfg_i,
     output menu_slot_t                        slot_o,
     output logic                              select_o,
     output engine_t                           select_engine_o,
@@ -30,6 +32,8 @@ module vt_menu_engine
   localparam int unsigned SlotTick = RequestToAccept - 1;
   localparam int unsigned DelayStages = SlotTick - DecisionTick;
   localparam int unsigned FilterStage = FilterClassTick - DecisionTick;
+  localparam int unsigned ReadoutStages = 4;
+  localparam int unsigned ReadoutStage = FilterStage + ReadoutStages + 1;
 
   // Split the word index between the two lookup stages
   localparam int unsigned WordIndexWidth = $clog2(NumTableWords);
@@ -57,6 +61,7 @@ module vt_menu_engine
   `VT_ASSERT_INIT(IndexFitsCond, WordIndexWidth + 1 == CondWidth)
   `VT_ASSERT_INIT(DelayFits, DecisionTick < SlotTick)
   `VT_ASSERT_INIT(FilterInsideDelay, DecisionTick <= FilterClassTick && FilterStage < DelayStages)
+  `VT_ASSERT_INIT(ReadoutInsideDelay, ReadoutStage <= DelayStages)
 
   flags_t form_flags;
 
@@ -174,6 +179,9 @@ module vt_menu_engine
   mode_t mode_q;
   filter_mask_t filter_mask_d;
   filter_mask_t filter_mask_q;
+  logic [$bits(readout_scope_e)-1:0] scope_bits;
+  readout_scope_e scope_d;
+  readout_scope_e scope_q;
   logic grant_err_q;
   flags_t grant_flags_q;
 
@@ -191,11 +199,14 @@ module vt_menu_engine
     prescale_d = '0;
     mode_d = '0;
     filter_mask_d = '0;
+    scope_bits = '0;
     for (int unsigned engine = 0; engine < NumEngines; engine++) begin
       prescale_d |= grant_d[engine] ? engine_i[engine].prescale : '0;
       mode_d |= grant_d[engine] ? engine_i[engine].mode : '0;
       filter_mask_d |= grant_d[engine] ? engine_i[engine].filter_mask : '0;
+      scope_bits |= grant_d[engine] ? engine_i[engine].scope : '0;
     end
+    scope_d = readout_scope_e'(scope_bits);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -204,6 +215,7 @@ module vt_menu_engine
       prescale_q <= '0;
       mode_q <= '0;
       filter_mask_q <= '0;
+      scope_q <= ScopeEnabled;
       grant_err_q <= 1'b0;
       grant_flags_q <= '0;
     end else begin
@@ -211,6 +223,7 @@ module vt_menu_engine
       prescale_q <= prescale_d;
       mode_q <= mode_d;
       filter_mask_q <= filter_mask_d;
+      scope_q <= scope_d;
       grant_err_q <= table_err_q;
       grant_flags_q <= set_flags_q;
     end
@@ -269,23 +282,34 @@ module vt_menu_engine
   menu_slot_t [DelayStages:0] slot_q;
   logic [DelayStages:0] select_q;
   filter_mask_t [FilterStage:0] filter_mask_pipe_q;
+  readout_scope_e [FilterStage:0] scope_pipe_q;
   menu_slot_t gated;
+  menu_slot_t read_filled;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_q             <= '0;
       select_q           <= '0;
       filter_mask_pipe_q <= '0;
+      scope_pipe_q       <= {(FilterStage + 1) {ScopeEnabled}};
     end else begin
       slot_q[0]             <= decision_d;
       select_q[0]           <= grant_q != '0;
       filter_mask_pipe_q[0] <= filter_mask_q;
+      scope_pipe_q[0]       <= scope_q;
       for (int unsigned stage = 1; stage <= DelayStages; stage++) begin
-        slot_q[stage]   <= (stage == FilterStage + 1) ? gated : slot_q[stage-1];
+        if (stage == FilterStage + 1) begin
+          slot_q[stage] <= gated;
+        end else if (stage == ReadoutStage) begin
+          slot_q[stage] <= read_filled;
+        end else begin
+          slot_q[stage] <= slot_q[stage-1];
+        end
         select_q[stage] <= select_q[stage-1];
       end
       for (int unsigned stage = 1; stage <= FilterStage; stage++) begin
         filter_mask_pipe_q[stage] <= filter_mask_pipe_q[stage-1];
+        scope_pipe_q[stage]       <= scope_pipe_q[stage-1];
       end
     end
   end
@@ -303,6 +327,29 @@ module vt_menu_engine
       .restart_i     (restart_i),
       .slot_o        (gated)
   );
+
+  // Work out the towers read and the window in the spare ticks after the filter stage
+  logic read_req;
+  tower_set_t tower_read;
+  logic [WindowWidth-1:0] window_len;
+
+  vt_menu_readout u_readout (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (slot_q[FilterStage].req),
+      .scope_i      (scope_pipe_q[FilterStage]),
+      .tower_set_i  (tower_set_i),
+      .readout_cfg_i(readout_cfg_i),
+      .req_o        (read_req),
+      .tower_read_o (tower_read),
+      .window_len_o (window_len)
+  );
+
+  always_comb begin
+    read_filled = slot_q[ReadoutStage-1];
+    read_filled.tower_read = tower_read;
+    read_filled.window_len = window_len;
+  end
 
   // Present the slot
   assign slot_o = slot_q[DelayStages];
@@ -347,11 +394,27 @@ module vt_menu_engine
   `VT_ASSERT(SelectNeedsRequest, select_o |-> slot_o.req)
   `VT_ASSERT(PassNeedsSelect, slot_o.pass |-> select_o)
   `VT_ASSERT(EngineOnlyWhenSelected, !select_o |-> select_engine_o == '0)
+  `VT_ASSERT(ReadoutAligned, read_req == slot_q[ReadoutStage-1].req)
+  `VT_ASSERT(ScopeOnlyWithGrant, grant_q == '0 |-> scope_q == ScopeEnabled)
+  `VT_ASSERT(SlotReadoutWithRequest,
+             !slot_o.req |-> slot_o.tower_read == '0 && slot_o.window_len == '0)
+  `VT_ASSERT(SlotWindowAtLeastMin, slot_o.req |-> slot_o.window_len >= WindowWidth'(MinWindow))
   `VT_COVER(RequestEveryTick, in_flight == '1)
   `VT_COVER(EmptyCandidates, set_flags_q.req && engine_set_q != '0 && candidates == '0)
   `VT_COVER(TableSingleError, lookup_flags_q.req && table_single)
   `VT_COVER(TableDoubleError, table_derr_o)
   `VT_COVER(PrescaledPass, pass && prescale_q != '0)
   `VT_COVER(SelectWithoutPass, select_o && !slot_o.pass)
+
+  // Follow a request of scope none to its slot
+`ifndef SYNTHESIS
+  localparam int unsigned ReadToSlot = DelayStages - FilterStage;
+
+  logic none_at_filter;
+
+  assign none_at_filter = slot_q[FilterStage].req && scope_pipe_q[FilterStage] == ScopeNone;
+
+  `VT_ASSERT(SlotNoneReadsNothing, none_at_filter |-> ##ReadToSlot slot_o.tower_read == '0)
+`endif
 
 endmodule

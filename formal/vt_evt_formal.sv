@@ -70,26 +70,11 @@ module vt_evt_formal
       .rec_queue_full_i(u_evt.u_rec.queue_full)
   );
 
-  // Strengthen the induction with the state of both queues
-  // These facts are proved with the properties, and let the induction step start only from
-  // queue contents that the stream can reach.
-  localparam int unsigned MsgSeqLsb = TimeWidth;
-  localparam int unsigned RecSeqLsb = $bits(pile_info_t) + TimeWidth + 1 +
-      NumTowers * (1 + PairIdxWidth) + NumTiles + MultWidth + 1 + NumPairs;
-  localparam int unsigned MsgPtrWidth = $clog2(MsgDepth);
-  localparam int unsigned RecPtrWidth = $clog2(RecDepth);
-  localparam int unsigned ReadoutWidth = 1 + 2 + WindowWidth + NumTowers;
-  localparam int unsigned MsgReadoutLsb = MsgSeqLsb + BeatWidth;
-  localparam int unsigned RecReadoutLsb = RecSeqLsb + BeatWidth;
-
-  // Beat presented by a stream whose next beat to load is beat_next
-  function automatic int unsigned beat_shown(int unsigned beat_next, int unsigned beats);
-    return (beat_next == 0) ? beats - 1 : beat_next - 1;
-  endfunction
-
   // Follow one accept, chosen freely, through both streams
-  // Its readout fields are captured at the accept, and its message's third beat and its
-  // record's eighth beat must carry them as the spec places them.
+  // Its readout fields are captured at the accept, and the last beat of its message and of its
+  // record must carry them in bits 34 to 0.
+  localparam int unsigned ReadoutWidth = 1 + 2 + WindowWidth + NumTowers;
+
   seq_t watch_q;
   logic [ReadoutWidth-1:0] watch_fields_q;
   beat_t watch_beat;
@@ -107,11 +92,11 @@ module vt_evt_formal
   end
 
   always_comb begin
-    watch_beat                 = '0;
-    watch_beat[34]             = watch_fields_q[ReadoutWidth-1];
-    watch_beat[33:32]          = watch_fields_q[ReadoutWidth-2-:2];
-    watch_beat[31:16]          = watch_fields_q[NumTowers+:WindowWidth];
-    watch_beat[NumTowers-1:0]  = watch_fields_q[NumTowers-1:0];
+    watch_beat                = '0;
+    watch_beat[34]            = watch_fields_q[ReadoutWidth-1];
+    watch_beat[33:32]         = watch_fields_q[ReadoutWidth-2-:2];
+    watch_beat[31:16]         = watch_fields_q[NumTowers+:WindowWidth];
+    watch_beat[NumTowers-1:0] = watch_fields_q[NumTowers-1:0];
   end
 
   always_comb begin
@@ -126,6 +111,22 @@ module vt_evt_formal
       end
     end
   end
+
+  // Strengthen the induction with the state of both queues
+  // These facts are proved with the properties, and let the induction step start only from
+  // queue contents that the stream can reach.
+  localparam int unsigned MsgSeqLsb = TimeWidth;
+  localparam int unsigned RecSeqLsb = $bits(pile_info_t) + TimeWidth + 1 +
+      NumTowers * (1 + PairIdxWidth) + NumTiles + MultWidth + 1 + NumPairs;
+  localparam int unsigned MsgPtrWidth = $clog2(MsgDepth);
+  localparam int unsigned RecPtrWidth = $clog2(RecDepth);
+  localparam int unsigned MsgReadoutLsb = MsgSeqLsb + BeatWidth;
+  localparam int unsigned RecReadoutLsb = RecSeqLsb + BeatWidth;
+
+  // Beat presented by a stream whose next beat to load is beat_next
+  function automatic int unsigned beat_shown(int unsigned beat_next, int unsigned beats);
+    return (beat_next == 0) ? beats - 1 : beat_next - 1;
+  endfunction
 
   seq_t msg_next, rec_next;
 

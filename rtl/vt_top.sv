@@ -12,6 +12,7 @@ module vt_top
     input  logic                   pps_i,
     input  logic [    NumBusy-1:0] fe_busy_i,
     output logic                   trig_accept_o,
+    output logic [  NumTowers-1:0] tower_read_o,
     output logic [  BeatWidth-1:0] acc_tdata_o,
     output logic                   acc_tvalid_o,
     input  logic                   acc_tready_i,
@@ -73,7 +74,9 @@ module vt_top
   logic request_block;
   logic request_hold;
   filter_class_e filter_class;
+  tower_set_t tower_set;
   sample_t sample_value;
+  readout_cfg_t readout_cfg;
   menu_slot_t slot;
   evt_ctx_t ctx;
   logic menu_busy;
@@ -82,6 +85,7 @@ module vt_top
 
   // Accept stage
   logic accept;
+  tower_set_t tower_read;
   accept_info_t accept_info;
   logic [WindowWidth-1:0] window_len;
   logic pile_req;
@@ -190,6 +194,7 @@ module vt_top
       .cfg_rdata_o   (l2_rdata),
       .trk_prim_i    (trk_prim),
       .filter_class_o(filter_class),
+      .tower_set_o   (tower_set),
       .sample_value_o(sample_value)
   );
 
@@ -204,7 +209,9 @@ module vt_top
       .block_i        (request_block),
       .hold_i         (request_hold),
       .filter_class_i (filter_class),
+      .tower_set_i    (tower_set),
       .sample_value_i (sample_value),
+      .readout_cfg_i  (readout_cfg),
       .slot_o         (slot),
       .ctx_o          (ctx),
       .busy_o         (menu_busy),
@@ -224,7 +231,9 @@ module vt_top
       .fifo_full_i  (fifo_full),
       .strobe_i     (strobe),
       .strobe_time_i(strobe_time),
+      .readout_cfg_o(readout_cfg),
       .trig_accept_o(accept),
+      .tower_read_o (tower_read),
       .accept_info_o(accept_info),
       .window_len_o (window_len),
       .pile_req_o   (pile_req),
@@ -234,6 +243,7 @@ module vt_top
   );
 
   assign trig_accept_o = accept;
+  assign tower_read_o  = tower_read;
 
   vt_pu u_pu (
       .clk_i       (clk_i),

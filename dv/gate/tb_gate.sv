@@ -19,6 +19,7 @@ module tb_gate;
   logic                   pps = 1'b0;
   logic [    NumBusy-1:0] fe_busy = '0;
   logic                   trig_accept;
+  logic [  NumTowers-1:0] tower_read;
   logic [  BeatWidth-1:0] acc_tdata;
   logic                   acc_tvalid;
   logic                   acc_tlast;
@@ -40,6 +41,7 @@ module tb_gate;
       .pps_i        (pps),
       .fe_busy_i    (fe_busy),
       .trig_accept_o(trig_accept),
+      .tower_read_o (tower_read),
       .acc_tdata_o  (acc_tdata),
       .acc_tvalid_o (acc_tvalid),
       .acc_tready_i (1'b1),
@@ -69,8 +71,8 @@ module tb_gate;
 
     // Fall before the first clock edge, so that the asynchronous resets see an edge
     #(Period / 4);
-    $display("gate: control outputs before reset: %b",
-             {trig_accept, acc_tvalid, rec_tvalid, pready, pslverr, irq});
+    $display("gate: control outputs before reset: %b, towers read %b",
+             {trig_accept, acc_tvalid, rec_tvalid, pready, pslverr, irq}, tower_read);
     rst_n = 1'b0;
     $display("gate: reset asserted");
     repeat (ResetTicks) @(posedge clk);
@@ -86,10 +88,10 @@ module tb_gate;
     for (int tick = 0; tick < CheckTicks; tick++) begin
       @(negedge clk);
       control = {trig_accept, acc_tvalid, rec_tvalid, pready, pslverr, irq};
-      if ($isunknown(control)) begin
+      if ($isunknown({control, tower_read})) begin
         if (unknown_ticks < 8) begin
-          $display("gate: tick %0d control outputs unknown: trig_accept %b acc_tvalid %b rec_tvalid %b pready %b pslverr %b irq %b",
-                   tick, trig_accept, acc_tvalid, rec_tvalid, pready, pslverr, irq);
+          $display("gate: tick %0d control outputs unknown: trig_accept %b tower_read %b acc_tvalid %b rec_tvalid %b pready %b pslverr %b irq %b",
+                   tick, trig_accept, tower_read, acc_tvalid, rec_tvalid, pready, pslverr, irq);
         end
         unknown_ticks++;
       end

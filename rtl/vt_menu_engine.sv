@@ -32,7 +32,7 @@ module vt_menu_engine
   localparam int unsigned SlotTick = RequestToAccept - 1;
   localparam int unsigned DelayStages = SlotTick - DecisionTick;
   localparam int unsigned FilterStage = FilterClassTick - DecisionTick;
-  localparam int unsigned ReadoutStages = 4;
+  localparam int unsigned ReadoutStages = 3;
   localparam int unsigned ReadoutStage = FilterStage + ReadoutStages + 1;
 
   // Split the word index between the two lookup stages

@@ -16,7 +16,7 @@ module vt_menu_readout
     output logic           [WindowWidth-1:0] window_len_o
 );
 
-  localparam int unsigned ReadoutStages = 4;
+  localparam int unsigned ReadoutStages = 3;
   localparam int unsigned ProductWidth = TowerCountWidth + TowerStepWidth;
   localparam int unsigned SumWidth = ((ProductWidth > WindowWidth) ? ProductWidth : WindowWidth) + 1;
 
@@ -107,41 +107,18 @@ module vt_menu_readout
   end
 
   // Add and saturate
-  sum_t sum_s4_d;
-  logic saturate_s4_d;
-  window_t window_s4_q;
-  tower_set_t read_s4_q;
-  logic req_s4_q;
+  // The sum leaves unregistered, because the slot register that takes it closes this stage.
+  sum_t sum;
+  logic saturate;
 
-  assign sum_s4_d = sum_t'(base_s3_q) + sum_t'(product_s3_q);
-  assign saturate_s4_d = sum_s4_d > sum_t'(MaxWindow);
+  assign sum = sum_t'(base_s3_q) + sum_t'(product_s3_q);
+  assign saturate = sum > sum_t'(MaxWindow);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_s4_q    <= 1'b0;
-      read_s4_q   <= '0;
-      window_s4_q <= '0;
-    end else begin
-      req_s4_q    <= req_s3_q;
-      read_s4_q   <= read_s3_q;
-      window_s4_q <= !req_s3_q ? '0 : saturate_s4_d ? window_t'(MaxWindow) : window_t'(sum_s4_d);
-    end
-  end
+  assign req_o = req_s3_q;
+  assign tower_read_o = read_s3_q;
+  assign window_len_o = !req_s3_q ? '0 : saturate ? window_t'(MaxWindow) : window_t'(sum);
 
-  assign req_o = req_s4_q;
-  assign tower_read_o = read_s4_q;
-  assign window_len_o = window_s4_q;
-
-  // Check the towers read against the scope
-  `VT_ASSERT(NoneReadsNothing, req_i && scope_i == ScopeNone |=> read_s1_q == '0)
-  `VT_ASSERT(EnabledReadsEnables, req_i && scope_i == ScopeEnabled |=> read_s1_q == $past
-                                  (readout_cfg_i.tower_enable))
-  `VT_ASSERT(SetReadWhenEnabled, req_i && scope_i inside {ScopeSet, ScopeNeighbours} |=> ($past
-                                 (tower_set_i & readout_cfg_i.tower_enable) & ~read_s1_q) == '0)
-  `VT_ASSERT(SetScopeStaysInSet, req_i && scope_i == ScopeSet |=> (read_s1_q & ~$past(tower_set_i)
-                                 ) == '0)
-  `VT_ASSERT(ReadOnlyEnabled, 1'b1 |-> ##ReadoutStages(tower_read_o & ~$past
-                              (readout_cfg_i.tower_enable, ReadoutStages)) == '0)
+  // Check the outputs
   `VT_ASSERT(QuietWithoutRequest, !req_o |-> tower_read_o == '0 && window_len_o == '0)
   `VT_ASSERT(WindowAtLeastMin, req_o |-> window_len_o >= window_t'(MinWindow))
   `VT_ASSERT(RequestCarried, req_i |-> ##ReadoutStages req_o)
@@ -154,16 +131,14 @@ module vt_menu_readout
   `VT_COVER(EmptySetUnderSetScope,
             req_i && scope_i inside {ScopeSet, ScopeNeighbours} && tower_set_i == '0)
   `VT_COVER(DisabledTowerInSet, req_i && (tower_set_i & ~readout_cfg_i.tower_enable) != '0)
-  `VT_COVER(
-      NeighboursAdded,
-      req_i && scope_i == ScopeNeighbours && (grown & ~tower_set_i & readout_cfg_i.tower_enable) != '0)
   `VT_COVER(NothingRead, req_o && tower_read_o == '0)
   `VT_COVER(EveryTowerRead, req_o && tower_read_o == '1)
-  `VT_COVER(WindowSaturated, req_s3_q && saturate_s4_d)
-  `VT_COVER(ShortWindowRaised, req_s3_q && base_s3_q != $past(readout_cfg_i.window_len))
+  `VT_COVER(WindowSaturated, req_s3_q && saturate)
 
-  // Check the window against a plain sum of the settings read on the product stage
+  // Check each stage against the inputs it was given
+  // These copies of the inputs exist for the checks only.
 `ifndef SYNTHESIS
+  // Window by plain arithmetic
   function automatic int unsigned plain_window(int unsigned towers, int unsigned length,
                                                int unsigned step);
     int unsigned window;
@@ -172,9 +147,67 @@ module vt_menu_readout
     return window > MaxWindow ? MaxWindow : window;
   endfunction
 
-  `VT_ASSERT(WindowFromCount, req_o |-> int'(window_len_o) == plain_window(
-                              $countones(tower_read_o), 32'($past(readout_cfg_i.window_len, 2)),
-                              32'($past(readout_cfg_i.tower_step, 2))))
+  // Set and every tower next to it, from the grid
+  function automatic tower_set_t plain_grow(tower_set_t towers);
+    tower_set_t grown_towers;
+    grown_towers = '0;
+    for (int unsigned tower = 0; tower < NumTowers; tower++) begin
+      for (int unsigned other = 0; other < NumTowers; other++) begin
+        int column_step;
+        int row_step;
+        column_step = int'(other % GridColumns) - int'(tower % GridColumns);
+        row_step = int'(other / GridColumns) - int'(tower / GridColumns);
+        if (towers[tower] && column_step >= -1 && column_step <= 1 && row_step >= -1 &&
+            row_step <= 1) begin
+          grown_towers[other] = 1'b1;
+        end
+      end
+    end
+    return grown_towers;
+  endfunction
+
+  readout_scope_e scope_s1_q;
+  tower_set_t set_s1_q;
+  tower_set_t enable_s1_q;
+  window_t length_s3_q;
+  logic [TowerStepWidth-1:0] step_s3_q;
+  int unsigned expected_window;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scope_s1_q  <= ScopeEnabled;
+      set_s1_q    <= '0;
+      enable_s1_q <= '0;
+      length_s3_q <= '0;
+      step_s3_q   <= '0;
+    end else begin
+      scope_s1_q  <= scope_i;
+      set_s1_q    <= tower_set_i;
+      enable_s1_q <= readout_cfg_i.tower_enable;
+      length_s3_q <= readout_cfg_i.window_len;
+      step_s3_q   <= readout_cfg_i.tower_step;
+    end
+  end
+
+  assign expected_window = plain_window(
+      $countones(tower_read_o), int'(length_s3_q), int'(step_s3_q)
+  );
+
+  `VT_ASSERT(ReadOnlyEnabled, (read_s1_q & ~enable_s1_q) == '0)
+  `VT_ASSERT(NoneReadsNothing, req_s1_q && scope_s1_q == ScopeNone |-> read_s1_q == '0)
+  `VT_ASSERT(EnabledReadsEnables,
+             req_s1_q && scope_s1_q == ScopeEnabled |-> read_s1_q == enable_s1_q)
+  `VT_ASSERT(SetAlwaysRead,
+             req_s1_q && scope_s1_q != ScopeNone |-> (set_s1_q & enable_s1_q & ~read_s1_q) == '0)
+  `VT_ASSERT(SetScopeStaysInSet,
+             req_s1_q && scope_s1_q == ScopeSet |-> (read_s1_q & ~set_s1_q) == '0)
+  `VT_ASSERT(NeighboursRead, req_s1_q && scope_s1_q == ScopeNeighbours |-> read_s1_q == (plain_grow(
+                             set_s1_q) & enable_s1_q))
+  `VT_ASSERT(WindowFromCount, req_o |-> int'(window_len_o) == expected_window)
+
+  `VT_COVER(NeighboursAdded,
+            req_s1_q && scope_s1_q == ScopeNeighbours && (read_s1_q & ~set_s1_q) != '0)
+  `VT_COVER(ShortWindowRaised, req_o && length_s3_q < window_t'(MinWindow))
 `endif
 
 endmodule

@@ -106,7 +106,7 @@ module tb;
     return crc;
   endfunction
 
-  // Image size of each build, and its tower enable word, which also is its default
+  // Image size of each build and its tower enable mask, which is also the default word
 `ifdef VT_BUILD_SMALL
   localparam int unsigned SpecImageWords = 186;
   localparam int unsigned SpecEccWords = 132;

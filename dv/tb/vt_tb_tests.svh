@@ -1962,6 +1962,8 @@ class vt_filter_test extends vt_base_test;
   endtask
 endclass
 
+`include "vt_tb_readout.svh"
+
 function automatic vt_test make_test(vt_env env, string name);
   vt_latency_test latency;
   vt_detect_storm_test detect_storm;
@@ -1973,9 +1975,14 @@ function automatic vt_test make_test(vt_env env, string name);
   vt_monitor_test monitor;
   vt_corner_test corner;
   vt_filter_test filter;
+  vt_readout_test readout;
   if (name.len() > 7 && name.substr(0, 6) == "filter_") begin
     filter = new(env, name);
     return filter;
+  end
+  if (name.len() > 8 && name.substr(0, 7) == "readout_") begin
+    readout = new(env, name);
+    return readout;
   end
   case (name)
     "latency": begin latency = new(env); return latency; end

@@ -16,7 +16,8 @@ module vt_menu_image
 
   localparam int unsigned NumImages = 3;
   localparam int unsigned CtrlBits = CondWidth + NumSpare;
-  localparam int unsigned EngineBits = PrescaleWidth + ModeWidth + 1 + FilterMaskWidth;
+  localparam int unsigned ScopeBits = $bits(readout_scope_e);
+  localparam int unsigned EngineBits = PrescaleWidth + ModeWidth + 1 + FilterMaskWidth + ScopeBits;
   localparam int unsigned EngineIndexWidth = $clog2(NumEngines);
   localparam int unsigned TableIndexWidth = $clog2(NumTableWords);
 

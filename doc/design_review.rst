@@ -93,10 +93,10 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The alignment delay comes before the filter, and the filter keeps no state beyond its three samples, so every edge after the block is decided under the new image.
      - ``vt_in`` (filter and delay changes at commits), ``tb_delay_change_large``
 
-Track-direction filter
-----------------------
+Track-direction filter and partial readout
+------------------------------------------
 
-The plan of the track-direction filter and the partial readout was reviewed in the same way, by a reviewer who had no part in it and who read the requirements, the whole plan and the specification of release 1.0. The three findings below changed the plan before its RTL was written.
+The plan of the track-direction filter and the partial readout was reviewed in the same way, by a reviewer who had no part in it and who read the requirements, the whole plan and the specification of release 1.0. The three findings below changed the plan before its RTL was written. L1 and L2 also bind the partial readout of release 1.2: its tower enable word 0x005 is one more range in the package's list, and its scopes 1 and 2 read the tower set of the settle span.
 
 .. list-table::
    :header-rows: 1
@@ -111,12 +111,12 @@ The plan of the track-direction filter and the partial readout was reviewed in t
      - The class limits were placed at words 0x008 + k. In the large build class 8 landed on 0x010, the tracker class word, so vt_in's stretch, filter length and stale threshold changed with a filter setting, and two units answered the same read and walk word. The small build, with two classes, never showed it.
      - high
      - The class limits moved to 0x006 + k (0x006 to 0x00E in the large build). The package lists every unit's word range, and vt_top stops elaboration when two ranges share a word, in both builds. The walk visits the new words.
-     - ``make lint`` and ``make elab`` (elaboration check of both builds, which was seen to stop the large build with the limits at 0x008), ``tb_filter_image_large``, ``tb_filter_image_small``, ``vt_cfg``, ``vt_l2``
+     - ``make lint`` and ``make elab`` (elaboration check of both builds, which was seen to stop the large build with the limits at 0x008), ``tb_filter_image_large``, ``tb_filter_image_small``, ``vt_cfg`` and ``vt_cfg_small`` (every word of every unit read back, word 0x005 included), ``vt_l2``
    * - L2
      - Both features judged a request on its single aligned tick. A proton crossing tower 0 (first pair 0) and tower 1 (first pair 9), with tower 1 rising one tick later, was judged single-tower, so it passed a filter set for crossed tracks, and its late rise formed a second request that was lost in the window.
      - high
-     - The settle span ``C`` (0 to 15, default 0). A request's tower set is every tower triggering on aligned ticks ``a`` to ``a + C``, each with its first pair from its first triggering tick in the span. A second request formed inside the span sees the first tower while it still triggers.
-     - ``tb_filter_settle_large``, ``tb_filter_settle_small``, ``vt_l2``, ``vt_l2_small``
+     - The settle span ``C`` (0 to 15, default 0). A request's tower set is every tower triggering on aligned ticks ``a`` to ``a + C``, each with its first pair from its first triggering tick in the span. A second request formed inside the span sees the first tower while it still triggers. Readout scopes 1 and 2 read the same set.
+     - ``tb_filter_settle_large``, ``tb_filter_settle_small``, ``tb_readout_settle_large`` and ``tb_readout_settle_small`` (towers of one track rising 0 to ``C`` ticks apart, ``tower_read_o`` compared with the model on every tick), ``tb_readout_scopes_large``, ``tb_readout_scopes_small``, ``vt_l2`` and ``vt_l2_small`` (the tower set checked on every tick)
    * - L3
      - The counting rules contradicted each other. A filtered request was never accepted, yet samples pass, and every passing request on a dead tick is counted as lost. With a sample value of 1 and 100 single-tower requests, ``filtered`` could read 100 or 0, and a removed request on a Window tick could count twice.
      - medium

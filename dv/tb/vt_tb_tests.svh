@@ -1917,13 +1917,14 @@ class vt_filter_test extends vt_base_test;
   endtask
 
   // Distinct values in every class-limit word and its neighbours, each written with junk in the
-  // bits that are not stored
+  // bits that are not stored. The tower enable word among them keeps every tower enabled.
   task write_limits(vt_image img, int base);
     bit slverr;
     for (int a = 'h004; a <= 'h00F; a++) begin
+      bit [31:0] towers = 32'((64'd1 << Towers) - 1);
       bit [31:0] value = (a == 'h004) ? {12'h0, 4'(base + 5), 16'(base * 257)} :
-          {20'h0, 4'((a + base) % 16), 4'h0, 4'((a * 7 + base) % 16)};
-      bit [31:0] junk = (a == 'h004) ? 32'hFFF0_0000 : 32'hFFFF_F0F0;
+          (a == 'h005) ? towers : {20'h0, 4'((a + base) % 16), 4'h0, 4'((a * 7 + base) % 16)};
+      bit [31:0] junk = (a == 'h004) ? 32'hFFF0_0000 : (a == 'h005) ? ~towers : 32'hFFFF_F0F0;
       env.wr(env.c("IMG_STAGING") + 4 * a, value | (junk & 32'(env.rng.next())), slverr);
       if (slverr == vt_image::listed(a))
         env.err($sformatf("staging write of word 0x%03h pslverr %b", a, slverr));

@@ -28,7 +28,7 @@ The scrubber's bound rests on the reading that it reads one ECC word on every ti
 Top-level testbench
 -------------------
 
-The testbench (``dv/tb``) is class-based. It has seeded generators for straight proton tracks that cross shadowing tiles, gamma-like tracks that start mid-tower, calorimeter backsplash arriving late in the shield, heavy ions, noisy channels and Poisson trigger traffic, an APB driver, PPS and busy drivers, and two stream sinks with a random ``tready``. Inputs change on the falling edge, so every capture tick is exact. Every tick it compares ``trig_accept_o`` and ``irq_o`` with the model, and checks that sequence numbers are contiguous with one message and one record per accept, that no accept falls inside a readout window, the AXI4-Stream and APB rules, and at every snapshot that live plus dead time equals the elapsed ticks. Every register read is compared with the model, inside bounded spans too. The tests that raise an interrupt source enable it, so its rise and its clear are seen at the pin. A cycle watchdog ends a hung run. Verilator runs it from a random initial state.
+The testbench (``dv/tb``) is class-based. It has seeded generators for straight proton tracks that cross shadowing tiles, gamma-like tracks that start mid-tower, calorimeter backsplash arriving late in the shield, heavy ions, noisy channels and Poisson trigger traffic, an APB driver, PPS and busy drivers, and two stream sinks with a random ``tready``. Inputs change on the falling edge, so every capture tick is exact. Every tick it compares ``trig_accept_o``, ``tower_read_o`` and ``irq_o`` with the model, and checks that sequence numbers are contiguous with one message and one record per accept, that no accept falls inside a readout window, the AXI4-Stream and APB rules, and at every snapshot that live plus dead time equals the elapsed ticks. Every register read is compared with the model, inside bounded spans too. The tests that raise an interrupt source enable it, so its rise and its clear are seen at the pin. A cycle watchdog ends a hung run. Verilator runs it from a random initial state.
 
 =========================  =====  ==================================================================================
 Test                       Build  What it shows
@@ -69,6 +69,13 @@ filter_commit              both   A commit that changes the sample value, an eng
 filter_pileup              both   Removed requests at the edges of another accept's pre-window and window count in its pile-up flags and in-count, and those just outside do not
 filter_counter             both   Removals on Live, Window, Busy and Fifo ticks with a strobe one tick before, on and after each accept tick, and all eleven words of both snapshot sets read and summed (L3)
 filter_image               both   Every filter word written with distinct values and unstored bits set, ``pslverr`` on the holes around them, and every word of all three images read back after two commits (L1)
+readout_scopes             both   Every readout scope with random tower vectors and settle spans, inclined tracks whose towers rise on different ticks of the span, requests with no triggering tower, lone towers in corners, on edges and in the middle of the grid, a disabled tower that triggers, and accepts with every tower disabled
+readout_settle             both   Towers of one track rising 0 to C ticks apart under scopes 1 and 2, with C = 0 keeping the single-tick set (L2)
+readout_step               both   The per-tower increment at 0, at a typical value and at a value that saturates the window at 65,535, with requests arriving throughout the longer windows
+readout_edge               both   Requests whose accept tick is the last tick of a per-accept window (lost) and the tick after it (accepted), for several counts of towers read
+readout_commit             both   Commits that change the scopes, the enables and the increment while requests are in flight and a window is open, with accepts of the old and the new epoch after the commit tick
+readout_backpressure       both   The message port stalled until its queue fills, with stalls inside a three-beat message, and the Fifo ticks and losses compared with the model at every snapshot
+readout_random             both   Random readout settings with traffic of every generator and a few commits
 =========================  =====  ==================================================================================
 
 Unit testbenches
@@ -79,9 +86,9 @@ Testbench                    What it shows
 ===========================  ==============================================================================================
 ``dv/unit/wrappers``         FIFO full, empty and back-pressure, the SEC-DED code on every single and double error, both RAMs, the image bank
 ``dv/unit/vt_in``            Random pulses against an independent channel model for every filter, delay and stretch, masks, and delay changes at commits and restores (R7, F1)
-``dv/unit/vt_cfg``           Every command in every state, the races of the specification, bound 0 and the largest bound, reset in every state, the lock, scrubbing across a switch (R5), rollback over a bad last-good word (S2), mask proposals, the monitor registers, and every class-limit word written and every word of every unit read back (L1)
+``dv/unit/vt_cfg``           Every command in every state, the races of the specification, bound 0 and the largest bound, reset in every state, the lock, scrubbing across a switch (R5), rollback over a bad last-good word (S2), mask proposals, the monitor registers, and every class-limit word written and every word of every unit read back, the tower enable word included (L1)
 ``dv/unit/vt_mon``           Exact counts at the maximum edge rate across strobes a few ticks apart (R8, S5), saturation and the detector
-``dv/unit/vt_l2``            The filter class on every tick against the testbench's own model, with random tower vectors and first pairs, settle spans of 0 to 15, random limits (minimum above, at and below maximum, at 0 and 15) for every distance class, read-back of all three images, and resets in traffic (L2)
+``dv/unit/vt_l2``            The filter class and the tower set on every tick against the testbench's own model, with random tower vectors and first pairs, settle spans of 0 to 15, random limits (minimum above, at and below maximum, at 0 and 15) for every distance class, read-back of all three images, and resets in traffic (L2)
 ===========================  ==============================================================================================
 
 The image bank test (``wrap_img_bank``) runs six benches of ``vt_img_bank`` side by side, each against its own model of the staging, active and last-good images. They cover the held and the look-ahead active view, the registered and the same-tick read, 32-bit words with undefined bits, 39-bit words as the shield map holds them, a single word at address 0, and five words that end at the last image address. Every bench drives seeded random writes and reads of all three images, commits, restores, addresses outside the bank and random read data from the unit's other words on every tick that reads no word of the bank, and compares ``active_o`` and ``cfg_rdata_o`` with the model on every tick. Directed steps put a commit or a restore right after a write to each image, read a word right after a write to active and right after every switch, and reset the bank in mid-traffic with an access on the first tick out of reset. The benches take the simulator's seed unless you give one with ``+seed=N``.

@@ -422,7 +422,8 @@ class vt_readout_test extends vt_filter_test;
     if (phase_sum("SNAP_LOST_WINDOW") == 0) env.err($sformatf("%s: no request arrived inside a window", what));
   endtask
 
-  // Lt of 0, a typical Lt, and an Lt with a large L that saturates the window length
+  // Lt of 0, a typical Lt, an Lt with a large L that saturates the window length, and an L
+  // below the minimum
   task step();
     vt_image img;
     int longer, counts;
@@ -466,6 +467,13 @@ class vt_readout_test extends vt_filter_test;
                        phase_sum("SNAP_LOST_WINDOW")));
     if (saturated == 0) env.err("no window saturated at 65535 ticks");
     if (phase_sum("SNAP_LOST_WINDOW") < 5) env.err("too few requests arrived inside the saturated window");
+
+    // Run traffic with L below the minimum of 64, which the towers' increments add to
+    img = readout_image(env.rng.range(0, 63), 8'hFF, 0, env.rng.range(1, 16), random_enables(1),
+                        env.rng.below(16));
+    route_random(img);
+    step_phase("L below 64", img, 100.0, arg("+SPAN", 6000), longer, counts);
+    if (longer == 0) env.err("L below 64: no accept");
   endtask
 
   // Wait for the next accept message; returns its index, or -1

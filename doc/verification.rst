@@ -71,7 +71,7 @@ filter_counter             both   Removals on Live, Window, Busy and Fifo ticks 
 filter_image               both   Every filter word written with distinct values and unstored bits set, ``pslverr`` on the holes around them, and every word of all three images read back after two commits (L1)
 readout_scopes             both   Every readout scope with random tower vectors and settle spans, inclined tracks whose towers rise on different ticks of the span, requests with no triggering tower, lone towers in corners, on edges and in the middle of the grid, a disabled tower that triggers, and accepts with every tower disabled
 readout_settle             both   Towers of one track rising 0 to C ticks apart under scopes 1 and 2, with C = 0 keeping the single-tick set (L2)
-readout_step               both   The per-tower increment at 0, at a typical value and at a value that saturates the window at 65,535, with requests arriving throughout the longer windows
+readout_step               both   The per-tower increment at 0, at a typical value and at a value that saturates the window at 65,535, with requests arriving throughout the longer windows, and a window length below 64 that acts as 64
 readout_edge               both   Requests whose accept tick is the last tick of a per-accept window (lost) and the tick after it (accepted), for several counts of towers read
 readout_commit             both   Commits that change the scopes, the enables and the increment while requests are in flight and a window is open, with accepts of the old and the new epoch after the commit tick
 readout_backpressure       both   The message port stalled until its queue fills, with stalls inside a three-beat message, and the Fifo ticks and losses compared with the model at every snapshot
@@ -146,80 +146,94 @@ Simulator run
 
 The tests also run in the simulator, which is four-state, so every register starts at X instead of the random value that Verilator gives it. You run the whole list with ``make test`` and ``SIM`` set to the simulator's name, as given in ``tools/README.rst``. The simulator takes one job. To run a subset, you call ``dv/run_tests --only`` with the command template of ``tools/tools.mk``, as the Makefile does.
 
-Every test of ``dv/tests.list`` passed in the simulator on release 1.1's RTL and testbench (commit ``210edae``, whose RTL differs from the release only in where a function of vt_l2's checks stands), with the property checkers bound into the top-level tests, and so did the model's self-test, which ``make test`` runs first. The unit tests do not take the checkers. Times are wall-clock seconds per test, elaboration included, on a shared 8-core machine.
+Every test of ``dv/tests.list`` passed in the simulator on release 1.2's RTL and testbench (commit ``8b7f181``), with the property checkers bound into the top-level tests, and so did the model's self-test, which ``make test`` runs first. The unit tests do not take the checkers. Times are wall-clock seconds per test, elaboration included, on a shared 8-core machine.
 
-=========================  =====  =======  ========
-Test                       Build  Outcome  Time (s)
-=========================  =====  =======  ========
-wrap_sync                  large  passed       0.1
-wrap_ram                   large  passed       0.3
-wrap_fifo                  large  passed       0.3
-wrap_fifo_small            small  passed       0.3
-wrap_secded                large  passed       0.2
-wrap_img_bank              large  passed       0.7
-vt_in                      large  passed       3.5
-vt_in_small                small  passed       0.8
-vt_cfg                     large  passed       2.5
-vt_cfg_small               small  passed       2.5
-vt_mon                     large  passed      10.3
-vt_mon_small               small  passed       2.7
-vt_l2                      large  passed       1.0
-vt_l2_small                small  passed       0.4
-tb_latency_large           large  passed      10.3
-tb_throughput_large        large  passed      10.4
-tb_commits_large           large  passed       9.8
-tb_reset_large             large  passed      12.4
-tb_commit_accept_large     large  passed       6.6
-tb_map_pipeline_large      large  passed       8.9
-tb_prescale_large          large  passed       9.0
-tb_window_edge_large       large  passed       7.2
-tb_stale_switch_large      large  passed       7.3
-tb_delay_change_large      large  passed       7.7
-tb_consecutive_large       large  passed       6.5
-tb_held_commit_large       large  passed       8.7
-tb_locked_staging_large    large  passed      15.5
-tb_active_dbe_large        large  passed       6.7
-tb_double_error_large      large  passed       9.8
-tb_scrub_large             large  passed       9.6
-tb_stretch_shrink_large    large  passed       6.9
-tb_hold_pileup_large       large  passed       6.8
-tb_unmask_veto_large       large  passed       7.1
-tb_pps_flywheel_large      large  passed       8.2
-tb_commands_large          large  passed       8.7
-tb_table_single_large      large  passed       9.3
-tb_table_double_large      large  passed       6.8
-tb_inject_switch_large     large  passed       6.3
-tb_latency_small           small  passed       5.4
-tb_throughput_small        small  passed       8.5
-tb_commits_small           small  passed       4.9
-tb_commits1000_small       small  passed      17.6
-tb_accounting_small        small  passed       4.5
-tb_reset_small             small  passed       4.1
-tb_backpressure_small      small  passed       4.6
-tb_monitor_small           small  passed       3.9
-tb_table_single_small      small  passed       3.1
-tb_table_double_small      small  passed       3.2
-tb_commands_small          small  passed       3.3
-tb_detect_storm_large      large  passed       7.8
-tb_detect_storm_small      small  passed       3.1
-tb_inject_switch_small     small  passed       3.3
-tb_filter_random_large     large  passed      10.4
-tb_filter_classes_large    large  passed       7.2
-tb_filter_sampling_large   large  passed       7.8
-tb_filter_settle_large     large  passed       6.3
-tb_filter_commit_large     large  passed       6.5
-tb_filter_pileup_large     large  passed       5.9
-tb_filter_counter_large    large  passed       7.4
-tb_filter_image_large      large  passed       7.2
-tb_filter_random_small     small  passed       4.9
-tb_filter_classes_small    small  passed       3.8
-tb_filter_sampling_small   small  passed       3.1
-tb_filter_settle_small     small  passed       2.3
-tb_filter_commit_small     small  passed       2.9
-tb_filter_pileup_small     small  passed       3.4
-tb_filter_counter_small    small  passed       4.0
-tb_filter_image_small      small  passed       3.6
-=========================  =====  =======  ========
+==============================  =====  =======  ========
+Test                            Build  Outcome  Time (s)
+==============================  =====  =======  ========
+wrap_sync                       large  passed       0.1
+wrap_ram                        large  passed       0.4
+wrap_fifo                       large  passed       0.3
+wrap_fifo_small                 small  passed       0.4
+wrap_secded                     large  passed       0.4
+wrap_img_bank                   large  passed       0.8
+vt_in                           large  passed       5.2
+vt_in_small                     small  passed       1.1
+vt_cfg                          large  passed       4.7
+vt_cfg_small                    small  passed       1.9
+vt_mon                          large  passed      11.2
+vt_mon_small                    small  passed       2.2
+vt_l2                           large  passed       1.1
+vt_l2_small                     small  passed       0.5
+tb_latency_large                large  passed       9.0
+tb_throughput_large             large  passed       8.3
+tb_commits_large                large  passed       6.1
+tb_reset_large                  large  passed       7.0
+tb_commit_accept_large          large  passed       4.7
+tb_map_pipeline_large           large  passed       6.0
+tb_prescale_large               large  passed       4.7
+tb_window_edge_large            large  passed       4.4
+tb_stale_switch_large           large  passed       4.4
+tb_delay_change_large           large  passed       4.6
+tb_consecutive_large            large  passed       4.1
+tb_held_commit_large            large  passed       5.4
+tb_locked_staging_large         large  passed       7.8
+tb_active_dbe_large             large  passed       4.5
+tb_double_error_large           large  passed       5.4
+tb_scrub_large                  large  passed       5.2
+tb_stretch_shrink_large         large  passed       3.8
+tb_hold_pileup_large            large  passed       5.1
+tb_unmask_veto_large            large  passed       4.6
+tb_pps_flywheel_large           large  passed       5.2
+tb_commands_large               large  passed       5.3
+tb_table_single_large           large  passed       4.9
+tb_table_double_large           large  passed       4.6
+tb_inject_switch_large          large  passed       4.9
+tb_latency_small                small  passed      13.5
+tb_throughput_small             small  passed      15.6
+tb_commits_small                small  passed       8.4
+tb_commits1000_small            small  passed      31.9
+tb_accounting_small             small  passed      11.1
+tb_reset_small                  small  passed       8.4
+tb_backpressure_small           small  passed       9.3
+tb_monitor_small                small  passed       9.4
+tb_table_single_small           small  passed       7.2
+tb_table_double_small           small  passed       5.6
+tb_commands_small               small  passed       8.3
+tb_detect_storm_large           large  passed       5.8
+tb_detect_storm_small           small  passed       6.0
+tb_inject_switch_small          small  passed       5.6
+tb_filter_random_large          large  passed      19.4
+tb_filter_classes_large         large  passed      10.2
+tb_filter_sampling_large        large  passed      12.4
+tb_filter_settle_large          large  passed      12.5
+tb_filter_commit_large          large  passed      13.8
+tb_filter_pileup_large          large  passed      10.7
+tb_filter_counter_large         large  passed      16.9
+tb_filter_image_large           large  passed      14.0
+tb_filter_random_small          small  passed      10.4
+tb_filter_classes_small         small  passed       5.4
+tb_filter_sampling_small        small  passed       6.4
+tb_filter_settle_small          small  passed       4.7
+tb_filter_commit_small          small  passed       5.3
+tb_filter_pileup_small          small  passed       5.2
+tb_filter_counter_small         small  passed       7.0
+tb_filter_image_small           small  passed       6.6
+tb_readout_scopes_large         large  passed      15.9
+tb_readout_settle_large         large  passed      15.7
+tb_readout_step_large           large  passed      22.2
+tb_readout_edge_large           large  passed      12.4
+tb_readout_commit_large         large  passed      11.9
+tb_readout_backpressure_large   large  passed      17.2
+tb_readout_random_large         large  passed      20.8
+tb_readout_scopes_small         small  passed       7.2
+tb_readout_settle_small         small  passed       7.1
+tb_readout_step_small           small  passed       7.6
+tb_readout_edge_small           small  passed       5.9
+tb_readout_commit_small         small  passed       5.3
+tb_readout_backpressure_small   small  passed       6.4
+tb_readout_random_small         small  passed       7.4
+==============================  =====  =======  ========
 
 Long runs
 ---------
@@ -235,21 +249,21 @@ commits1000_large        large  1,000 random commits under 100 kHz traffic
 commits1000_long_small   small  the same with another seed
 =======================  =====  ===============================================================
 
-Every run of release 1.1 passed, with as many messages and records as accepts and no error. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.07% (large) and 0.08% (small). The runs took 24 minutes side by side with ``JOBS=3``, on a machine that was also running the layout, the test list and the mutants. Since release 1.0 every snapshot check reads eleven words, so the APB driver's random draws, and with them the runs' traffic, differ from release 1.0's.
+Every run of release 1.2 passed (commit ``26cc68f``), with as many messages and records as accepts and no error. Their images keep the default readout settings, so they drew the same requests and gave the same accepts as in release 1.1, now with three-beat messages. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.11% (large) and 0.12% (small). The runs took 19 minutes side by side with ``JOBS=4``, on a machine that was also running the layout and the test list.
 
 =======================  ==========  ========  =======  =======  ========
 Run                      Ticks       Requests  Accepts  Commits  Run time
 =======================  ==========  ========  =======  =======  ========
-throughput_long_small    20,160,962  10,559    7,028    0        953 s
-throughput_long_large    4,222,486   2,108     1,387    0        1,441 s
-commits1000_large        1,322,894   277       141      1,000    543 s
-commits1000_long_small   937,572     182       92       1,000    56 s
+throughput_long_small    20,160,962  10,559    7,028    0        742 s
+throughput_long_large    4,222,486   2,108     1,387    0        1,132 s
+commits1000_large        1,322,894   277       141      1,000    358 s
+commits1000_long_small   937,572     182       92       1,000    53 s
 =======================  ==========  ========  =======  =======  ========
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 38 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 23 of them in control logic and 15 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. The draw skips the code under ```ifndef SYNTHESIS``, which holds only assertion and cover logic and never reaches a port. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
+``dv/mutants/mutants.tsv`` holds 46 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 28 of them in control logic and 18 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
 
 Coverage
 --------

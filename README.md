@@ -109,7 +109,7 @@ The figures below are those of release 1.2. `make synth` ran on commit `bd810f7`
 | Mutants | every row killed, at most 2 waived | 44 killed, 2 waived with their reasons, out of 46 deliberate faults (8 of them drawn in release 1.2 from the readout stages and image, the accept stage and the event streams, all killed) | `make mutants` |
 | Coverage of the RTL | 90% of lines and branches, every cover point | 98.5% of lines (2,036 of 2,068), 97.7% of branches (514 of 526), 184 of 184 cover points, and one cover point excluded with its reason (the tick counter's carry, proved instead). vt_menu_readout has 68 of its 69 lines and every branch, and vt_ro and vt_ro_image every line and branch | `make coverage` |
 | CI on six cores of this 8-core machine | half an hour | 142 checks passed in 32 minutes on a clean clone with an empty HOME, pinned to six of the eight cores while the two-CPU run below took the other two (lint 29 s, elab 2 s, formal 122 s beside them, test 698 s, mutants 966 s, coverage 116 s) | `.ci/run` |
-| CI pinned to two CPUs | well inside two hours | CITWO | `.ci/run` |
+| CI pinned to two CPUs | well inside two hours | 142 checks passed in 81 minutes on a clean clone with an empty HOME, pinned to two CPUs while the six-core run above took the others (lint 29 s, elab 2 s, formal 129 s beside them, test 1,944 s, mutants 2,535 s, coverage 258 s) | `.ci/run` |
 
 Every test of `dv/tests.list` also passed in the simulator with the property checkers bound, as `doc/verification.rst` records.
 

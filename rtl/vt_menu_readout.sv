@@ -138,15 +138,6 @@ module vt_menu_readout
   // Check each stage against the inputs it was given
   // These copies of the inputs exist for the checks only.
 `ifndef SYNTHESIS
-  // Window by plain arithmetic
-  function automatic int unsigned plain_window(int unsigned towers, int unsigned length,
-                                               int unsigned step);
-    int unsigned window;
-    window = length > MinWindow ? length : MinWindow;
-    window += towers * step;
-    return window > MaxWindow ? MaxWindow : window;
-  endfunction
-
   // Set and every tower next to it, from the grid
   function automatic tower_set_t plain_grow(tower_set_t towers);
     tower_set_t grown_towers;
@@ -189,8 +180,8 @@ module vt_menu_readout
     end
   end
 
-  assign expected_window = plain_window(
-      $countones(tower_read_o), int'(length_s3_q), int'(step_s3_q)
+  assign expected_window = accept_window(
+      int'(length_s3_q), int'(step_s3_q), $countones(tower_read_o)
   );
 
   `VT_ASSERT(ReadOnlyEnabled, (read_s1_q & ~enable_s1_q) == '0)

@@ -166,6 +166,16 @@ package vt_pkg;
   localparam int unsigned MaxWindow = (1 << WindowWidth) - 1;
   localparam int unsigned TowerStepWidth = 12;
   localparam int unsigned TowerCountWidth = $clog2(NumTowers + 1);
+
+  // Window length of an accept that reads the given number of towers
+  function automatic int unsigned accept_window(int unsigned length, int unsigned step,
+                                                int unsigned towers);
+    int unsigned window;
+    window = (length < MinWindow) ? MinWindow : length;
+    window += towers * step;
+    return (window > MaxWindow) ? MaxWindow : window;
+  endfunction
+
   localparam int unsigned PreWindowWidth = 10;
   localparam int unsigned PileCountWidth = 16;
   localparam int unsigned PairIdxWidth = 4;

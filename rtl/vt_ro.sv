@@ -32,15 +32,6 @@ module vt_ro
 
   typedef logic [WindowWidth-1:0] window_t;
 
-  // Window length of an accept that reads the given towers
-  function automatic window_t expected_window(window_t base, logic [TowerStepWidth-1:0] step,
-                                              tower_set_t towers);
-    int unsigned length;
-    length = (base < window_t'(MinWindow)) ? MinWindow : 32'(base);
-    length += $unsigned($countones(towers)) * 32'(step);
-    return (length > MaxWindow) ? window_t'(MaxWindow) : window_t'(length);
-  endfunction
-
   logic [NumBusy-1:0] next_busy_enable;
   readout_cfg_t readout_cfg;
 
@@ -214,8 +205,9 @@ module vt_ro
   `VT_ASSERT(SlotReadoutIdle, !slot_i.req |-> slot_i.tower_read == '0 && slot_i.window_len == '0)
   `VT_ASSERT(SlotTowersEnabled,
              slot_i.req |-> (slot_i.tower_read & ~readout_cfg.tower_enable) == '0)
-  `VT_ASSERT(SlotWindowLength, slot_i.req |-> slot_i.window_len == expected_window(
-                               readout_cfg.window_len, readout_cfg.tower_step, slot_i.tower_read))
+  `VT_ASSERT(SlotWindowLength, slot_i.req |-> int'(slot_i.window_len) == accept_window(
+                               int'(readout_cfg.window_len), int'(readout_cfg.tower_step),
+                               $countones(slot_i.tower_read)))
   `VT_ASSERT(NoRequestOnConfigTick, slot_i.req |-> !slot_i.cfg_dead)
   `VT_ASSERT(PassOnlyWithRequest, slot_i.pass |-> slot_i.req)
   `VT_ASSERT(RemovedNeverPasses, slot_i.removed |-> !slot_i.pass)

@@ -91,7 +91,7 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Measured results
 
-The figures below are those of release 1.2. `make synth` ran on commit `bd810f7`, `make pnr` on `ad45dca`, `make long` on `26cc68f` and `.ci/run` on `95c4195`. The commits after `bd810f7` change the testbench, the mutant table and the documents, not the RTL, so every run saw the same design.
+The figures below are those of release 1.2. `make synth` ran on commit `bd810f7`, `make pnr` on `ad45dca`, `make long` on `26cc68f` and `.ci/run` on `95c4195`. The commits after `bd810f7` change the testbench, the mutant table and the documents, and the last RTL change moves the window formula of two assertions into a package function, so every run saw the same synthesized design. That last change passed `make lint`, `make elab`, `tb_readout_step_small` and `tb_readout_random_large` after the CI run.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|

@@ -13,6 +13,8 @@ rtl/vt_ram_1rw.sv
 rtl/vt_fifo.sv
 rtl/vt_secded_enc.sv
 rtl/vt_secded_dec.sv
+rtl/vt_tmr_copy.sv
+rtl/vt_tmr_cell.sv
 rtl/vt_img_word.sv
 rtl/vt_img_bank.sv
 rtl/vt_in_cfg.sv

@@ -4,7 +4,7 @@ package vt_pkg;
 
   // Release read in the VERSION register
   localparam int unsigned ReleaseMajor = 1;
-  localparam int unsigned ReleaseMinor = 2;
+  localparam int unsigned ReleaseMinor = 3;
 
   // Build size
 `ifdef VT_BUILD_SMALL
@@ -252,6 +252,50 @@ package vt_pkg;
     ImgLastGood = 2'd2
   } img_sel_e;
 
+  localparam int unsigned NumImages = 3;
+
+  typedef logic [NumImages-1:0] img_flags_t;
+
+  // Copies of a plain image word and of the configuration master's state
+  localparam int unsigned NumCopies = 3;
+
+  typedef logic [NumCopies-1:0] copy_mask_t;
+
+  localparam copy_mask_t AllCopies = '1;
+
+  // Units that hold plain image words, in the order of their upset flags
+  typedef enum int unsigned {
+    UpsetIn   = 0,
+    UpsetTrk  = 1,
+    UpsetAcd  = 2,
+    UpsetPu   = 3,
+    UpsetL2   = 4,
+    UpsetMenu = 5,
+    UpsetRo   = 6
+  } upset_unit_e;
+
+  localparam int unsigned NumUpsetUnits = 7;
+
+  typedef img_flags_t [NumUpsetUnits-1:0] unit_upsets_t;
+
+  // Upset flags as CFG_UPSET_FLAGS shows them: unit u in [4u+2:4u], the master's cells in [28]
+  localparam int unsigned UpsetUnitStride = 4;
+  localparam int unsigned UpsetCfgBit = 28;
+  localparam int unsigned NumUpsetFlags = NumUpsetUnits * NumImages + 1;
+  localparam int unsigned UpsetCountWidth = 16;
+
+  typedef logic [NumUpsetFlags-1:0] upset_flags_t;
+
+  function automatic logic [31:0] upset_flags_word(upset_flags_t flags);
+    logic [31:0] word;
+    word = '0;
+    for (int unsigned unit = 0; unit < NumUpsetUnits; unit++) begin
+      word[UpsetUnitStride*unit+:NumImages] = flags[NumImages*unit+:NumImages];
+    end
+    word[UpsetCfgBit] = flags[NumUpsetFlags-1];
+    return word;
+  endfunction
+
   localparam int unsigned NumMaskWords = (NumLines + 31) / 32;
   localparam int unsigned NumDelayWords = (NumLines + 7) / 8;
   localparam int unsigned MapWordsPerTower = (NumTiles + 31) / 32;
@@ -445,6 +489,7 @@ package vt_pkg;
     img_sel_e  img;
     img_addr_t addr;
     code_t     wdata;
+    copy_mask_t copies;
     logic      commit;
     logic      restore;
   } cfg_bus_t;
@@ -581,10 +626,11 @@ package vt_pkg;
     IrqFallback    = 6,
     IrqScrubFix    = 7,
     IrqStrobe      = 8,
-    IrqFlywheel    = 9
+    IrqFlywheel    = 9,
+    IrqUpset       = 10
   } irq_bit_e;
 
-  localparam int unsigned NumIrq = 10;
+  localparam int unsigned NumIrq = 11;
 
   // Register window to the images
   typedef struct packed {

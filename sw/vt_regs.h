@@ -34,6 +34,7 @@
 #define VT_REG_ID 0x000u
 #define VT_REG_BUILD 0x004u
 #define VT_REG_VERSION 0x008u
+#define VT_REG_CFG_UPSET_FLAGS 0x00Cu
 #define VT_REG_CFG_CMD 0x010u
 #define VT_REG_CFG_KEY 0x014u
 #define VT_REG_CFG_CRC 0x018u
@@ -45,6 +46,7 @@
 #define VT_REG_INJ_DATA 0x030u
 #define VT_REG_INJ_CHECK 0x034u
 #define VT_REG_INJ_CTRL 0x038u
+#define VT_REG_CFG_UPSETS 0x03Cu
 #define VT_REG_TIME_LO 0x040u
 #define VT_REG_TIME_HI 0x044u
 #define VT_REG_FLY_PERIOD 0x048u
@@ -77,13 +79,13 @@
 
 /* Reset values */
 #define VT_ID_VALUE 0x56544731u
-#define VT_VERSION_VALUE 0x00000102u
+#define VT_VERSION_VALUE 0x00000103u
 #define VT_CFG_BOUND_RESET 0x400u
 #define VT_CFG_STATUS_RESET 0x10u
 #define VT_SCRUB_CTRL_RESET 0x1u
 #define VT_FLY_PERIOD_RESET 480000480u
 
-/* VERSION, release 1.2 */
+/* VERSION, release 1.3 */
 #define VT_VERSION_MINOR_SHIFT 0u
 #define VT_VERSION_MAJOR_SHIFT 8u
 #define VT_VERSION_FIELD_MASK 0xFFu
@@ -145,7 +147,25 @@
 #define VT_INJ_ADDR_MASK 0x1FFu
 #define VT_INJ_IMAGE_SHIFT 12u
 #define VT_INJ_IMAGE_MASK (0x3u << VT_INJ_IMAGE_SHIFT)
+#define VT_INJ_COPIES_SHIFT 16u
+#define VT_INJ_COPIES_MASK (0x7u << VT_INJ_COPIES_SHIFT)
 #define VT_INJ_START (1u << 31)
+
+/* CFG_UPSET_FLAGS: unit u (VT_UPSET_*) in bits 4u + image, the configuration master in bit 28 */
+#define VT_UPSET_IN 0u
+#define VT_UPSET_TRK 1u
+#define VT_UPSET_ACD 2u
+#define VT_UPSET_PU 3u
+#define VT_UPSET_L2 4u
+#define VT_UPSET_MENU 5u
+#define VT_UPSET_RO 6u
+#define VT_NUM_UPSET_UNITS 7u
+#define VT_UPSET_FLAG(unit, image) (1u << (4u * (unit) + (image)))
+#define VT_UPSET_CFG (1u << 28)
+#define VT_UPSET_FLAGS_MASK 0x17777777u
+
+/* CFG_UPSETS */
+#define VT_UPSETS_COUNT_MASK 0xFFFFu
 
 /* Image selectors */
 #define VT_IMAGE_STAGING 0u
@@ -190,7 +210,8 @@
 #define VT_IRQ_SCRUB_FIX (1u << 7)
 #define VT_IRQ_STROBE (1u << 8)
 #define VT_IRQ_FLYWHEEL (1u << 9)
-#define VT_IRQ_ALL 0x3FFu
+#define VT_IRQ_UPSET (1u << 10)
+#define VT_IRQ_ALL 0x7FFu
 
 /* Image word addresses */
 #define VT_IMG_WORDS 512u

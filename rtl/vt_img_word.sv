@@ -100,11 +100,11 @@ module vt_img_word
 
       if (DefinedBits[bit_index]) begin : gen_stored
         assign stored_wdata[Slot] = wdata_i[bit_index];
-        for (genvar img = 0; img < NumImages; img++) begin : gen_image
+        for (genvar img = 0; img < NumImages; img++) begin : gen_image_bit
           assign image_o[img][bit_index] = stored_value[img][Slot];
         end
       end else begin : gen_undefined
-        for (genvar img = 0; img < NumImages; img++) begin : gen_image
+        for (genvar img = 0; img < NumImages; img++) begin : gen_image_bit
           assign image_o[img][bit_index] = 1'b0;
         end
       end

@@ -484,14 +484,14 @@ package vt_pkg;
 
   // Config bus, one operation a tick
   typedef struct packed {
-    logic      wr;
-    logic      rd;
-    img_sel_e  img;
-    img_addr_t addr;
-    code_t     wdata;
+    logic       wr;
+    logic       rd;
+    img_sel_e   img;
+    img_addr_t  addr;
+    code_t      wdata;
     copy_mask_t copies;
-    logic      commit;
-    logic      restore;
+    logic       commit;
+    logic       restore;
   } cfg_bus_t;
 
   localparam int unsigned CfgReadLatency = 2;

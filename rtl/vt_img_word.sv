@@ -46,33 +46,33 @@ module vt_img_word
     // Update the staging copy
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        staging_q <= ResetValue;
+        staging_q <= ResetValue & DefinedBits;
       end else if (write_i[ImgStaging]) begin
-        staging_q <= wdata_i;
+        staging_q <= wdata_i & DefinedBits;
       end
     end
 
     // Update the active copy, the switch first
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        active_q <= ResetValue;
+        active_q <= ResetValue & DefinedBits;
       end else if (commit_i) begin
         active_q <= staging_q;
       end else if (restore_i) begin
         active_q <= last_good_q;
       end else if (write_i[ImgActive]) begin
-        active_q <= wdata_i;
+        active_q <= wdata_i & DefinedBits;
       end
     end
 
     // Update the last-good copy, the switch first
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        last_good_q <= ResetValue;
+        last_good_q <= ResetValue & DefinedBits;
       end else if (commit_i) begin
         last_good_q <= active_q;
       end else if (write_i[ImgLastGood]) begin
-        last_good_q <= wdata_i;
+        last_good_q <= wdata_i & DefinedBits;
       end
     end
 

@@ -41,6 +41,7 @@ module tb_vt_img_bank;
       .BaseAddr      (9'h180),
       .ResetValue    (39'h51_2345_6789),
       .ReadRegistered(1'b0),
+      .Copies        (1),
       .Stream        (2)
   ) u_map (
       .done_o  (done[2]),

@@ -10,13 +10,13 @@ module tb_vt_img_bank_bench
     parameter logic [Width-1:0] ResetValue = '0,
     parameter bit ActiveNext = 1'b0,
     parameter bit ReadRegistered = 1'b1,
+    parameter int unsigned Copies = NumCopies,
     parameter int unsigned Stream = 0
 ) (
     output logic done_o,
     output int   errors_o
 );
 
-  localparam int unsigned NumImages = 3;
   localparam int unsigned WatchdogCycles = 200_000;
   localparam int unsigned MaxReports = 20;
 
@@ -28,6 +28,7 @@ module tb_vt_img_bank_bench
   code_t                                 other_rdata;
   code_t                                 cfg_rdata;
   logic        [NumWords-1:0][Width-1:0] active;
+  img_flags_t                            disagree;
 
   string                                 name;
   int unsigned                           cycle;
@@ -40,6 +41,8 @@ module tb_vt_img_bank_bench
   int unsigned                           restores;
   int unsigned                           shifted_ticks;
   int unsigned                           reads_changed [NumImages];
+  int unsigned                           copy_writes;
+  int unsigned                           flagged_ticks;
 
   vt_img_bank #(
       .NumWords      (NumWords),
@@ -48,14 +51,16 @@ module tb_vt_img_bank_bench
       .DefinedBits   (DefinedBits),
       .ResetValue    (ResetValue),
       .ActiveNext    (ActiveNext),
-      .ReadRegistered(ReadRegistered)
+      .ReadRegistered(ReadRegistered),
+      .Copies        (Copies)
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .cfg_i        (cfg),
       .other_rdata_i(other_rdata),
       .cfg_rdata_o  (cfg_rdata),
-      .active_o     (active)
+      .active_o     (active),
+      .disagree_o   (disagree)
   );
 
   assign errors_o = errors;
@@ -84,8 +89,9 @@ module tb_vt_img_bank_bench
     if (errors <= MaxReports) $display("ERROR %s: tick %0d: %s", name, cycle, message);
   endfunction
 
-  // Reference images and read delay line
+  // Reference images, expected copy disagreement and read delay line
   word_t image[NumWords][NumImages];
+  img_flags_t disagree_next;
   code_t read_delay[CfgReadLatency];
   string note_delay[CfgReadLatency];
 
@@ -97,8 +103,23 @@ module tb_vt_img_bank_bench
     return int'(addr) - int'(BaseAddr);
   endfunction
 
+  // A write sets the vote when it loads two copies or more, or the word's only copy
+  function automatic logic write_sets_vote(copy_mask_t copies);
+    int unsigned named;
+    if (Copies == 1) return 1'b1;
+    named = 0;
+    for (int unsigned copy = 0; copy < NumCopies; copy++) named += int'(copies[copy]);
+    return named >= 2;
+  endfunction
+
+  // A write that leaves a copy unnamed makes the copies differ where it changes the vote
+  function automatic logic write_splits_copies(copy_mask_t copies);
+    return Copies != 1 && copies != '0 && copies != AllCopies;
+  endfunction
+
   function automatic void reset_model();
     foreach (image[word, img]) image[word][img] = ResetValue;
+    disagree_next = '0;
     foreach (read_delay[stage]) begin
       read_delay[stage] = '0;
       note_delay[stage] = "reset";
@@ -125,7 +146,9 @@ module tb_vt_img_bank_bench
               cfg.addr
           ) && word_of(
               cfg.addr
-          ) == word && cfg.img == ImgActive) begin
+          ) == word && cfg.img == ImgActive && write_sets_vote(
+              cfg.copies
+          )) begin
         expected = cfg.wdata[Width-1:0] & DefinedBits;
       end
       if (expected != held) shifted_ticks++;
@@ -135,6 +158,11 @@ module tb_vt_img_bank_bench
         fail($sformatf("active_o[%0d] %h, expected %h", word, active[word], expected));
       end
     end
+
+    if (disagree !== disagree_next) begin
+      fail($sformatf("disagree_o %b, expected %b", disagree, disagree_next));
+    end
+    if (disagree_next != '0) flagged_ticks++;
 
     read_now  = other_rdata;
     read_note = $sformatf("other_rdata_i %h", other_rdata);
@@ -165,6 +193,16 @@ module tb_vt_img_bank_bench
 
   // Apply this tick's bus operation to the model
   function automatic void update_model();
+    word_t written;
+
+    disagree_next = '0;
+    if (cfg.wr && owned(cfg.addr)) begin
+      written = cfg.wdata[Width-1:0] & DefinedBits;
+      if (write_splits_copies(cfg.copies) && written != image[word_of(cfg.addr)][cfg.img]) begin
+        disagree_next[cfg.img] = 1'b1;
+      end
+    end
+
     if (cfg.commit) begin
       for (int unsigned word = 0; word < NumWords; word++) begin
         image[word][ImgLastGood] = image[word][ImgActive];
@@ -175,7 +213,7 @@ module tb_vt_img_bank_bench
         image[word][ImgActive] = image[word][ImgLastGood];
       end
     end
-    if (cfg.wr && owned(cfg.addr)) begin
+    if (cfg.wr && owned(cfg.addr) && write_sets_vote(cfg.copies)) begin
       image[word_of(cfg.addr)][cfg.img] = cfg.wdata[Width-1:0] & DefinedBits;
     end
   endfunction
@@ -230,7 +268,7 @@ module tb_vt_img_bank_bench
   endfunction
 
   task automatic apply(logic wr, logic rd, img_sel_e img, img_addr_t addr, code_t wdata,
-                       logic commit, logic restore);
+                       logic commit, logic restore, copy_mask_t copies = AllCopies);
     @(negedge clk);
     if ((wr && rd) || (commit && restore) || ((commit || restore) && wr && owned(addr))) begin
       $fatal(1, "%s: bench drove an illegal bus operation", name);
@@ -240,11 +278,13 @@ module tb_vt_img_bank_bench
     cfg.img = img;
     cfg.addr = addr;
     cfg.wdata = wdata;
+    cfg.copies = copies;
     cfg.commit = commit;
     cfg.restore = restore;
     // Keep the other words quiet on a read of an owned word, because one bank owns each address
     other_rdata = ((rd && owned(addr)) || rnd(2) == 0) ? '0 : random_code();
     writes += int'(wr);
+    copy_writes += int'(wr && copies != AllCopies);
     reads += int'(rd);
     commits += int'(commit);
     restores += int'(restore);
@@ -252,6 +292,10 @@ module tb_vt_img_bank_bench
 
   task automatic write_word(img_sel_e img, img_addr_t addr, code_t wdata);
     apply(1'b1, 1'b0, img, addr, wdata, 1'b0, 1'b0);
+  endtask
+
+  task automatic write_copies(img_sel_e img, img_addr_t addr, code_t wdata, copy_mask_t copies);
+    apply(1'b1, 1'b0, img, addr, wdata, 1'b0, 1'b0, copies);
   endtask
 
   task automatic read_word(img_sel_e img, img_addr_t addr);
@@ -294,6 +338,7 @@ module tb_vt_img_bank_bench
         fail($sformatf("active_o[%0d] %h in reset, expected %h", word, active[word], ResetValue));
       end
     end
+    if (disagree !== '0) fail($sformatf("disagree_o %b in reset", disagree));
     repeat (ticks) @(posedge clk);
     #2;
     rst_n = 1'b1;
@@ -391,6 +436,35 @@ module tb_vt_img_bank_bench
     end
     report("undefined bits");
 
+    // Write one copy, then two, into every image, with the words read back after each
+    // Each write inverts every defined bit of the vote, so that it always splits the copies.
+    // The operation before each write is a read, so the model already holds the vote.
+    for (int unsigned img = 0; img < NumImages; img++) begin
+      for (int unsigned word = 0; word < NumWords; word++) begin
+        img_addr_t  addr;
+        copy_mask_t one_copy;
+        addr = BaseAddr + img_addr_t'(word);
+        one_copy = copy_mask_t'(1 << rnd(NumCopies));
+        write_copies(img_sel_e'(img), addr, code_t'(~image[word][img]), one_copy);
+        read_word(img_sel_e'(img), addr);
+        write_copies(img_sel_e'(img), addr, code_t'(~image[word][img]), ~one_copy);
+        read_word(img_sel_e'(img), addr);
+        read_word(img_sel_e'(img), addr);
+      end
+    end
+    report("copy writes");
+
+    // Copy writes back to back, beside full writes and right before a switch
+    for (int unsigned step = 0; step < 12; step++) begin
+      img = random_image();
+      write_copies(img, random_address(), random_code(), copy_mask_t'(1 + rnd(6)));
+      write_copies(img, random_address(), random_code(), copy_mask_t'(1 + rnd(6)));
+      write_copies(random_image(), random_address(), random_code(), copy_mask_t'(1 + rnd(7)));
+      if (step % 3 == 0) switch_images(step % 2 == 1);
+      read_word(img, random_address());
+    end
+    report("copy writes back to back");
+
     // Reset in mid-traffic, then a write to active and a read on the first tick out of reset
     fill_image(ImgActive);
     fill_image(ImgStaging);
@@ -413,12 +487,13 @@ module tb_vt_img_bank_bench
     int unsigned seed;
 
     name = $sformatf(
-        "%0dx%0d at %03h, next %0d, registered %0d",
+        "%0dx%0d at %03h, next %0d, registered %0d, copies %0d",
         NumWords,
         Width,
         BaseAddr,
         ActiveNext,
-        ReadRegistered
+        ReadRegistered,
+        Copies
     );
     done_o = 1'b0;
     errors = 0;
@@ -430,6 +505,8 @@ module tb_vt_img_bank_bench
     commits = 0;
     restores = 0;
     shifted_ticks = 0;
+    copy_writes = 0;
+    flagged_ticks = 0;
     foreach (reads_changed[img]) reads_changed[img] = 0;
 
     // Take the simulator's seed unless one is given, and draw a stream of this bench's own
@@ -467,8 +544,11 @@ module tb_vt_img_bank_bench
       end
     end
     if (shifted_ticks == 0) fail("active never changed");
-    $display("%s: done, %0d ticks with active about to change, %0d errors (%0d active, %0d read)",
-             name, shifted_ticks, errors, active_errors, read_errors);
+    if (copy_writes == 0) fail("no write named part of the copies");
+    if (Copies != 1 && flagged_ticks == 0) fail("no copy write made the copies differ");
+    $display("%s: done, %0d ticks with active about to change, %0d copy writes, %0d ticks flagged",
+             name, shifted_ticks, copy_writes, flagged_ticks);
+    $display("%s: %0d errors (%0d active, %0d read)", name, errors, active_errors, read_errors);
     done_o = 1'b1;
   end
 

@@ -5,14 +5,15 @@
 module vt_acd
   import vt_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  cfg_bus_t                 cfg_i,
-    output code_t                    cfg_rdata_o,
-    input  logic      [NumTiles-1:0] tile_lo_i,
-    input  logic      [NumTiles-1:0] tile_hi_i,
-    output acd_prim_t                acd_prim_o,
-    output logic                     map_derr_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  cfg_bus_t                  cfg_i,
+    output code_t                     cfg_rdata_o,
+    input  logic       [NumTiles-1:0] tile_lo_i,
+    input  logic       [NumTiles-1:0] tile_hi_i,
+    output acd_prim_t                 acd_prim_o,
+    output logic                      map_derr_o,
+    output img_flags_t                upset_o
 );
 
   localparam int unsigned GroupWidth = 16;
@@ -49,6 +50,7 @@ module vt_acd
 
   // Control word and map read
   acd_ctrl_t                                     ctrl_active;
+  img_flags_t                                    ctrl_disagree;
   code_t                                         map_read_word;
 
   // Map decode
@@ -79,8 +81,22 @@ module vt_acd
       .cfg_i        (cfg_i),
       .other_rdata_i(map_read_word),
       .cfg_rdata_o  (cfg_rdata_o),
-      .active_o     (ctrl_active)
+      .active_o     (ctrl_active),
+      .disagree_o   (ctrl_disagree)
   );
+
+  // Register the copy disagreement of every image
+  img_flags_t upset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_q <= '0;
+    end else begin
+      upset_q <= ctrl_disagree;
+    end
+  end
+
+  assign upset_o = upset_q;
 
   // Map images and decoders
   vt_acd_map u_map (

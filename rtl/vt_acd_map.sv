@@ -28,24 +28,31 @@ module vt_acd_map
   localparam code_t ResetCode = encode(DefaultMapWord);
 
   code_t [NumMapWords-1:0] map_active;
+  img_flags_t map_disagree;
 
-  // Hold raw codes, data and check bits together
+  // Hold raw codes, data and check bits together, in one copy
   // The read word leaves unregistered, because the control bank of the unit merges and
-  // registers it.
+  // registers it. The check bits and the scrubber guard these words, so they are not held
+  // in three copies and never disagree.
   vt_img_bank #(
       .NumWords      (NumMapWords),
       .Width         (CodeWidth),
       .BaseAddr      (ImgMapBase),
       .ResetValue    (ResetCode),
-      .ReadRegistered(1'b0)
+      .ReadRegistered(1'b0),
+      .Copies        (1)
   ) u_bank (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (cfg_i),
       .other_rdata_i('0),
       .cfg_rdata_o  (read_word_o),
-      .active_o     (map_active)
+      .active_o     (map_active),
+      .disagree_o   (map_disagree)
   );
+
+  logic unused_disagree;
+  assign unused_disagree = ^map_disagree;
 
   // Decode every active word
   for (genvar word = 0; word < NumMapWords; word++) begin : gen_decode

@@ -5,23 +5,25 @@
 module vt_in
   import vt_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic     [NumLines-1:0] line_i,
-    input  cfg_bus_t                cfg_i,
-    output code_t                   cfg_rdata_o,
-    output logic     [NumLines-1:0] line_o,
-    output logic     [NumLines-1:0] edge_o,
-    output logic     [NumLines-1:0] stale_o,
-    output logic     [NumLines-1:0] raw_edge_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic       [NumLines-1:0] line_i,
+    input  cfg_bus_t                  cfg_i,
+    output code_t                     cfg_rdata_o,
+    output logic       [NumLines-1:0] line_o,
+    output logic       [NumLines-1:0] edge_o,
+    output logic       [NumLines-1:0] stale_o,
+    output logic       [NumLines-1:0] raw_edge_o,
+    output img_flags_t                upset_o
 );
 
   // Hold the settings images
-  logic      [    NumLines-1:0]                 mask;
-  logic      [    NumLines-1:0][DelayWidth-1:0] delay;
-  in_class_t [NumInClasses-1:0]                 class_setting;
-  in_class_t [NumInClasses-1:0]                 class_next;
-  logic      [    NumLines-1:0]                 restart;
+  logic       [    NumLines-1:0]                 mask;
+  logic       [    NumLines-1:0][DelayWidth-1:0] delay;
+  in_class_t  [NumInClasses-1:0]                 class_setting;
+  in_class_t  [NumInClasses-1:0]                 class_next;
+  logic       [    NumLines-1:0]                 restart;
+  img_flags_t                                    disagree;
 
   vt_in_cfg u_cfg (
       .clk_i(clk_i),
@@ -32,8 +34,22 @@ module vt_in
       .delay_o(delay),
       .class_o(class_setting),
       .class_next_o(class_next),
-      .restart_o(restart)
+      .restart_o(restart),
+      .disagree_o(disagree)
   );
+
+  // Register the copy disagreement of every image
+  img_flags_t upset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_q <= '0;
+    end else begin
+      upset_q <= disagree;
+    end
+  end
+
+  assign upset_o = upset_q;
 
   // Register the per-class limits of the next active image
   // They are derived from the image as it will be after this edge, so the limits
@@ -122,6 +138,6 @@ module vt_in
   `VT_ASSERT(StaleOnLine, (stale_o & ~line_o) == '0)
   `VT_ASSERT(RestartHidesEdge, (raw_edge_o & $past(restart, 2)) == '0)
   `VT_ASSERT(MaskedQuiet, ((line_o | edge_o | stale_o) & $past(mask)) == '0)
-  `VT_ASSERT(OutputsKnown, !$isunknown({line_o, edge_o, stale_o, raw_edge_o, cfg_rdata_o}))
+  `VT_ASSERT(OutputsKnown, !$isunknown({line_o, edge_o, stale_o, raw_edge_o, cfg_rdata_o, upset_o}))
 
 endmodule

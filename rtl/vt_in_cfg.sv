@@ -5,18 +5,18 @@
 module vt_in_cfg
   import vt_pkg::*;
 (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  cfg_bus_t                                     cfg_i,
-    output code_t                                        cfg_rdata_o,
-    output logic      [    NumLines-1:0]                 mask_o,
-    output logic      [    NumLines-1:0][DelayWidth-1:0] delay_o,
-    output in_class_t [NumInClasses-1:0]                 class_o,
-    output in_class_t [NumInClasses-1:0]                 class_next_o,
-    output logic      [    NumLines-1:0]                 restart_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  cfg_bus_t                                      cfg_i,
+    output code_t                                         cfg_rdata_o,
+    output logic       [    NumLines-1:0]                 mask_o,
+    output logic       [    NumLines-1:0][DelayWidth-1:0] delay_o,
+    output in_class_t  [NumInClasses-1:0]                 class_o,
+    output in_class_t  [NumInClasses-1:0]                 class_next_o,
+    output logic       [    NumLines-1:0]                 restart_o,
+    output img_flags_t                                    disagree_o
 );
 
-  localparam int unsigned NumImages = 3;
   localparam in_class_t DefaultClass = in_class_t'(DefaultInClass);
 
   typedef logic [DelayWidth-1:0] delay_t;
@@ -49,6 +49,8 @@ module vt_in_cfg
   delay_t      [    NumImages-1:0][     NumLines-1:0] delay_image;
   class_bits_t [ NumInClasses-1:0][    NumImages-1:0] class_image;
   class_bits_t [ NumInClasses-1:0]                    class_next;
+  img_flags_t  [ NumLineWords-1:0]                    line_disagree;
+  img_flags_t  [ NumInClasses-1:0]                    class_disagree;
 
   // Decode the bus address
   logic        [    NumImages-1:0]                    image_hit;
@@ -96,16 +98,20 @@ module vt_in_cfg
     assign line_write[w] = (cfg_i.wr && line_word_hit[w]) ? image_hit : '0;
 
     vt_img_word #(
-        .Width     (Bits),
-        .ResetValue('0)
+        .Width      (Bits),
+        .ResetValue ('0),
+        .DefinedBits('1),
+        .Copies     (NumCopies)
     ) u_word (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .write_i  (line_write[w]),
-        .wdata_i  (wdata[Bits-1:0]),
-        .commit_i (cfg_i.commit),
-        .restore_i(cfg_i.restore),
-        .image_o  (image)
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .write_i   (line_write[w]),
+        .wdata_i   (wdata[Bits-1:0]),
+        .copies_i  (cfg_i.copies),
+        .commit_i  (cfg_i.commit),
+        .restore_i (cfg_i.restore),
+        .image_o   (image),
+        .disagree_o(line_disagree[w])
     );
 
     for (genvar img = 0; img < NumImages; img++) begin : gen_image
@@ -125,16 +131,20 @@ module vt_in_cfg
     assign class_write[k] = (cfg_i.wr && class_word_hit[k]) ? image_hit : '0;
 
     vt_img_word #(
-        .Width     (ClassBits),
-        .ResetValue(DefaultClassBits)
+        .Width      (ClassBits),
+        .ResetValue (DefaultClassBits),
+        .DefinedBits('1),
+        .Copies     (NumCopies)
     ) u_word (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .write_i  (class_write[k]),
-        .wdata_i  (class_wdata),
-        .commit_i (cfg_i.commit),
-        .restore_i(cfg_i.restore),
-        .image_o  (class_image[k])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .write_i   (class_write[k]),
+        .wdata_i   (class_wdata),
+        .copies_i  (cfg_i.copies),
+        .commit_i  (cfg_i.commit),
+        .restore_i (cfg_i.restore),
+        .image_o   (class_image[k]),
+        .disagree_o(class_disagree[k])
     );
 
     for (genvar img = 0; img < NumImages; img++) begin : gen_image
@@ -157,17 +167,33 @@ module vt_in_cfg
   end
 
   // Form the active class words of the next tick
+  // A write that names one copy leaves the vote, so the class word in use stays.
+  logic write_wins_vote;
+
+  assign write_wins_vote = $countones(cfg_i.copies) >= 2;
+
   always_comb begin
     for (int unsigned k = 0; k < NumInClasses; k++) begin
       if (cfg_i.commit) begin
         class_next[k] = class_image[k][ImgStaging];
       end else if (cfg_i.restore) begin
         class_next[k] = class_image[k][ImgLastGood];
-      end else if (class_write[k][ImgActive]) begin
+      end else if (class_write[k][ImgActive] && write_wins_vote) begin
         class_next[k] = class_wdata;
       end else begin
         class_next[k] = class_image[k][ImgActive];
       end
+    end
+  end
+
+  // Flag the images whose copies differ in any word
+  always_comb begin
+    disagree_o = '0;
+    for (int unsigned w = 0; w < NumLineWords; w++) begin
+      disagree_o |= line_disagree[w];
+    end
+    for (int unsigned k = 0; k < NumInClasses; k++) begin
+      disagree_o |= class_disagree[k];
     end
   end
 
@@ -231,5 +257,9 @@ module vt_in_cfg
   `VT_ASSERT(ReadWithoutCheckBits, cfg_rdata_o[CodeWidth-1:DataWidth] == '0)
   `VT_ASSERT(QuietWithoutRead, !$past(cfg_i.rd, CfgReadLatency) |-> cfg_rdata_o == '0)
   `VT_ASSERT(ImageStaysDefined, !$isunknown({line_word, class_image}))
+
+  // Check the next class words against the vote they become
+  `VT_ASSERT(ClassNextBecomesActive, 1'b1 |=> class_o == $past(class_next_o))
+  `VT_ASSERT(FlagsKnown, !$isunknown(disagree_o))
 
 endmodule

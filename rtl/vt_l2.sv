@@ -12,7 +12,8 @@ module vt_l2
     input  trk_prim_t     trk_prim_i,
     output filter_class_e filter_class_o,
     output tower_set_t    tower_set_o,
-    output sample_t       sample_value_o
+    output sample_t       sample_value_o,
+    output img_flags_t    upset_o
 );
 
   localparam int unsigned WindowTicks = MaxSettle + 1;
@@ -39,6 +40,8 @@ module vt_l2
   l2_ctrl_t ctrl_active;
   l2_limit_t [NumDistClasses-1:0] limit_active;
   code_t limit_read_word;
+  img_flags_t limit_disagree;
+  img_flags_t ctrl_disagree;
 
   vt_img_bank #(
       .NumWords      (NumDistClasses),
@@ -52,7 +55,8 @@ module vt_l2
       .cfg_i        (cfg_i),
       .other_rdata_i('0),
       .cfg_rdata_o  (limit_read_word),
-      .active_o     (limit_active)
+      .active_o     (limit_active),
+      .disagree_o   (limit_disagree)
   );
 
   vt_img_bank #(
@@ -66,8 +70,22 @@ module vt_l2
       .cfg_i        (cfg_i),
       .other_rdata_i(limit_read_word),
       .cfg_rdata_o  (cfg_rdata_o),
-      .active_o     (ctrl_active)
+      .active_o     (ctrl_active),
+      .disagree_o   (ctrl_disagree)
   );
+
+  // Register the copy disagreement of every image
+  img_flags_t upset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_q <= '0;
+    end else begin
+      upset_q <= limit_disagree | ctrl_disagree;
+    end
+  end
+
+  assign upset_o = upset_q;
 
   assign sample_value_o = ctrl_active.sample;
 

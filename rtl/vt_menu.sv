@@ -23,7 +23,8 @@ module vt_menu
     output engine_t                    select_engine_o,
     output evt_ctx_t                   ctx_o,
     output logic                       busy_o,
-    output logic                       table_derr_o
+    output logic                       table_derr_o,
+    output img_flags_t                 upset_o
 );
 
   localparam int unsigned ExtDelay = PrimOutTick - InOutTick;
@@ -38,6 +39,7 @@ module vt_menu
   /* verilator lint_on UNUSEDSIGNAL */
   engine_ctrl_t [NumEngines-1:0] engine;
   code_t [NumTableWords-1:0] table_word;
+  img_flags_t image_disagree;
 
   vt_menu_image u_image (
       .clk_i      (clk_i),
@@ -46,8 +48,22 @@ module vt_menu
       .cfg_rdata_o(cfg_rdata_o),
       .ctrl_o     (ctrl),
       .engine_o   (engine),
-      .table_o    (table_word)
+      .table_o    (table_word),
+      .disagree_o (image_disagree)
   );
+
+  // Register the copy disagreement of every image
+  img_flags_t upset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_q <= '0;
+    end else begin
+      upset_q <= image_disagree;
+    end
+  end
+
+  assign upset_o = upset_q;
 
   // Delay the external lines to the primitives
   ext_t [ExtDelay-1:0] ext_q;

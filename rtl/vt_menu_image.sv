@@ -11,10 +11,10 @@ module vt_menu_image
     output code_t                            cfg_rdata_o,
     output menu_ctrl_t                       ctrl_o,
     output engine_ctrl_t [   NumEngines-1:0] engine_o,
-    output code_t        [NumTableWords-1:0] table_o
+    output code_t        [NumTableWords-1:0] table_o,
+    output img_flags_t                       disagree_o
 );
 
-  localparam int unsigned NumImages = 3;
   localparam int unsigned CtrlBits = CondWidth + NumSpare;
   localparam int unsigned ScopeBits = $bits(readout_scope_e);
   localparam int unsigned EngineBits = PrescaleWidth + ModeWidth + 1 + FilterMaskWidth + ScopeBits;
@@ -71,20 +71,27 @@ module vt_menu_image
   logic [NumEngines-1:0][NumImages-1:0][EngineBits-1:0] engine_image;
   logic [NumTableWords-1:0][NumImages-1:0] table_write;
   logic [NumTableWords-1:0][NumImages-1:0][CodeWidth-1:0] table_image;
+  img_flags_t ctrl_disagree;
+  img_flags_t [NumEngines-1:0] engine_disagree;
+  img_flags_t [NumTableWords-1:0] table_disagree;
 
   assign ctrl_write = (cfg_i.wr && ctrl_hit) ? image_hit : '0;
 
   vt_img_word #(
-      .Width     (CtrlBits),
-      .ResetValue(DefaultCtrlBits)
+      .Width      (CtrlBits),
+      .ResetValue (DefaultCtrlBits),
+      .DefinedBits('1),
+      .Copies     (NumCopies)
   ) u_ctrl (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .write_i  (ctrl_write),
-      .wdata_i  (cfg_i.wdata[CtrlBits-1:0]),
-      .commit_i (cfg_i.commit),
-      .restore_i(cfg_i.restore),
-      .image_o  (ctrl_image)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .write_i   (ctrl_write),
+      .wdata_i   (cfg_i.wdata[CtrlBits-1:0]),
+      .copies_i  (cfg_i.copies),
+      .commit_i  (cfg_i.commit),
+      .restore_i (cfg_i.restore),
+      .image_o   (ctrl_image),
+      .disagree_o(ctrl_disagree)
   );
 
   for (genvar engine = 0; engine < NumEngines; engine++) begin : gen_engine
@@ -92,16 +99,20 @@ module vt_menu_image
         (cfg_i.wr && engine_hit && engine_index == engine_index_t'(engine)) ? image_hit : '0;
 
     vt_img_word #(
-        .Width     (EngineBits),
-        .ResetValue(DefaultEngineBits)
+        .Width      (EngineBits),
+        .ResetValue (DefaultEngineBits),
+        .DefinedBits('1),
+        .Copies     (NumCopies)
     ) u_engine (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .write_i  (engine_write[engine]),
-        .wdata_i  (cfg_i.wdata[EngineBits-1:0]),
-        .commit_i (cfg_i.commit),
-        .restore_i(cfg_i.restore),
-        .image_o  (engine_image[engine])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .write_i   (engine_write[engine]),
+        .wdata_i   (cfg_i.wdata[EngineBits-1:0]),
+        .copies_i  (cfg_i.copies),
+        .commit_i  (cfg_i.commit),
+        .restore_i (cfg_i.restore),
+        .image_o   (engine_image[engine]),
+        .disagree_o(engine_disagree[engine])
     );
 
     assign engine_o[engine] = engine_ctrl_t'(DataWidth'(engine_image[engine][ImgActive]));
@@ -111,23 +122,38 @@ module vt_menu_image
     assign table_write[word] =
         (cfg_i.wr && table_hit && table_index == table_index_t'(word)) ? image_hit : '0;
 
+    // Keep the table words in one copy, guarded by their check bits
     vt_img_word #(
         .Width     (CodeWidth),
-        .ResetValue(DefaultTableCode)
+        .ResetValue(DefaultTableCode),
+        .Copies    (1)
     ) u_table (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .write_i  (table_write[word]),
-        .wdata_i  (cfg_i.wdata),
-        .commit_i (cfg_i.commit),
-        .restore_i(cfg_i.restore),
-        .image_o  (table_image[word])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .write_i   (table_write[word]),
+        .wdata_i   (cfg_i.wdata),
+        .copies_i  (cfg_i.copies),
+        .commit_i  (cfg_i.commit),
+        .restore_i (cfg_i.restore),
+        .image_o   (table_image[word]),
+        .disagree_o(table_disagree[word])
     );
 
     assign table_o[word] = table_image[word][ImgActive];
   end
 
   assign ctrl_o = menu_ctrl_t'(DataWidth'(ctrl_image[ImgActive]));
+
+  // Flag the images whose copies differ in any plain word
+  always_comb begin
+    disagree_o = ctrl_disagree;
+    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+      disagree_o |= engine_disagree[engine];
+    end
+  end
+
+  logic unused_table_disagree;
+  assign unused_table_disagree = ^table_disagree;
 
   // Select the addressed word of every image on the read tick
   logic read_image_valid;
@@ -196,5 +222,6 @@ module vt_menu_image
   `VT_ASSERT(NoImageWriteOnSwitch, switch_copy |-> !(cfg_i.wr && cfg_i.img != ImgStaging))
   `VT_ASSERT(OneImageRead, $onehot0(read_image_q))
   `VT_ASSERT(QuietWithoutRead, !$past(cfg_i.rd, CfgReadLatency) |-> cfg_rdata_o == '0)
+  `VT_ASSERT(FlagsKnown, !$isunknown(disagree_o))
 
 endmodule

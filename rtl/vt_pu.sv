@@ -14,7 +14,8 @@ module vt_pu
     input  logic                         pile_req_i,
     input  logic       [   NumTiles-1:0] tile_edge_i,
     output logic                         pile_done_o,
-    output pile_info_t                   pile_info_o
+    output pile_info_t                   pile_info_o,
+    output img_flags_t                   upset_o
 );
 
   localparam int unsigned GapWidth = PreWindowWidth + 1;
@@ -26,16 +27,17 @@ module vt_pu
   localparam pu_ctrl_t DefinedCtrl = '{reserved: '0, pre_window: '1};
 
   // Control word
-  pu_ctrl_t                                   ctrl_active;
+  pu_ctrl_t                                     ctrl_active;
+  img_flags_t                                   ctrl_disagree;
 
   // Tile edges in accept time
-  logic     [ EdgePtrWidth-1:0]               edge_ptr_q;
-  logic     [ EdgePtrWidth-1:0]               edge_read_ptr;
-  logic                                       edge_primed_q;
-  logic                                       edge_valid_q;
-  logic     [     NumTiles-1:0]               edge_rdata;
-  logic     [EdgeRegStages-1:0][NumTiles-1:0] edge_delay_q;
-  logic     [     NumTiles-1:0]               late_edge;
+  logic       [ EdgePtrWidth-1:0]               edge_ptr_q;
+  logic       [ EdgePtrWidth-1:0]               edge_read_ptr;
+  logic                                         edge_primed_q;
+  logic                                         edge_valid_q;
+  logic       [     NumTiles-1:0]               edge_rdata;
+  logic       [EdgeRegStages-1:0][NumTiles-1:0] edge_delay_q;
+  logic       [     NumTiles-1:0]               late_edge;
 
   // Window state
   logic [GapWidth-1:0] gap_d, gap_q;
@@ -60,8 +62,22 @@ module vt_pu
       .cfg_i        (cfg_i),
       .other_rdata_i('0),
       .cfg_rdata_o  (cfg_rdata_o),
-      .active_o     (ctrl_active)
+      .active_o     (ctrl_active),
+      .disagree_o   (ctrl_disagree)
   );
+
+  // Register the copy disagreement of every image
+  img_flags_t upset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_q <= '0;
+    end else begin
+      upset_q <= ctrl_disagree;
+    end
+  end
+
+  assign upset_o = upset_q;
 
   // Delay tile edges to accept time through a ring and a short register chain. Every tick
   // reads the slot that the next tick overwrites, so a word leaves the ring EdgeRingDepth ticks

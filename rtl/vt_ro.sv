@@ -23,7 +23,8 @@ module vt_ro
     output logic                           pile_req_o,
     output logic                           window_o,
     output snapshot_t                      snap_last_o,
-    output snapshot_t                      snap_prev_o
+    output snapshot_t                      snap_prev_o,
+    output img_flags_t                     upset_o
 );
 
   localparam int unsigned LostWindow = 0;
@@ -34,6 +35,7 @@ module vt_ro
 
   logic [NumBusy-1:0] next_busy_enable;
   readout_cfg_t readout_cfg;
+  img_flags_t image_disagree;
 
   logic [NumBusy-1:0] busy_sync;
   logic [NumBusy-1:0] busy_q;
@@ -59,8 +61,22 @@ module vt_ro
       .cfg_i(cfg_i),
       .cfg_rdata_o(cfg_rdata_o),
       .next_busy_enable_o(next_busy_enable),
-      .readout_cfg_o(readout_cfg)
+      .readout_cfg_o(readout_cfg),
+      .disagree_o(image_disagree)
   );
+
+  // Register the copy disagreement of every image
+  img_flags_t upset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_q <= '0;
+    end else begin
+      upset_q <= image_disagree;
+    end
+  end
+
+  assign upset_o = upset_q;
 
   // Synchronize the busy lines
   // The extra register after the synchronizer makes a level captured on tick k the busy
@@ -190,6 +206,34 @@ module vt_ro
   assign pile_req_o    = pile_req_q;
   assign window_o      = window_q;
 
+`ifndef SYNTHESIS
+  // Age the readout words in use
+  // An injection into the active image can change them after a request in flight has read its
+  // towers and window, so the checks of the slot against the words in use wait until the words
+  // have stood for longer than a request takes from those reads to its accept.
+  localparam int unsigned SettledTicks = 16;
+
+  readout_cfg_t readout_cfg_q;
+  logic [4:0] cfg_age_q;
+  logic cfg_settled;
+
+  assign cfg_settled = cfg_age_q >= 5'(SettledTicks) && readout_cfg == readout_cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      readout_cfg_q <= '0;
+      cfg_age_q     <= '0;
+    end else begin
+      readout_cfg_q <= readout_cfg;
+      if (readout_cfg != readout_cfg_q) begin
+        cfg_age_q <= '0;
+      end else if (cfg_age_q != '1) begin
+        cfg_age_q <= cfg_age_q + 1'b1;
+      end
+    end
+  end
+`endif
+
   // Check the accept rules
   `VT_ASSERT(NoAcceptInWindow, trig_accept_o |-> !window_o)
   `VT_ASSERT(AcceptOnLiveTick, trig_accept_o |-> class_q == TickLive)
@@ -199,15 +243,16 @@ module vt_ro
   `VT_ASSERT(WindowLengthCarried, trig_accept_o |-> accept_info_o.window_len == window_len_o)
   `VT_ASSERT(TowerReadOnlyOnAccept, !trig_accept_o |-> tower_read_o == '0)
   `VT_ASSERT(TowerReadCarried, trig_accept_o |-> accept_info_o.tower_read == tower_read_o)
-  `VT_ASSERT(TowerReadEnabled, (tower_read_o & ~readout_cfg.tower_enable) == '0)
+  `VT_ASSERT(TowerReadEnabled, cfg_settled |-> (tower_read_o & ~readout_cfg.tower_enable) == '0)
 
   // Check the readout fields of the slot against the image in use
   `VT_ASSERT(SlotReadoutIdle, !slot_i.req |-> slot_i.tower_read == '0 && slot_i.window_len == '0)
   `VT_ASSERT(SlotTowersEnabled,
-             slot_i.req |-> (slot_i.tower_read & ~readout_cfg.tower_enable) == '0)
-  `VT_ASSERT(SlotWindowLength, slot_i.req |-> int'(slot_i.window_len) == accept_window(
-                               int'(readout_cfg.window_len), int'(readout_cfg.tower_step),
-                               $countones(slot_i.tower_read)))
+             slot_i.req && cfg_settled |-> (slot_i.tower_read & ~readout_cfg.tower_enable) == '0)
+  `VT_ASSERT(SlotWindowLength,
+             slot_i.req && cfg_settled |-> int'(slot_i.window_len) == accept_window(
+             int'(readout_cfg.window_len), int'(readout_cfg.tower_step), $countones(
+                                                                             slot_i.tower_read)))
   `VT_ASSERT(NoRequestOnConfigTick, slot_i.req |-> !slot_i.cfg_dead)
   `VT_ASSERT(PassOnlyWithRequest, slot_i.pass |-> slot_i.req)
   `VT_ASSERT(RemovedNeverPasses, slot_i.removed |-> !slot_i.pass)

@@ -10,7 +10,8 @@ module vt_ro_image
     input  cfg_bus_t                   cfg_i,
     output code_t                      cfg_rdata_o,
     output logic         [NumBusy-1:0] next_busy_enable_o,
-    output readout_cfg_t               readout_cfg_o
+    output readout_cfg_t               readout_cfg_o,
+    output img_flags_t                 disagree_o
 );
 
   localparam ro_ctrl_t DefinedCtrl = '{tower_step: '1, busy_enable: '1, window_len: '1};
@@ -19,6 +20,8 @@ module vt_ro_image
   ro_ctrl_t ctrl_next;
   tower_set_t tower_enable;
   code_t towers_read_word;
+  img_flags_t towers_disagree;
+  img_flags_t ctrl_disagree;
   logic [WindowWidth-1:0] window_len_q;
   logic [TowerStepWidth-1:0] tower_step_q;
 
@@ -36,7 +39,8 @@ module vt_ro_image
       .cfg_i        (cfg_i),
       .other_rdata_i('0),
       .cfg_rdata_o  (towers_read_word),
-      .active_o     (tower_enable)
+      .active_o     (tower_enable),
+      .disagree_o   (towers_disagree)
   );
 
   // Hold the control word and present the word in use on the next tick
@@ -52,8 +56,11 @@ module vt_ro_image
       .cfg_i        (cfg_i),
       .other_rdata_i(towers_read_word),
       .cfg_rdata_o  (cfg_rdata_o),
-      .active_o     (ctrl_next)
+      .active_o     (ctrl_next),
+      .disagree_o   (ctrl_disagree)
   );
+
+  assign disagree_o = towers_disagree | ctrl_disagree;
 
   assign next_busy_enable_o = ctrl_next.busy_enable;
 

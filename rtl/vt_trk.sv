@@ -5,13 +5,14 @@
 module vt_trk
   import vt_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  cfg_bus_t                    cfg_i,
-    output code_t                       cfg_rdata_o,
-    input  logic      [NumTrkLines-1:0] line_i,
-    input  logic      [NumTrkLines-1:0] stale_i,
-    output trk_prim_t                   trk_prim_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  cfg_bus_t                     cfg_i,
+    output code_t                        cfg_rdata_o,
+    input  logic       [NumTrkLines-1:0] line_i,
+    input  logic       [NumTrkLines-1:0] stale_i,
+    output trk_prim_t                    trk_prim_o,
+    output img_flags_t                   upset_o
 );
 
   localparam int unsigned RunLenMin = 2;
@@ -23,6 +24,7 @@ module vt_trk
 
   // Tower settings
   trk_ctrl_t [NumTowers-1:0] tower_ctrl;
+  img_flags_t tower_disagree;
 
   // Datapath
   pair_vec_t pair_hit;
@@ -45,8 +47,22 @@ module vt_trk
       .cfg_i        (cfg_i),
       .other_rdata_i('0),
       .cfg_rdata_o  (cfg_rdata_o),
-      .active_o     (tower_ctrl)
+      .active_o     (tower_ctrl),
+      .disagree_o   (tower_disagree)
   );
+
+  // Register the copy disagreement of every image
+  img_flags_t upset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_q <= '0;
+    end else begin
+      upset_q <= tower_disagree;
+    end
+  end
+
+  assign upset_o = upset_q;
 
   // Form pair hits
   always_comb begin

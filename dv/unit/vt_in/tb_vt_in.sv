@@ -3,7 +3,6 @@
 module tb_vt_in;
   import vt_pkg::*;
 
-  localparam int unsigned NumImages = 3;
   localparam int unsigned HistDepth = 64;
   localparam int unsigned NumPhases = 14;
   localparam int unsigned MaxTicks = 200_000;
@@ -48,6 +47,7 @@ module tb_vt_in;
   logic [NumLines-1:0] edge_out;
   logic [NumLines-1:0] stale_out;
   logic [NumLines-1:0] raw_edge_out;
+  img_flags_t upset;
 
   vt_in dut (
       .clk_i(clk),
@@ -58,7 +58,8 @@ module tb_vt_in;
       .line_o(line_out),
       .edge_o(edge_out),
       .stale_o(stale_out),
-      .raw_edge_o(raw_edge_out)
+      .raw_edge_o(raw_edge_out),
+      .upset_o(upset)
   );
 
   // Seeded generator, the same sequence in every simulator
@@ -331,6 +332,12 @@ module tb_vt_in;
       end
     end
 
+    // Every write names all copies, so they never differ
+    if (upset !== '0) begin
+      errors++;
+      $display("ERROR tick %0d: upset flags %b without a copy write", tick, upset);
+    end
+
     if (read_expect.exists(tick)) begin
       if (cfg_rdata !== {7'd0, read_expect[tick]}) begin
         errors++;
@@ -471,6 +478,7 @@ module tb_vt_in;
     bus.img = op.img;
     bus.addr = op.addr;
     bus.wdata = {7'd0, op.data};
+    bus.copies = AllCopies;
     return bus;
   endfunction
 
@@ -503,7 +511,7 @@ module tb_vt_in;
     cfg   = '0;
     repeat (ticks) begin
       @(negedge clk);
-      if ({line_out, edge_out, stale_out, raw_edge_out} != '0 || cfg_rdata != '0) begin
+      if ({line_out, edge_out, stale_out, raw_edge_out, upset} != '0 || cfg_rdata != '0) begin
         errors++;
         $display("ERROR: outputs active in reset");
       end

@@ -3,7 +3,6 @@
 module tb_vt_l2;
   import vt_pkg::*;
 
-  localparam int unsigned NumImages = 3;
   localparam int unsigned NumOwned = 1 + NumDistClasses;
   localparam int unsigned NumClasses = 4;
   localparam int unsigned NumSettle = MaxSettle + 1;
@@ -89,6 +88,7 @@ module tb_vt_l2;
   filter_class_e filter_class;
   tower_set_t tower_set;
   sample_t sample_value;
+  img_flags_t upset;
 
   vt_l2 dut (
       .clk_i(clk),
@@ -98,7 +98,8 @@ module tb_vt_l2;
       .trk_prim_i(prim),
       .filter_class_o(filter_class),
       .tower_set_o(tower_set),
-      .sample_value_o(sample_value)
+      .sample_value_o(sample_value),
+      .upset_o(upset)
   );
 
   // Seeded generator, the same sequence in every simulator
@@ -438,13 +439,14 @@ module tb_vt_l2;
     if (reset_ring[ring(x-1)]) begin
       reset_ticks_checked++;
       if (filter_class !== FilterNoTrack || tower_set !== '0 || cfg_rdata !== '0 ||
-          sample_value !== '0) begin
+          sample_value !== '0 || upset !== '0) begin
         fail($sformatf(
-             "in reset: class %0d, tower set %h, read data %h, sample value %h",
+             "in reset: class %0d, tower set %h, read data %h, sample value %h, upset flags %b",
              filter_class,
              tower_set,
              cfg_rdata,
-             sample_value
+             sample_value,
+             upset
              ));
       end
       read_due[slot] = 1'b0;
@@ -457,6 +459,9 @@ module tb_vt_l2;
     if (sample_value !== image[ImgActive][0][15:0]) begin
       fail($sformatf("sample value %h, expected %h", sample_value, image[ImgActive][0][15:0]));
     end
+
+    // Check the upset flags, which stay low because every write names all copies
+    if (upset !== '0) fail($sformatf("upset flags %b without a copy write", upset));
 
     // Check read answers, and silence on every other tick
     expected_rdata = '0;
@@ -541,6 +546,7 @@ module tb_vt_l2;
     bus.img = op.kind inside {OpRead, OpWrite} ? op.img : img_sel_e'(rnd(NumImages));
     bus.addr = op.kind inside {OpRead, OpWrite} ? op.addr : img_addr_t'(rnd(ImgWords));
     bus.wdata = {7'(rnd(128)), op.kind == OpWrite ? op.data : 32'(rnd(32'hffff_ffff))};
+    bus.copies = AllCopies;
     return bus;
   endfunction
 

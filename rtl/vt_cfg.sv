@@ -5,56 +5,60 @@
 module vt_cfg
   import vt_pkg::*;
 #(
-    localparam int unsigned NumCfgIrq    = IrqScrubFix + 1,
+    localparam int unsigned NumCfgIrq    = IrqUpset + 1,
     localparam int unsigned BoundWidth   = 16,
     localparam int unsigned ChannelWidth = $clog2(NumLines)
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // Config bus
-    output cfg_bus_t                       cfg_o,
-    input  code_t                          in_rdata_i,
-    input  code_t                          trk_rdata_i,
-    input  code_t                          acd_rdata_i,
-    input  code_t                          menu_rdata_i,
-    input  code_t                          ro_rdata_i,
-    input  code_t                          pu_rdata_i,
-    input  code_t                          l2_rdata_i,
+    output cfg_bus_t                           cfg_o,
+    input  code_t                              in_rdata_i,
+    input  code_t                              trk_rdata_i,
+    input  code_t                              acd_rdata_i,
+    input  code_t                              menu_rdata_i,
+    input  code_t                              ro_rdata_i,
+    input  code_t                              pu_rdata_i,
+    input  code_t                              l2_rdata_i,
     // Quiet flags and datapath errors
-    input  logic                           menu_busy_i,
-    input  logic                           ro_window_i,
-    input  logic                           map_derr_i,
-    input  logic                           table_derr_i,
-    output logic                           block_o,
-    output logic                           hold_o,
-    output epoch_t                         epoch_o,
+    input  logic                               menu_busy_i,
+    input  logic                               ro_window_i,
+    input  logic                               map_derr_i,
+    input  logic                               table_derr_i,
+    input  unit_upsets_t                       upsets_i,
+    output logic                               block_o,
+    output logic                               hold_o,
+    output epoch_t                             epoch_o,
     // Register block
-    input  img_access_t                    img_req_i,
-    output logic                           img_ack_o,
-    output logic                           img_err_o,
-    output logic        [   DataWidth-1:0] img_rdata_o,
-    input  logic                           cmd_valid_i,
-    input  logic        [   DataWidth-1:0] cmd_i,
-    input  logic                           key_valid_i,
-    input  logic        [   DataWidth-1:0] key_i,
-    input  logic        [   DataWidth-1:0] crc_expected_i,
-    input  logic        [  BoundWidth-1:0] bound_i,
-    input  logic                           scrub_enable_i,
-    input  logic                           inj_start_i,
-    input  logic        [   DataWidth-1:0] inj_data_i,
-    input  logic        [  CheckWidth-1:0] inj_check_i,
-    input  img_addr_t                      inj_addr_i,
-    input  img_sel_e                       inj_img_i,
-    output logic                           inj_busy_o,
-    output logic        [   DataWidth-1:0] status_o,
-    output logic        [   DataWidth-1:0] last_crc_o,
-    output logic        [   DataWidth-1:0] scrub_status_o,
-    output logic        [   NumCfgIrq-1:0] irq_o,
+    input  img_access_t                        img_req_i,
+    output logic                               img_ack_o,
+    output logic                               img_err_o,
+    output logic         [      DataWidth-1:0] img_rdata_o,
+    input  logic                               cmd_valid_i,
+    input  logic         [      DataWidth-1:0] cmd_i,
+    input  logic                               key_valid_i,
+    input  logic         [      DataWidth-1:0] key_i,
+    input  logic         [      DataWidth-1:0] crc_expected_i,
+    input  logic         [     BoundWidth-1:0] bound_i,
+    input  logic                               scrub_enable_i,
+    input  logic                               inj_start_i,
+    input  logic         [      DataWidth-1:0] inj_data_i,
+    input  logic         [     CheckWidth-1:0] inj_check_i,
+    input  img_addr_t                          inj_addr_i,
+    input  img_sel_e                           inj_img_i,
+    input  copy_mask_t                         inj_copies_i,
+    output logic                               inj_busy_o,
+    output logic         [      DataWidth-1:0] status_o,
+    output logic         [      DataWidth-1:0] last_crc_o,
+    output logic         [      DataWidth-1:0] scrub_status_o,
+    output upset_flags_t                       upset_flags_o,
+    output logic         [UpsetCountWidth-1:0] upset_count_o,
+    output logic         [      NumCfgIrq-1:0] irq_o,
     // Mask proposals of the rate monitor
-    input  logic                           prop_valid_i,
-    input  logic        [ChannelWidth-1:0] prop_channel_i,
-    output logic                           prop_ready_o,
-    output logic                           lock_o
+    input  logic                               prop_valid_i,
+    input  logic         [   ChannelWidth-1:0] prop_channel_i,
+    output logic                               prop_ready_o,
+    output logic                               lock_o
 );
 
   localparam int unsigned IndexWidth = $clog2(NumEccWords);
@@ -113,7 +117,8 @@ module vt_cfg
   tag_t rtag_q;
   word_t word_q, word_d;
 
-  logic [NumCfgIrq-1:0] ctrl_irq;
+  logic [IrqFallback:0] ctrl_irq;
+  logic ctrl_upset;
 
   inj_state_e inj_state_q, inj_state_d;
 
@@ -155,7 +160,8 @@ module vt_cfg
       .epoch_o,
       .status_o,
       .last_crc_o,
-      .irq_o(ctrl_irq)
+      .irq_o(ctrl_irq),
+      .upset_o(ctrl_upset)
   );
 
 
@@ -243,6 +249,7 @@ module vt_cfg
   img_sel_e inj_img_q;
   img_addr_t inj_addr_q;
   code_t inj_mask_q;
+  copy_mask_t inj_copies_q;
   logic inj_rsp_valid;
 
   assign inj_restart = switch_now && inj_img_q != ImgStaging &&
@@ -287,6 +294,7 @@ module vt_cfg
 
   always_comb begin
     cfg_d = '0;
+    cfg_d.copies = AllCopies;
     tag_d = '0;
     if (apb_read_go) begin
       cfg_d.rd   = 1'b1;
@@ -313,6 +321,7 @@ module vt_cfg
       cfg_d.img = inj_img_q;
       cfg_d.addr = inj_addr_q;
       cfg_d.wdata = rsp_q ^ inj_mask_q;
+      cfg_d.copies = inj_copies_q;
     end else if (walk_issue) begin
       cfg_d.rd   = 1'b1;
       cfg_d.img  = walk_img;
@@ -372,10 +381,11 @@ module vt_cfg
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q  <= '0;
-      tag_q  <= '0;
+      cfg_q <= '0;
+      cfg_q.copies <= AllCopies;
+      tag_q <= '0;
       rtag_q <= '0;
-      rsp_q  <= '0;
+      rsp_q <= '0;
     end else begin
       cfg_q  <= cfg_d;
       tag_q  <= tag_next;
@@ -495,15 +505,17 @@ module vt_cfg
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inj_state_q <= InjIdle;
-      inj_img_q   <= ImgStaging;
-      inj_addr_q  <= '0;
-      inj_mask_q  <= '0;
+      inj_img_q <= ImgStaging;
+      inj_addr_q <= '0;
+      inj_mask_q <= '0;
+      inj_copies_q <= AllCopies;
     end else begin
       inj_state_q <= inj_state_d;
       if (inj_start_i) begin
-        inj_img_q  <= inj_img_i;
+        inj_img_q <= inj_img_i;
         inj_addr_q <= inj_addr_i;
         inj_mask_q <= img_is_ecc(inj_addr_i) ? {inj_check_i, inj_data_i} : code_t'(inj_data_i);
+        inj_copies_q <= (inj_copies_i == '0) ? AllCopies : inj_copies_i;
       end
     end
   end
@@ -529,8 +541,12 @@ module vt_cfg
   end
 
   // Watch the other staging writes to the held word
+  // A write that loads one copy leaves the vote, and so the word, as it was read.
+  logic vote_written;
+
+  assign vote_written = $countones(cfg_d.copies) >= 2;
   assign prop_snoop = cfg_d.wr && cfg_d.img == ImgStaging && cfg_d.addr == prop_addr_q &&
-                      !prop_write_go && prop_state_q inside {PropWait, PropWrite};
+                      vote_written && !prop_write_go && prop_state_q inside {PropWait, PropWrite};
 
   // Step the read-modify-write
   always_comb begin
@@ -580,12 +596,60 @@ module vt_cfg
 
   assign lock_o = locked;
 
+  // Gather the upset flags of the units and of the own cells
+  // The units register their flags once, and so does the control, so every flag here is one
+  // tick behind the copies and the gathered set two ticks.
+  localparam int unsigned UpsetCountMax = (1 << UpsetCountWidth) - 1;
+  localparam int unsigned RiseWidth = $clog2(NumUpsetFlags + 1);
+  localparam int unsigned SumWidth = UpsetCountWidth + 1;
+
+  upset_flags_t flags_q, flags_prev_q, flags_rise;
+  logic [RiseWidth-1:0] rise_count;
+  logic [ SumWidth-1:0] count_sum;
+  logic [UpsetCountWidth-1:0] count_q, count_d;
+  logic upset_irq_q;
+
+  assign flags_rise = flags_q & ~flags_prev_q;
+  assign rise_count = RiseWidth'($countones(flags_rise));
+
+  // Count the rises, saturating
+  assign count_sum = {1'b0, count_q} + SumWidth'(rise_count);
+  assign count_d = count_sum[UpsetCountWidth] ? '1 : count_sum[UpsetCountWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flags_q      <= '0;
+      flags_prev_q <= '0;
+      count_q      <= '0;
+      upset_irq_q  <= 1'b0;
+    end else begin
+      flags_q      <= {ctrl_upset, upsets_i};
+      flags_prev_q <= flags_q;
+      count_q      <= count_d;
+      upset_irq_q  <= flags_rise != '0;
+    end
+  end
+
+  assign upset_flags_o = flags_q;
+  assign upset_count_o = count_q;
+
+  // Split the rises by image for the cover points
+  img_flags_t image_rise;
+
+  always_comb begin
+    image_rise = '0;
+    for (int unsigned unit = 0; unit < NumUpsetUnits; unit++) begin
+      image_rise |= flags_rise[NumImages*unit+:NumImages];
+    end
+  end
+
   // Status and interrupts
   assign scrub_status_o = {scrub_failed_count, scrub_fixed_count};
 
   always_comb begin
-    irq_o = ctrl_irq;
+    irq_o = NumCfgIrq'(ctrl_irq);
     irq_o[IrqScrubFix] = scrub_fix;
+    irq_o[IrqUpset] = upset_irq_q;
   end
 
   // Bus and handshake invariants
@@ -614,6 +678,16 @@ module vt_cfg
   `VT_ASSERT(HeldWalkWordFlushed, walk_flush |=> !word_q.walk)
   `VT_ASSERT(HeldScrubWordFlushed, (scrub_flush || scrub_drop_younger) |=> !word_q.scrub)
   `VT_ASSERT(HeldWordOneOwner, !(word_q.walk && word_q.scrub))
+  `VT_ASSERT(UpsetCountNeverFalls, count_d >= count_q)
+  `VT_ASSERT(UpsetCountSaturates, 32'(count_q) == UpsetCountMax |-> count_d == count_q)
+  `VT_ASSERT(UpsetCountOnRise, count_d != count_q |-> flags_rise != '0)
+  `VT_ASSERT(UpsetIrqOnRise, upset_irq_q == $past(flags_rise != '0))
+  `VT_COVER(StagingUpsetRose, image_rise[ImgStaging])
+  `VT_COVER(ActiveUpsetRose, image_rise[ImgActive])
+  `VT_COVER(LastGoodUpsetRose, image_rise[ImgLastGood])
+  `VT_COVER(ControlUpsetRose, flags_rise[NumUpsetFlags-1])
+  `VT_COVER(UpsetsRoseTogether, rise_count >= 2)
+  `VT_COVER(UpsetRoseAtMax, 32'(count_q) == UpsetCountMax && flags_rise != '0)
   `VT_COVER(ScrubFix, scrub_fix)
   `VT_COVER(ScrubDroppedBySwitch, switch_now && (tag_q[0].scrub_wb || rtag_q.scrub || word_q.scrub))
   `VT_COVER(InjectionRestarted, inj_restart)

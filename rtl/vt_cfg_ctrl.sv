@@ -5,7 +5,7 @@
 module vt_cfg_ctrl
   import vt_pkg::*;
 #(
-    localparam int unsigned NumCfgIrq  = IrqScrubFix + 1,
+    localparam int unsigned NumCtrlIrq = IrqFallback + 1,
     localparam int unsigned BoundWidth = 16
 ) (
     input  logic                       clk_i,
@@ -45,7 +45,8 @@ module vt_cfg_ctrl
     output epoch_t                     epoch_o,
     output logic      [ DataWidth-1:0] status_o,
     output logic      [ DataWidth-1:0] last_crc_o,
-    output logic      [ NumCfgIrq-1:0] irq_o
+    output logic      [NumCtrlIrq-1:0] irq_o,
+    output logic                       upset_o
 );
 
   localparam int unsigned BlockWidth = 4;
@@ -91,7 +92,7 @@ module vt_cfg_ctrl
   logic walk_run_q, walk_run_d;
   img_sel_e walk_img_q, walk_img_d;
   img_addr_t walk_addr_q, walk_addr_d;
-  logic [NumCfgIrq-1:0] irq_q, irq_d;
+  logic [NumCtrlIrq-1:0] irq_q, irq_d;
 
   // Decode the commands
   logic cmd_arm, cmd_disarm, cmd_rollback, cmd_unknown;
@@ -313,41 +314,148 @@ module vt_cfg_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= StIdle;
-      fallback_q <= 1'b0;
-      lastgood_valid_q <= 1'b1;
-      active_flag_q <= 1'b0;
-      epoch_q <= '0;
       error_q <= ErrNone;
       last_crc_q <= '0;
       hold_q <= 1'b0;
       remaining_q <= '0;
       block_q <= '0;
       arm_result_q <= 1'b0;
-      arm_double_q <= 1'b0;
       walk_run_q <= 1'b0;
       walk_img_q <= ImgStaging;
       walk_addr_q <= '0;
       irq_q <= '0;
     end else begin
-      state_q <= state_d;
-      fallback_q <= fallback_d;
-      lastgood_valid_q <= lastgood_valid_d;
-      active_flag_q <= active_flag_d;
-      epoch_q <= epoch_d;
       error_q <= error_d;
       last_crc_q <= last_crc_d;
       hold_q <= hold_d;
       remaining_q <= remaining_d;
       block_q <= block_d;
       arm_result_q <= arm_result_d;
-      arm_double_q <= arm_double_d;
       walk_run_q <= walk_run_d;
       walk_img_q <= walk_img_d;
       walk_addr_q <= walk_addr_d;
       irq_q <= irq_d;
     end
   end
+
+  // Hold the command and switch state in three-copy cells
+  // A cell is written only on a tick on which its value changes. On every other tick each copy
+  // reloads the vote, so an upset copy is repaired on the next tick.
+  localparam int unsigned StateWidth = $bits(state_e);
+
+  logic [NumCopies-1:0][StateWidth-1:0] state_copies;
+  logic [NumCopies-1:0][EpochWidth-1:0] epoch_copies;
+  logic [NumCopies-1:0] fallback_copies, lastgood_valid_copies, active_flag_copies;
+  logic [ NumCopies-1:0] arm_double_copies;
+  logic [StateWidth-1:0] state_value;
+  logic state_upset, epoch_upset, fallback_upset, lastgood_valid_upset, active_flag_upset;
+  logic arm_double_upset;
+
+  vt_tmr_cell #(
+      .Width     (StateWidth),
+      .ResetValue(StateWidth'(StIdle))
+  ) u_state (
+      .clk_i,
+      .rst_ni,
+      .write_i   ((state_d != state_q) ? AllCopies : '0),
+      .wdata_i   (state_d),
+      .load_i    (1'b0),
+      .source_i  (state_copies),
+      .copies_o  (state_copies),
+      .value_o   (state_value),
+      .disagree_o(state_upset)
+  );
+
+  assign state_q = state_e'(state_value);
+
+  vt_tmr_cell #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_fallback (
+      .clk_i,
+      .rst_ni,
+      .write_i   ((fallback_d != fallback_q) ? AllCopies : '0),
+      .wdata_i   (fallback_d),
+      .load_i    (1'b0),
+      .source_i  (fallback_copies),
+      .copies_o  (fallback_copies),
+      .value_o   (fallback_q),
+      .disagree_o(fallback_upset)
+  );
+
+  vt_tmr_cell #(
+      .Width     (EpochWidth),
+      .ResetValue('0)
+  ) u_epoch (
+      .clk_i,
+      .rst_ni,
+      .write_i   ((epoch_d != epoch_q) ? AllCopies : '0),
+      .wdata_i   (epoch_d),
+      .load_i    (1'b0),
+      .source_i  (epoch_copies),
+      .copies_o  (epoch_copies),
+      .value_o   (epoch_q),
+      .disagree_o(epoch_upset)
+  );
+
+  vt_tmr_cell #(
+      .Width     (1),
+      .ResetValue(1'b1)
+  ) u_lastgood_valid (
+      .clk_i,
+      .rst_ni,
+      .write_i   ((lastgood_valid_d != lastgood_valid_q) ? AllCopies : '0),
+      .wdata_i   (lastgood_valid_d),
+      .load_i    (1'b0),
+      .source_i  (lastgood_valid_copies),
+      .copies_o  (lastgood_valid_copies),
+      .value_o   (lastgood_valid_q),
+      .disagree_o(lastgood_valid_upset)
+  );
+
+  vt_tmr_cell #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_active_flag (
+      .clk_i,
+      .rst_ni,
+      .write_i   ((active_flag_d != active_flag_q) ? AllCopies : '0),
+      .wdata_i   (active_flag_d),
+      .load_i    (1'b0),
+      .source_i  (active_flag_copies),
+      .copies_o  (active_flag_copies),
+      .value_o   (active_flag_q),
+      .disagree_o(active_flag_upset)
+  );
+
+  vt_tmr_cell #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_arm_double (
+      .clk_i,
+      .rst_ni,
+      .write_i   ((arm_double_d != arm_double_q) ? AllCopies : '0),
+      .wdata_i   (arm_double_d),
+      .load_i    (1'b0),
+      .source_i  (arm_double_copies),
+      .copies_o  (arm_double_copies),
+      .value_o   (arm_double_q),
+      .disagree_o(arm_double_upset)
+  );
+
+  // Flag a disagreement one tick after the copies differ, as the banked units do
+  logic upset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_q <= 1'b0;
+    end else begin
+      upset_q <= state_upset || fallback_upset || epoch_upset || lastgood_valid_upset ||
+                 active_flag_upset || arm_double_upset;
+    end
+  end
+
+  assign upset_o = upset_q;
 
   // Outputs
   logic locked;

@@ -6,68 +6,71 @@ module vt_regs
   import vt_pkg::*;
 #(
     localparam int unsigned AddrWidth = 16,
-    localparam int unsigned NumCfgIrq = IrqScrubFix + 1,
+    localparam int unsigned NumCfgIrq = IrqUpset + 1,
     localparam int unsigned BoundWidth = 16,
     localparam int unsigned LevelWidth = 4,
     localparam int unsigned MonAddrWidth = 12
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
     // APB4 slave
-    input  logic        [   AddrWidth-1:0]                   paddr_i,
-    input  logic                                             psel_i,
-    input  logic                                             penable_i,
-    input  logic                                             pwrite_i,
-    input  logic        [   DataWidth-1:0]                   pwdata_i,
-    input  logic        [             3:0]                   pstrb_i,
-    input  logic        [             2:0]                   pprot_i,
-    output logic                                             pready_o,
-    output logic        [   DataWidth-1:0]                   prdata_o,
-    output logic                                             pslverr_o,
-    output logic                                             irq_o,
+    input  logic         [      AddrWidth-1:0]                   paddr_i,
+    input  logic                                                 psel_i,
+    input  logic                                                 penable_i,
+    input  logic                                                 pwrite_i,
+    input  logic         [      DataWidth-1:0]                   pwdata_i,
+    input  logic         [                3:0]                   pstrb_i,
+    input  logic         [                2:0]                   pprot_i,
+    output logic                                                 pready_o,
+    output logic         [      DataWidth-1:0]                   prdata_o,
+    output logic                                                 pslverr_o,
+    output logic                                                 irq_o,
     // Time and snapshots
-    input  time_t                                            time_i,
-    input  logic                                             flywheel_i,
-    input  logic        [   DataWidth-1:0]                   snap_count_i,
-    input  logic                                             strobe_i,
-    input  logic                                             flywheel_strobe_i,
-    output logic        [   DataWidth-1:0]                   fly_period_o,
-    input  snapshot_t                                        snap_last_i,
-    input  snapshot_t                                        snap_prev_i,
+    input  time_t                                                time_i,
+    input  logic                                                 flywheel_i,
+    input  logic         [      DataWidth-1:0]                   snap_count_i,
+    input  logic                                                 strobe_i,
+    input  logic                                                 flywheel_strobe_i,
+    output logic         [      DataWidth-1:0]                   fly_period_o,
+    input  snapshot_t                                            snap_last_i,
+    input  snapshot_t                                            snap_prev_i,
     // Events
-    input  seq_t                                             seq_i,
-    input  logic        [  LevelWidth-1:0]                   msg_level_i,
-    input  logic        [  LevelWidth-1:0]                   rec_level_i,
+    input  seq_t                                                 seq_i,
+    input  logic         [     LevelWidth-1:0]                   msg_level_i,
+    input  logic         [     LevelWidth-1:0]                   rec_level_i,
     // Configuration
-    output img_access_t                                      img_req_o,
-    input  logic                                             img_ack_i,
-    input  logic                                             img_err_i,
-    input  logic        [   DataWidth-1:0]                   img_rdata_i,
-    output logic                                             cmd_valid_o,
-    output logic        [   DataWidth-1:0]                   cmd_o,
-    output logic                                             key_valid_o,
-    output logic        [   DataWidth-1:0]                   key_o,
-    output logic        [   DataWidth-1:0]                   crc_expected_o,
-    output logic        [  BoundWidth-1:0]                   bound_o,
-    output logic                                             scrub_enable_o,
-    output logic                                             inj_start_o,
-    output logic        [   DataWidth-1:0]                   inj_data_o,
-    output logic        [  CheckWidth-1:0]                   inj_check_o,
-    output img_addr_t                                        inj_addr_o,
-    output img_sel_e                                         inj_img_o,
-    input  logic                                             inj_busy_i,
-    input  logic        [   DataWidth-1:0]                   cfg_status_i,
-    input  logic        [   DataWidth-1:0]                   cfg_last_crc_i,
-    input  logic        [   DataWidth-1:0]                   scrub_status_i,
-    input  logic        [   NumCfgIrq-1:0]                   cfg_irq_i,
+    output img_access_t                                          img_req_o,
+    input  logic                                                 img_ack_i,
+    input  logic                                                 img_err_i,
+    input  logic         [      DataWidth-1:0]                   img_rdata_i,
+    output logic                                                 cmd_valid_o,
+    output logic         [      DataWidth-1:0]                   cmd_o,
+    output logic                                                 key_valid_o,
+    output logic         [      DataWidth-1:0]                   key_o,
+    output logic         [      DataWidth-1:0]                   crc_expected_o,
+    output logic         [     BoundWidth-1:0]                   bound_o,
+    output logic                                                 scrub_enable_o,
+    output logic                                                 inj_start_o,
+    output logic         [      DataWidth-1:0]                   inj_data_o,
+    output logic         [     CheckWidth-1:0]                   inj_check_o,
+    output img_addr_t                                            inj_addr_o,
+    output img_sel_e                                             inj_img_o,
+    output copy_mask_t                                           inj_copies_o,
+    input  logic                                                 inj_busy_i,
+    input  logic         [      DataWidth-1:0]                   cfg_status_i,
+    input  logic         [      DataWidth-1:0]                   cfg_last_crc_i,
+    input  logic         [      DataWidth-1:0]                   scrub_status_i,
+    input  logic         [      NumCfgIrq-1:0]                   cfg_irq_i,
+    input  upset_flags_t                                         upset_flags_i,
+    input  logic         [UpsetCountWidth-1:0]                   upset_count_i,
     // Rate monitor
-    output logic                                             mon_detect_enable_o,
-    output logic        [NumInClasses-1:0][CounterWidth-1:0] mon_threshold_o,
-    input  logic        [CounterWidth-1:0]                   mon_prop_count_i,
-    output logic                                             mon_rd_req_o,
-    output logic        [MonAddrWidth-1:0]                   mon_rd_addr_o,
-    input  logic                                             mon_rd_ready_i,
-    input  logic        [   DataWidth-1:0]                   mon_rd_data_i
+    output logic                                                 mon_detect_enable_o,
+    output logic         [   NumInClasses-1:0][CounterWidth-1:0] mon_threshold_o,
+    input  logic         [   CounterWidth-1:0]                   mon_prop_count_i,
+    output logic                                                 mon_rd_req_o,
+    output logic         [   MonAddrWidth-1:0]                   mon_rd_addr_o,
+    input  logic                                                 mon_rd_ready_i,
+    input  logic         [      DataWidth-1:0]                   mon_rd_data_i
 );
 
   localparam logic [DataWidth-1:0] IdValue = 32'h5654_4731;
@@ -78,6 +81,7 @@ module vt_regs
   localparam logic [BoundWidth-1:0] BoundReset = 16'h0400;
   localparam logic [DataWidth-1:0] FlyPeriodReset = 32'd480_000_480;
   localparam int unsigned InjGoBit = 31;
+  localparam int unsigned InjCopiesLsb = 16;
   localparam int unsigned StatusLockedBit = 7;
 
   // Word offsets of the local registers
@@ -87,31 +91,33 @@ module vt_regs
   typedef logic [WordWidth-1:0] word_t;
 
   typedef enum logic [WordWidth-1:0] {
-    RegId           = 7'h00,
-    RegBuild        = 7'h01,
-    RegVersion      = 7'h02,
-    RegCfgCmd       = 7'h04,
-    RegCfgKey       = 7'h05,
-    RegCfgCrc       = 7'h06,
-    RegCfgBound     = 7'h07,
-    RegCfgStatus    = 7'h08,
-    RegCfgLastCrc   = 7'h09,
-    RegScrubCtrl    = 7'h0A,
-    RegScrubStatus  = 7'h0B,
-    RegInjData      = 7'h0C,
-    RegInjCheck     = 7'h0D,
-    RegInjCtrl      = 7'h0E,
-    RegTimeLo       = 7'h10,
-    RegTimeHi       = 7'h11,
-    RegFlyPeriod    = 7'h12,
-    RegTimeStatus   = 7'h13,
-    RegSnapCount    = 7'h14,
-    RegEvtSeq       = 7'h38,
-    RegEvtLevel     = 7'h39,
-    RegIrqStatus    = 7'h3C,
-    RegIrqEnable    = 7'h3D,
-    RegMonCtrl      = 7'h40,
-    RegMonProposals = 7'h41
+    RegId            = 7'h00,
+    RegBuild         = 7'h01,
+    RegVersion       = 7'h02,
+    RegCfgUpsetFlags = 7'h03,
+    RegCfgCmd        = 7'h04,
+    RegCfgKey        = 7'h05,
+    RegCfgCrc        = 7'h06,
+    RegCfgBound      = 7'h07,
+    RegCfgStatus     = 7'h08,
+    RegCfgLastCrc    = 7'h09,
+    RegScrubCtrl     = 7'h0A,
+    RegScrubStatus   = 7'h0B,
+    RegInjData       = 7'h0C,
+    RegInjCheck      = 7'h0D,
+    RegInjCtrl       = 7'h0E,
+    RegCfgUpsets     = 7'h0F,
+    RegTimeLo        = 7'h10,
+    RegTimeHi        = 7'h11,
+    RegFlyPeriod     = 7'h12,
+    RegTimeStatus    = 7'h13,
+    RegSnapCount     = 7'h14,
+    RegEvtSeq        = 7'h38,
+    RegEvtLevel      = 7'h39,
+    RegIrqStatus     = 7'h3C,
+    RegIrqEnable     = 7'h3D,
+    RegMonCtrl       = 7'h40,
+    RegMonProposals  = 7'h41
   } reg_e;
 
   localparam word_t SnapLastBase = 7'h18;
@@ -162,6 +168,7 @@ module vt_regs
   logic [CheckWidth-1:0] inj_check_q;
   img_addr_t inj_addr_q;
   img_sel_e inj_img_q;
+  copy_mask_t inj_copies_q;
   logic inj_start_q;
   logic [DataWidth-1:0] time_hi_q;
   logic [DataWidth-1:0] fly_period_q;
@@ -212,9 +219,18 @@ module vt_regs
   assign full_strobe = pstrb_i == 4'hF;
 
   // Refuse an injection into an image that does not exist, into locked staging or while one runs
+  // Map and table words are held in one copy, so a copy mask for one of them is refused too.
+  img_sel_e  inj_img_req;
+  img_addr_t inj_addr_req;
+  logic inj_locked, inj_copies_bad;
+
+  assign inj_img_req = img_sel_e'(pwdata_i[13:12]);
+  assign inj_addr_req = pwdata_i[8:0];
+  assign inj_locked = inj_img_req == ImgStaging && cfg_status_i[StatusLockedBit];
+  assign inj_copies_bad = pwdata_i[InjCopiesLsb+:NumCopies] != '0 && img_is_ecc(inj_addr_req);
   assign inj_start_ok = !(inj_start_q || inj_busy_i) &&
-                        pwdata_i[13:12] inside {ImgStaging, ImgActive, ImgLastGood} &&
-                        !(img_sel_e'(pwdata_i[13:12]) == ImgStaging && cfg_status_i[StatusLockedBit]);
+                        inj_img_req inside {ImgStaging, ImgActive, ImgLastGood} && !inj_locked &&
+                        !inj_copies_bad;
 
   always_comb begin
     known = 1'b1;
@@ -243,6 +259,10 @@ module vt_regs
           read_only  = 1'b1;
           read_value = VersionValue;
         end
+        RegCfgUpsetFlags: begin
+          read_only  = 1'b1;
+          read_value = upset_flags_word(upset_flags_i);
+        end
         RegCfgCmd, RegCfgKey: begin
           write_only = 1'b1;
         end
@@ -266,7 +286,12 @@ module vt_regs
         RegInjCtrl: begin
           read_value[8:0] = inj_addr_q;
           read_value[13:12] = inj_img_q;
+          read_value[InjCopiesLsb+:NumCopies] = inj_copies_q;
           read_value[InjGoBit] = inj_start_q || inj_busy_i;
+        end
+        RegCfgUpsets: begin
+          read_only  = 1'b1;
+          read_value = DataWidth'(upset_count_i);
         end
         RegTimeLo: begin
           read_only  = 1'b1;
@@ -392,6 +417,7 @@ module vt_regs
       inj_check_q <= '0;
       inj_addr_q <= '0;
       inj_img_q <= ImgStaging;
+      inj_copies_q <= '0;
       inj_start_q <= 1'b0;
       fly_period_q <= FlyPeriodReset;
       irq_enable_q <= '0;
@@ -421,8 +447,9 @@ module vt_regs
           RegInjData: inj_data_q <= pwdata_i;
           RegInjCheck: inj_check_q <= pwdata_i[CheckWidth-1:0];
           RegInjCtrl: begin
-            inj_addr_q  <= pwdata_i[8:0];
-            inj_img_q   <= img_sel_e'(pwdata_i[13:12]);
+            inj_addr_q <= pwdata_i[8:0];
+            inj_img_q <= img_sel_e'(pwdata_i[13:12]);
+            inj_copies_q <= pwdata_i[InjCopiesLsb+:NumCopies];
             inj_start_q <= pwdata_i[InjGoBit];
           end
           RegFlyPeriod: fly_period_q <= pwdata_i;
@@ -501,6 +528,7 @@ module vt_regs
   assign inj_check_o = inj_check_q;
   assign inj_addr_o = inj_addr_q;
   assign inj_img_o = inj_img_q;
+  assign inj_copies_o = inj_copies_q;
   assign mon_detect_enable_o = mon_detect_enable_q;
   assign mon_threshold_o = mon_threshold_q;
 

@@ -37,7 +37,7 @@ module vt_top
   `include "vt_assert.svh"
 
   localparam int unsigned LevelWidth = 4;
-  localparam int unsigned NumCfgIrq = IrqScrubFix + 1;
+  localparam int unsigned NumCfgIrq = IrqUpset + 1;
   localparam int unsigned BoundWidth = 16;
   localparam int unsigned MonAddrWidth = 12;
   localparam int unsigned ChannelWidth = $clog2(NumLines);
@@ -58,6 +58,7 @@ module vt_top
   code_t ro_rdata;
   code_t pu_rdata;
   code_t l2_rdata;
+  unit_upsets_t upsets;
 
   // Conditioned channels
   logic [NumLines-1:0] line_raw;
@@ -125,11 +126,14 @@ module vt_top
   logic [CheckWidth-1:0] inj_check;
   img_addr_t inj_addr;
   img_sel_e inj_img;
+  copy_mask_t inj_copies;
   logic inj_busy;
   logic [DataWidth-1:0] cfg_status;
   logic [DataWidth-1:0] cfg_last_crc;
   logic [DataWidth-1:0] scrub_status;
   logic [NumCfgIrq-1:0] cfg_irq;
+  upset_flags_t upset_flags;
+  logic [UpsetCountWidth-1:0] upset_count;
   logic staging_lock;
 
   // Rate monitor
@@ -163,7 +167,8 @@ module vt_top
       .line_o     (line),
       .edge_o     (line_edge),
       .stale_o    (line_stale),
-      .raw_edge_o (raw_edge)
+      .raw_edge_o (raw_edge),
+      .upset_o    (upsets[UpsetIn])
   );
 
   vt_trk u_trk (
@@ -173,7 +178,8 @@ module vt_top
       .cfg_rdata_o(trk_rdata),
       .line_i     (line[TrkBase+:NumTrkLines]),
       .stale_i    (line_stale[TrkBase+:NumTrkLines]),
-      .trk_prim_o (trk_prim)
+      .trk_prim_o (trk_prim),
+      .upset_o    (upsets[UpsetTrk])
   );
 
   vt_acd u_acd (
@@ -184,7 +190,8 @@ module vt_top
       .tile_lo_i  (line[AcdLoBase+:NumTiles]),
       .tile_hi_i  (line[AcdHiBase+:NumTiles]),
       .acd_prim_o (acd_prim),
-      .map_derr_o (map_derr)
+      .map_derr_o (map_derr),
+      .upset_o    (upsets[UpsetAcd])
   );
 
   vt_l2 u_l2 (
@@ -195,7 +202,8 @@ module vt_top
       .trk_prim_i    (trk_prim),
       .filter_class_o(filter_class),
       .tower_set_o   (tower_set),
-      .sample_value_o(sample_value)
+      .sample_value_o(sample_value),
+      .upset_o       (upsets[UpsetL2])
   );
 
   vt_menu u_menu (
@@ -217,7 +225,8 @@ module vt_top
       .busy_o         (menu_busy),
       .table_derr_o   (table_derr),
       .select_o       (select),
-      .select_engine_o(select_engine)
+      .select_engine_o(select_engine),
+      .upset_o        (upsets[UpsetMenu])
   );
 
   vt_ro u_ro (
@@ -239,7 +248,8 @@ module vt_top
       .pile_req_o   (pile_req),
       .window_o     (window_open),
       .snap_last_o  (snap_last),
-      .snap_prev_o  (snap_prev)
+      .snap_prev_o  (snap_prev),
+      .upset_o      (upsets[UpsetRo])
   );
 
   assign trig_accept_o = accept;
@@ -255,7 +265,8 @@ module vt_top
       .pile_req_i  (pile_req),
       .tile_edge_i (line_edge[AcdLoBase+:NumTiles]),
       .pile_done_o (pile_done),
-      .pile_info_o (pile_info)
+      .pile_info_o (pile_info),
+      .upset_o     (upsets[UpsetPu])
   );
 
   vt_time u_time (
@@ -308,6 +319,7 @@ module vt_top
       .ro_window_i   (window_open),
       .map_derr_i    (map_derr),
       .table_derr_i  (table_derr),
+      .upsets_i      (upsets),
       .block_o       (request_block),
       .hold_o        (request_hold),
       .epoch_o       (epoch),
@@ -327,10 +339,13 @@ module vt_top
       .inj_check_i   (inj_check),
       .inj_addr_i    (inj_addr),
       .inj_img_i     (inj_img),
+      .inj_copies_i  (inj_copies),
       .inj_busy_o    (inj_busy),
       .status_o      (cfg_status),
       .last_crc_o    (cfg_last_crc),
       .scrub_status_o(scrub_status),
+      .upset_flags_o (upset_flags),
+      .upset_count_o (upset_count),
       .irq_o         (cfg_irq),
       .prop_valid_i  (prop_valid),
       .prop_channel_i(prop_channel),
@@ -379,11 +394,14 @@ module vt_top
       .inj_check_o        (inj_check),
       .inj_addr_o         (inj_addr),
       .inj_img_o          (inj_img),
+      .inj_copies_o       (inj_copies),
       .inj_busy_i         (inj_busy),
       .cfg_status_i       (cfg_status),
       .cfg_last_crc_i     (cfg_last_crc),
       .scrub_status_i     (scrub_status),
       .cfg_irq_i          (cfg_irq),
+      .upset_flags_i      (upset_flags),
+      .upset_count_i      (upset_count),
       .mon_detect_enable_o(mon_detect_enable),
       .mon_threshold_o    (mon_threshold),
       .mon_prop_count_i   (mon_prop_count),

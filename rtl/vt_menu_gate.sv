@@ -54,14 +54,39 @@ module vt_menu_gate
     end
   end
 
+`ifndef SYNTHESIS
+  // Follow sample values written into the active image while a count runs
+  // Such a write keeps the count, which may then stand at or above the new value until it
+  // returns to 0, so the count checks hold only while the value is unchanged.
+  sample_t sample_value_q;
+  logic value_moved_q;
+  logic value_moved;
+
+  assign value_moved = value_moved_q || sample_value_i != sample_value_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_value_q <= '0;
+      value_moved_q  <= 1'b0;
+    end else begin
+      sample_value_q <= sample_value_i;
+      if (restart_i || (filter_hit && (sample_due || !sample_enabled))) begin
+        value_moved_q <= 1'b0;
+      end else if (value_moved) begin
+        value_moved_q <= 1'b1;
+      end
+    end
+  end
+`endif
+
   // Check the verdict and the count
   `VT_ASSERT_INIT(MaskCoversClasses, FilterMaskWidth == 2 ** $bits(filter_class_e))
   `VT_ASSERT(RemovedNeverPasses, slot_o.removed |-> !slot_o.pass && slot_o.req)
   `VT_ASSERT(SampleStillPasses, slot_o.sample |-> slot_o.pass)
   `VT_ASSERT(RemovedOrSampled, !(slot_o.removed && slot_o.sample))
   `VT_ASSERT(ClassOnlyWithRequest, !slot_o.req |-> slot_o.filter_class == FilterNoTrack)
-  `VT_ASSERT(CountBelowSample, sample_enabled |-> sample_count_q < sample_value_i)
-  `VT_ASSERT(CountIdleWithoutSample, !sample_enabled |-> sample_count_q == '0)
+  `VT_ASSERT(CountBelowSample, sample_enabled && !value_moved |-> sample_count_q < sample_value_i)
+  `VT_ASSERT(CountIdleWithoutSample, !sample_enabled && !value_moved |-> sample_count_q == '0)
   `VT_ASSERT(FilterClassKnown, slot_i.req |-> !$isunknown(filter_class_i))
   `VT_COVER(FilterRemoval, slot_o.removed)
   `VT_COVER(FilterSample, slot_o.sample)
@@ -72,5 +97,6 @@ module vt_menu_gate
   `VT_COVER(HitOnSingle, filter_hit && filter_class_i == FilterSingle)
   `VT_COVER(HitOnAligned, filter_hit && filter_class_i == FilterAligned)
   `VT_COVER(HitOnCrossed, filter_hit && filter_class_i == FilterCrossed)
+  `VT_COVER(ValueMovedMidCount, value_moved && sample_count_q != '0)
 
 endmodule

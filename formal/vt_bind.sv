@@ -16,3 +16,19 @@ bind vt_time vt_time_check u_time_check (
     .*,
     .carry_i(wrap_q)
 );
+
+bind vt_tmr_cell vt_tmr_cell_check #(
+    .Width     (Width),
+    .ResetValue(ResetValue)
+) u_cell_check (
+    .*
+);
+
+bind vt_img_word vt_img_word_check #(
+    .Width      (Width),
+    .ResetValue (ResetValue),
+    .DefinedBits(DefinedBits),
+    .Copies     (Copies)
+) u_word_check (
+    .*
+);

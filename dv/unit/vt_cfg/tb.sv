@@ -226,9 +226,11 @@ module tb;
         if (cfg.wr && cfg.img != ImgStaging) $error("image write on a restore tick");
         for (int a = 0; a < ImgWords; a++) image[ImgActive][a] = image[ImgLastGood][a];
       end
+      // Let a write of one copy leave the vote of a plain word as it was
       if (cfg.wr && cfg.img != 2'd3 && owner(
               cfg.addr
-          ) >= 0 && !((cfg.commit || cfg.restore) && cfg.img != ImgStaging)) begin
+          ) >= 0 && !((cfg.commit || cfg.restore) && cfg.img != ImgStaging) &&
+          (img_is_ecc(cfg.addr) || $countones(cfg.copies) >= 2)) begin
         image[cfg.img][cfg.addr] = stored(cfg.addr, cfg.wdata);
       end
     end
@@ -326,6 +328,73 @@ module tb;
     end
   end
 
+  // Unit upset flags, driven just after the edge like the quiet flags
+  unit_upsets_t upsets = '0;
+  logic own_upset = 1'b0;
+
+  // Upset flags, count and interrupt of the specification
+  // A unit flag is already registered once, the master's own flag follows its copies by one
+  // tick, and the gathered flags are registered once more. own_upset is high while the bench
+  // holds a copy of one of the master's cells away from the vote.
+  localparam int unsigned UpsetCountMax = 65_535;
+
+  logic own_flag_model;
+  upset_flags_t flags_model, flags_before_model, flags_rise_model;
+  int unsigned count_model;
+  logic upset_irq_model;
+  int upset_errors = 0;
+
+  assign flags_rise_model = flags_model & ~flags_before_model;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_flag_model <= 1'b0;
+      flags_model <= '0;
+      flags_before_model <= '0;
+      count_model <= 0;
+      upset_irq_model <= 1'b0;
+    end else begin
+      own_flag_model <= own_upset;
+      flags_model <= {own_flag_model, upsets};
+      flags_before_model <= flags_model;
+      count_model <= count_model + $countones(flags_rise_model) > UpsetCountMax ? UpsetCountMax :
+          count_model + $countones(flags_rise_model);
+      upset_irq_model <= flags_rise_model != '0;
+    end
+  end
+
+  // Check the flags, the count and the interrupt source on every tick
+  always @(negedge clk) begin
+    if (rst_n && (upset_flags !== flags_model || 32'(upset_count) !== count_model ||
+                  cfg_irq[IrqUpset] !== upset_irq_model)) begin
+      upset_errors++;
+      if (upset_errors <= 8) begin
+        check(0, $sformatf("upset flags 0x%06h count %0d interrupt %b, expected 0x%06h %0d %b",
+                           upset_flags, upset_count, cfg_irq[IrqUpset], flags_model, count_model,
+                           upset_irq_model));
+      end else begin
+        errors++;
+      end
+    end
+  end
+
+  // Check the copy mask of every bus operation
+  // Only the write of an injection started with a mask other than 0 and 7 names fewer copies.
+  copy_mask_t inj_copies_expect = AllCopies;
+  img_sel_e inj_img_expect = ImgStaging;
+  img_addr_t inj_addr_expect = '0;
+  int masked_writes = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && (cfg.wr || cfg.rd || cfg.commit || cfg.restore) && cfg.copies != AllCopies) begin
+      masked_writes++;
+      check(cfg.wr && cfg.copies == inj_copies_expect && cfg.img == inj_img_expect &&
+            cfg.addr == inj_addr_expect, $sformatf(
+            "bus names copies %b (wr %b, image %0d, word 0x%03h), expected all or %b", cfg.copies,
+            cfg.wr, cfg.img, cfg.addr, inj_copies_expect));
+    end
+  end
+
   // Devices under test
   logic [15:0] paddr = '0;
   logic psel = 1'b0;
@@ -343,7 +412,10 @@ module tb;
   logic [6:0] inj_check;
   img_addr_t inj_addr;
   img_sel_e inj_img;
-  logic [IrqScrubFix:0] cfg_irq;
+  copy_mask_t inj_copies;
+  logic [IrqUpset:0] cfg_irq;
+  upset_flags_t upset_flags;
+  logic [UpsetCountWidth-1:0] upset_count;
   epoch_t epoch;
   snapshot_t snap_last, snap_prev;
 
@@ -431,11 +503,14 @@ module tb;
       .inj_check_o(inj_check),
       .inj_addr_o(inj_addr),
       .inj_img_o(inj_img),
+      .inj_copies_o(inj_copies),
       .inj_busy_i(inj_busy),
       .cfg_status_i(cfg_status),
       .cfg_last_crc_i(last_crc),
       .scrub_status_i(scrub_status),
       .cfg_irq_i(cfg_irq),
+      .upset_flags_i(upset_flags),
+      .upset_count_i(upset_count),
       .mon_detect_enable_o(mon_detect_enable),
       .mon_threshold_o(mon_threshold),
       .mon_prop_count_i(mon_prop_count),
@@ -460,6 +535,7 @@ module tb;
       .ro_window_i(ro_window),
       .map_derr_i(map_derr),
       .table_derr_i(table_derr),
+      .upsets_i(upsets),
       .block_o(block),
       .hold_o(hold),
       .epoch_o(epoch),
@@ -479,10 +555,13 @@ module tb;
       .inj_check_i(inj_check),
       .inj_addr_i(inj_addr),
       .inj_img_i(inj_img),
+      .inj_copies_i(inj_copies),
       .inj_busy_o(inj_busy),
       .status_o(cfg_status),
       .last_crc_o(last_crc),
       .scrub_status_o(scrub_status),
+      .upset_flags_o(upset_flags),
+      .upset_count_o(upset_count),
       .irq_o(cfg_irq),
       .prop_valid_i(prop_valid),
       .prop_channel_i(prop_channel),
@@ -686,6 +765,9 @@ module tb;
     table_derr = 1'b0;
     prop_offer = 1'b0;
     prop_obey_lock = 1;
+    upsets = '0;
+    own_upset = 1'b0;
+    inj_copies_expect = AllCopies;
     repeat (3) @(negedge clk);
     check(!pready, "pready high in reset");
     rst_n = 1'b1;
@@ -698,6 +780,7 @@ module tb;
 
   `include "tb_mon_cases.svh"
   `include "tb_cases.svh"
+  `include "tb_upset_cases.svh"
 
   initial begin
     for (int a = 0; a < ImgWords; a++) num_defined += int'(img_is_defined(img_addr_t'(a)));

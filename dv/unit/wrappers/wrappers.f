@@ -8,3 +8,4 @@ dv/unit/wrappers/tb_vt_ram.sv
 dv/unit/wrappers/tb_vt_sync.sv
 dv/unit/wrappers/tb_vt_img_bank_bench.sv
 dv/unit/wrappers/tb_vt_img_bank.sv
+dv/unit/wrappers/tb_vt_tmr_cell.sv

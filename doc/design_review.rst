@@ -122,3 +122,43 @@ The plan of the track-direction filter and the partial readout was reviewed in t
      - medium
      - Hits, samples and removals are defined apart. The sample count counts every hit, a sampled request passes and is counted like any other, and only a removed request is counted in ``filtered``, never as lost.
      - ``tb_filter_counter_large``, ``tb_filter_counter_small``, ``tb_filter_sampling_large``, ``tb_filter_sampling_small``
+
+Triple-redundant configuration store
+------------------------------------
+
+The plan of the three-copy store was reviewed in the same way, by a reviewer who had no part in it and who read the requirements, the whole plan, the specification of release 1.1 and the three-image word, bank and configuration master. All five findings below changed the plan before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - One voter per bit fed all three copies, and synthesis would have merged three voters with the same inputs anyway. A transient on that voter at a clock edge (menu word 0x003, bit 0) loaded the wrong value into all three copies, with no disagreement, no count and no interrupt, and TKR never requested again. A check that counted three registers per bit passed on that netlist.
+     - medium
+     - Every copy reloads, and is loaded at a switch, through its own voter. Copy and voter form one module (``vt_tmr_copy``) that synthesis keeps whole, and the cell holds three of them.
+     - ``make synth`` and every ``make pnr`` block, whose netlist check (``syn/check_copies.py``) fails unless every stored bit has three registers, each fed by a voter of its own that reads the three copies of that bit. The proofs ``vt_tmr cell`` and ``vt_tmr word`` of ``make formal``, and ``wrap_tmr_cell``
+   * - T2
+     - The epoch and the configuration master's flags stayed single. One upset in the epoch mislabelled every later record and repeated an epoch at the next switch. One in the active double-error flag forced a fallback off a good image, and one in the staging lock let APB writes in after the CRC check.
+     - medium
+     - The epoch, the command state (from which the staging lock is decoded), the fallback mark, last-good valid and both double-error flags are three-copy cells, with a disagreement flag of their own (``CFG_UPSET_FLAGS`` bit 28).
+     - ``vt_cfg`` and ``vt_cfg_small``, which force one copy of each of these cells for one tick in twelve states and find every other output of the configuration master equal, tick by tick, to a run without the force, with only the count, the flags and the interrupt moving. The proofs on the cell
+   * - T3
+     - A per-tick count fed by one chip-wide flag: a stuck copy counted on every tick, saturated the counter in 136 µs, held the interrupt (a set beats a clear) and hid every later upset anywhere, with no way to find the stuck unit.
+     - medium
+     - The count adds the rising edges of one flag per unit and image, and ``CFG_UPSET_FLAGS`` shows the flags. A stuck copy counts once and keeps only its own flag high.
+     - ``vt_cfg`` and ``vt_cfg_small`` (one flag held high for 5,000 ticks counts once while rises of the other flags each count, two rises on one tick add two, and the count saturates at 65,535), ``tb_upset_one_copy_large`` and ``tb_upset_one_copy_small`` (every unit and image, flags read back)
+   * - T4
+     - A one-copy injection into a staging mask word, while a noisy-channel proposal waited between its read and its write, was taken as the word's new value by the proposal merge, so the flipped bit was written into all three copies.
+     - low
+     - A proposal takes the vote of the copies after a staging write, so a write that names one copy never changes what it writes. The table of requests that meet says so.
+     - ``tb_upset_proposal_large``, ``tb_upset_proposal_small``, ``vt_cfg`` and ``vt_cfg_small`` (one-copy injections at 13 offsets around a waiting proposal, which writes the word it read with its bit set)
+   * - T5
+     - The plan said that nothing sees a two-copy upset, but its own rule counts the third copy's disagreement, so a test written from the plan would have failed against a correct design, and software would have been told of a repair that in fact changed a setting.
+     - low
+     - The specification says that a two-copy upset counts and interrupts exactly like a one-copy upset and leaves the wrong value, and the interrupt source is named copy disagreement.
+     - ``tb_upset_masks_large`` and ``tb_upset_masks_small`` (copy masks 0 to 7 on words of every unit and image, with the model applying the vote and predicting the count, the flags and every decision)

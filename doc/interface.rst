@@ -169,7 +169,7 @@ Partial readout
 
 Each accept tells the front ends which towers to read, and its readout window grows with the number of towers read. With the default image every enabled tower is read and the window length is that of the readout word, as in release 1.1.
 
-The towers read by an accept are chosen by the readout scope of the request's engine and then masked with the tower enable word (image word ``0x005``), so a disabled tower is never read.
+The towers read by an accept are chosen by the readout scope of the request's engine and then masked with the tower enable word (image word ``0x005``), so a tower that is disabled when the request reads its enables is never read.
 
 =====  ======================  ===========================================================
 Scope  Name                    Towers read before the enable mask
@@ -188,7 +188,7 @@ Let ``n`` be the number of towers read and ``Lt`` the per-tower increment of the
 
 ``L(A) = min(65535, max(L, 64) + n * Lt)``
 
-and every rule that uses a window length uses ``L(A)``: the Window class, the quiet test, the pile-up fields, the late tiles and the record's timing. With ``Lt = 0`` it is the release 1.1 window. The scope, the enables, ``L`` and ``Lt`` are taken from the image in use when the request is judged, which no switch can change while a request is in flight.
+and every rule that uses a window length uses ``L(A)``: the Window class, the quiet test, the pile-up fields, the late tiles and the record's timing. With ``Lt = 0`` it is the release 1.1 window. The scope, the enables, ``L`` and ``Lt`` are taken from the image in use when the request is judged, which no switch can change while a request is in flight. An injection into the active image can, and the section Injections into active words gives the tick on which each of them is read.
 
 Accept stage and dead time
 --------------------------
@@ -295,7 +295,7 @@ Configuration image
 
 The image is an array of 32-bit words at word addresses 0x000 to 0x1FF. Every setting that affects a decision, an accept message or a record is in it. Bits not listed read as zero and are not stored, and addresses not listed are holes.
 
-The table and the map are ECC words. They carry seven check bits, which are computed when a word is written into staging and travel with the word when an image is copied.
+The table and the map are ECC words. They carry seven check bits, which are computed when a word is written into staging and travel with the word when an image is copied. Every other word is held in three copies in each image (see Three-copy store).
 
 .. list-table::
    :header-rows: 1
@@ -439,7 +439,143 @@ An uncorrectable last-good word, found by the scrubber or by the check before a 
 
 The scrubber reads the active and last-good ECC words in turn when the configuration bus is idle (APB image accesses and injections come first, then the arm and last-good walks, then the monitor's mask writes). A single-bit error is written back corrected and counted. A switch drops any scrubber read-modify-write in flight and any result of a read issued before it, so an old word never lands in a new image. You can turn the scrubber off with ``SCRUB_CTRL``.
 
-For tests you can inject errors. Writing ``INJ_CTRL`` with bit 31 set reads one raw 39-bit word of the chosen image, XORs it with ``INJ_DATA`` and ``INJ_CHECK`` and writes it back without recomputing the check bits. An injection is done within 8 ticks of its access tick when no other image access and no switch is made, and ``INJ_CTRL[31]`` reads 1 until then. A switch that falls between the injection's read and its write restarts it on the new image, and it is then done within 16 ticks of its access tick. The exact tick is not specified, so poll ``INJ_CTRL`` until bit 31 reads 0. An injection into an active map word takes effect for aligned ticks from a few ticks after the write, and a fallback that it causes starts within 16 ticks of the injection being done, so a test must leave some ticks between an injection and the requests and status reads that it checks.
+For tests you can inject errors. Writing ``INJ_CTRL`` with bit 31 set reads one raw 39-bit word of the chosen image, XORs it with ``INJ_DATA`` and ``INJ_CHECK`` and writes it back without recomputing the check bits. For a word without check bits the read returns the vote of its copies, and ``INJ_CTRL[18:16]`` chooses the copies that the write loads (see Three-copy store). An injection writes its word on tick ``x + 6``, where ``x`` is its access tick, and ``INJ_CTRL[31]`` reads 1 until then. A switch that falls between the injection's read and its write restarts it on the new image, and it is then done within 16 ticks of its access tick, so poll ``INJ_CTRL`` until bit 31 reads 0. An injection into an active map word takes effect for aligned ticks from a few ticks after the write, and a fallback that it causes starts within 16 ticks of the injection being done, so a test must leave some ticks between an injection and the requests and status reads that it checks.
+
+Three-copy store
+~~~~~~~~~~~~~~~~
+
+Every image word without check bits is held in three copies in each of the three images. Each stored bit is a cell of three copies, and each copy has its own two-of-three voter. Every reader of the word sees the vote of the three copies, whether it is the datapath, an arm walk or an image window read. On every tick on which a copy is not loaded, it reloads the vote through its own voter. A single upset therefore lasts one tick, upsets never accumulate in a word, and a transient on one voter reaches one copy only.
+
+Every write loads all three copies, except an injection with a copy mask (see below). A commit or a restore loads every copy of the target image from its own vote of the source image's copies. The switch still takes one tick, and the switch rules above are unchanged.
+
+The configuration master holds its command and switch state in the same cells: the epoch, the command state (arming, armed, verifying, pending, the kind of the pending switch and whether it is a fallback), last-good valid, the active double-error flag and the double-error flag of the arm walk. The staging lock follows from the command state. The following stay in one copy:
+
+* the map and table words, which keep their check bits and the scrubber,
+* the register settings,
+* every counter, including ``SCRUB_STATUS`` and ``CFG_UPSETS``,
+* the last error code of ``CFG_STATUS`` and ``CFG_LAST_CRC``.
+
+With no upset and no injection the copies always agree, and every decision, message, record and counter is that of release 1.2.
+
+Each unit that holds image words has one upset flag per image, and the configuration master has one more for its own cells. A flag is high in ``CFG_UPSET_FLAGS`` on tick ``t + 2`` when the copies of some word of its unit and image differ on tick ``t``, and low otherwise. With ``d`` the first tick on which the copies of some word differ, the copy disagreement is seen as follows.
+
+=========  ===========================================================================
+Tick       Effect
+=========  ===========================================================================
+``d + 1``  the unit's flag is high inside the block
+``d + 2``  the flag is high in ``CFG_UPSET_FLAGS``
+``d + 3``  ``CFG_UPSETS`` shows the new count
+``d + 4``  ``IRQ_STATUS[10]`` (copy disagreement) is set
+``d + 5``  ``irq_o`` is high when ``IRQ_ENABLE[10]`` is set
+=========  ===========================================================================
+
+``CFG_UPSETS`` adds the number of ``CFG_UPSET_FLAGS`` bits that are high on tick ``t`` and were low on tick ``t - 1``, and shows the sum from tick ``t + 1``. It saturates at 65,535. Every tick on which some flag rises is one copy-disagreement event, also when the count is saturated. A flag covers every word of its unit and image, so a word whose copies differ while the flag is already high adds nothing. A copy that is stuck at a value other than the vote keeps its flag high, so it counts once, and every other flag still counts.
+
+=====  ======================  ==============================================
+Bits   Unit                    Words
+=====  ======================  ==============================================
+2:0    channel conditioning    class words, masks and delays
+6:4    tracker coincidence     tower words
+10:8   shield                  shield
+14:12  pile-up                 pile-up
+18:16  track-direction filter  filter, class limits
+22:20  menu                    menu, engine words
+26:24  readout                 readout, readout towers
+28     configuration master    command and switch state
+=====  ======================  ==============================================
+
+Within each unit the lowest bit is staging, the next active and the highest last-good.
+
+An upset of two copies of one bit outvotes the third copy, which reloads the wrong value on the next tick. The word then keeps the wrong value until it is written or loaded by a switch. Such an upset counts and interrupts exactly like a one-copy upset, so you cannot tell the two apart from the registers. For this reason the interrupt source is named copy disagreement.
+
+Note that the three copies of a bit are not placed apart in the layout, because the layout flow has no constraint that keeps them apart. One ion track can therefore upset two neighbouring copies.
+
+You can test the store with the copy mask of an injection. Bit ``i`` of ``INJ_CTRL[18:16]`` names copy ``i``, and a mask of 0 loads all copies. Let ``w`` be the tick on which the injection writes the word, which is the last tick on which ``INJ_CTRL[31]`` holds 1.
+
+=======  =========================================================================================
+Mask     Outcome
+=======  =========================================================================================
+0, 7     The word holds the flipped value from ``w + 1``. No copies differ and nothing counts.
+1, 2, 4  The word keeps its value. Its copies differ on tick ``w + 1`` only, and ``CFG_UPSETS`` adds exactly 1.
+3, 5, 6  The word holds the flipped value from ``w + 1``, as with mask 0. The third copy is outvoted and reloads the wrong value, and the count and interrupt are exactly those of a one-copy upset.
+=======  =========================================================================================
+
+For masks 1 to 6 the copy disagreement follows the table above with ``d = w + 1``. An injection that flips no stored bit changes nothing and counts nothing. A start with a non-zero mask into a map or table word is refused with ``pslverr`` and has no effect, and one into a hole is taken and has no effect. The configuration master's own cells cannot be injected from the ports.
+
+Injections into active words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An injection that changes a plain word of the active image (any word below 0x100, with copy mask 0, 7 or a mask that names two copies) writes the word on one tick ``w``, and the active image holds the new value from tick ``w + 1``. When no switch restarts it, the injection writes its word on tick ``w = x + 6``, where ``x`` is the access tick of the ``INJ_CTRL`` write that starts it.
+
+Such a write does not wait for a quiet tick, so it can meet events in flight. The datapath reads each field of a plain word on one fixed tick of the event that uses it. An event uses the new value when that read tick is ``w + 1`` or later, and the old value when it is ``w`` or earlier. Ticks are given from the aligned tick ``a`` of a channel sample or condition word, from the request tick ``T = a + 12`` of a request, from its accept tick ``A = a + 40``, or as the tick ``t`` that is being classified.
+
+==========================================  ===========  ============  ========================================================
+Field                                       Word         Read on tick  Read for
+==========================================  ===========  ============  ========================================================
+Alignment delay                             ``0x080``    ``a + 2``     the delayed sample ``u(a)`` of the channel
+Channel mask                                ``0x040``    ``a + 5``     the line, leading edge and stale outputs of ``a``
+Stretch ``S``, filter ``F``, stale ``H``    ``0x010``    ``a + 5``     the filter level ``y(a)``, line and stale output of ``a``
+Layer mask, OR mode, run length ``n``       ``0x020``    ``a + 6``     the tower vector, first pairs and stale layers of ``a``
+CNO threshold                               ``0x002``    ``a + 8``     the CNO tag of ``a``
+Spare enables                               ``0x003``    ``a + 11``    the EXTERNAL bit of the condition word of ``a``
+Request mask                                ``0x003``    ``a + 11``    the request formed on ``a``
+Every field of every engine word            ``0x030``    ``T + 2``     the engine choice, prescaler, mode, filter mask and scope
+Settle span ``C``                           ``0x004``    ``T + 15``    the tower set of the request
+Class limits                                ``0x006``    ``T + 17``    the filter class of the request
+Sample value ``M``                          ``0x004``    ``T + 20``    the filter verdict of the request
+Readout tower enables                       ``0x005``    ``T + 20``    the towers read by the request
+Window length ``L``, increment ``Lt``       ``0x000``    ``T + 22``    the window length ``L(A)`` of the request
+Busy enables                                ``0x000``    ``t``         the class of tick ``t``, for a request its tick ``A``
+Pre-window ``P``                            ``0x001``    ``A``         the pre flag of the accept on ``A``
+==========================================  ===========  ============  ========================================================
+
+Each field is read on one tick for each event. The words listed with one address stand for their whole group (class words ``0x010`` to ``0x013``, tower words from ``0x020``, engine words ``0x030`` to ``0x03F``, class limits from ``0x006``, masks from ``0x040`` and delays from ``0x080``). The mask and class rows agree with the rule for a switch, under which the channel state of aligned tick ``a`` is computed under the image active on tick ``a + 5``.
+
+A write restarts nothing. The delay lines, filters, age counters, prescaler counts and the sample count keep their state, so the rules below apply where a switch would have restarted them.
+
+Channels
+^^^^^^^^
+
+A changed delay takes effect without the restart of a switch, and no sample is read as high. With the old delay ``d`` and the new delay ``d'``, the delayed sample is ``u(a) = r(a - d)`` for ``a <= w - 2`` and ``u(a) = r(a - d')`` for ``a >= w - 1``. A longer delay (``d' > d``) reads the samples ``r(w - 1 - d')`` to ``r(w - 2 - d)`` a second time, so a pulse among them can give a second leading edge ``d' - d`` ticks after the first. A shorter delay never reads the samples ``r(w - 1 - d)`` to ``r(w - 2 - d')``, so a pulse that lies wholly among them is lost.
+
+The leading edge of ``a`` compares ``y(a)`` with ``y(a - 1)``, and each level is filtered under its own read tick. A change of ``F`` can therefore move an edge. For example, with ``F`` changed from 3 to 1 and ``w = a + 5``, a two-sample pulse that starts on ``a`` gives ``y(a) = 0`` under the old length and ``y(a + 1) = 1`` under the new one, so its edge is reported on ``a + 1``.
+
+The age counter does not depend on ``S``, and the line of ``a`` is ``age(a) < S`` with ``S`` read on ``a + 5``. A shorter ``S`` ends a running stretch on the first aligned tick read under it. A longer ``S`` extends a running stretch, and it also raises again a line whose stretch has ended while its age is still below the new ``S``. That line rises without a leading edge, and it forms a request like any other rise. The stale output follows ``H`` in the same way.
+
+Requests and primitives
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A request is formed on ``a`` when the condition word of ``a`` rises against the word of ``a - 1``, and the two words are computed on different ticks. A change that turns on a primitive or a condition bit while its inputs are active (unmasking a channel, setting the OR mode, lowering the run length or the CNO threshold, enabling a spare line) makes that bit rise on the first aligned tick read under the new value. The rise forms a request when its bit is in the request mask, although no new hit arrived. A change of the request mask itself acts only on rises, so setting a mask bit while its condition is already high forms no request.
+
+The tower set of a request is built from the tower vectors of the aligned ticks ``a`` to ``a + C``. Each vector is computed under the channel and tower words of its own aligned tick, so a change within the span judges one set by the old words for its early ticks and by the new words for its late ones.
+
+Prescaler and sample count
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A selection passes when the engine's count equals the ``N`` read on ``T + 2``, and the count then returns to 0. Otherwise the count adds one, modulo 65,536. A write never clears the count. From a selection that finds the count ``c``, the next selection to pass is therefore the ``((N - c) mod 65536 + 1)``-th, counting that selection as the first. After ``N`` is lowered below the count, the engine passes again only when the count has wrapped. For example, with ``N`` changed from 3 to 1 after two selections, the 65,536th selection after those two passes, and then every second one.
+
+The sample count follows the same pattern, with ``M`` read on ``T + 20`` of each hit. A hit is sampled when ``M`` is not 0 and the count is ``M - 1``, and the count then returns to 0. A hit under ``M = 0`` is removed and returns the count to 0. Every other hit is removed and adds one to the count, modulo 65,536. From a hit that finds the count ``c`` under a nonzero ``M``, the next hit sampled is the ``((M - 1 - c) mod 65536 + 1)``-th, counting that hit as the first. A count left by a lowered or zeroed ``M`` stays until the next hit, so a write that restores ``M`` before that hit finds the old count.
+
+Readout and accept
+^^^^^^^^^^^^^^^^^^
+
+The towers read are fixed on ``T + 20`` and ``L(A)`` on ``T + 22``, and neither is read again at the accept, so everything that uses ``L(A)`` (the Window class, the quiet test, the pile-up fields, the late tiles and the record's timing) follows the values read then. A tower disabled by a write on ``w >= T + 20`` is still read by the accept on ``A`` and counted in ``L(A)``. The busy enables classify every tick ``t >= w + 1`` under the new value, whatever request is in flight.
+
+Mixed settings
+^^^^^^^^^^^^^^
+
+Some events read one word on more than one tick, so a single injection can judge them partly by the old and partly by the new value. This happens in exactly these cases, and in no other:
+
+* A leading edge on ``a`` compares ``y(a - 1)`` under the old class word with ``y(a)`` under the new one when ``w = a + 4``.
+* A filter level ``y(a)`` with ``F`` of 2 or 3 takes ``u(a)`` under the old delay and a later sample under the new one when ``w`` is from ``a + 2`` to ``a + F``.
+* A stretch or stale run follows the old ``S`` and ``H`` up to aligned tick ``w - 5`` and the new ones from ``w - 4``.
+* A request on ``a`` compares the condition word of ``a - 1`` under the old word with that of ``a`` under the new one when ``w`` is the read tick of ``a - 1``. That is ``a + 4`` for a channel or class word, ``a + 5`` for a tower word, ``a + 7`` for the shield word and ``a + 10`` for the spare enables.
+* The tower set of a request mixes aligned ticks judged under the old and the new word when ``w`` is from ``a + 5`` to ``a + C + 4`` for a channel or class word, and from ``a + 6`` to ``a + C + 5`` for a tower word.
+* A change of the filter word with ``w`` from ``T + 15`` to ``T + 19`` builds the tower set under the old ``C`` and judges it under the new ``M``.
+* A change of the readout word with ``w`` from ``T + 22`` to ``A - 1`` fixes ``L(A)`` under the old ``L`` and ``Lt`` and classifies ``A`` under the new busy enables.
+* The prescaler and sample counts carry a count reached under the old ``N`` or ``M`` into selections and hits judged under the new one.
+
+Every engine word, the class limits, the tower enables and the pre-window are read on one tick per request, so a change of one of them never mixes within a request. A record's late tiles, in flag and in count gather tile edges and pile-up requests of many aligned ticks, and each of those follows the words of its own read ticks, so one record can hold edges and requests judged on both sides of a change.
 
 Registers
 ---------
@@ -451,7 +587,8 @@ Offset   Name             Access  Reset         Fields
 =======  ===============  ======  ============  =========================================================================
 0x000    ID               RO      0x56544731
 0x004    BUILD            RO      build         [7:0] towers, [15:8] layer pairs, [23:16] tiles, [31:24] external lines
-0x008    VERSION          RO      0x00000102    [7:0] minor release, [15:8] major release (release 1.2)
+0x008    VERSION          RO      0x00000103    [7:0] minor release, [15:8] major release (release 1.3)
+0x00C    CFG_UPSET_FLAGS  RO      0             [4u+2:4u] upset flags of unit ``u`` by image, [28] configuration master, see Three-copy store
 0x010    CFG_CMD          WO                    1 arm, 2 disarm, 3 rollback, any other value is refused
 0x014    CFG_KEY          WO                    0x5654434B commits, any other value is refused
 0x018    CFG_CRC          RW      0             expected CRC-32 of staging
@@ -462,7 +599,8 @@ Offset   Name             Access  Reset         Fields
 0x02C    SCRUB_STATUS     RO      0             [15:0] corrected words, [31:16] uncorrectable words, both saturating
 0x030    INJ_DATA         RW      0             data bits to flip
 0x034    INJ_CHECK        RW      0             [6:0] check bits to flip
-0x038    INJ_CTRL         RW      0             [8:0] word address, [13:12] image (0 staging, 1 active, 2 last-good), [31] start, reads 1 until done. A start gets ``pslverr`` while an injection runs, for image 3, or into locked staging
+0x038    INJ_CTRL         RW      0             [8:0] word address, [13:12] image (0 staging, 1 active, 2 last-good), [18:16] copy mask, [31] start, reads 1 until done. A start gets ``pslverr`` while an injection runs, for image 3, into locked staging, or with a non-zero copy mask into a map or table word
+0x03C    CFG_UPSETS       RO      0             [15:0] copy-disagreement count, saturating
 0x040    TIME_LO          RO                    tick count [31:0]; the read latches [63:32] into TIME_HI
 0x044    TIME_HI          RO                    latched tick count [63:32]
 0x048    FLY_PERIOD       RW      480000480     flywheel period ``W`` in ticks
@@ -488,27 +626,28 @@ The last-error codes are 0 none, 1 CRC mismatch, 2 uncorrectable staging word, 3
 
 Each snapshot set holds, in order: tick count of the strobe [31:0] and [63:32], live, dead window, dead busy, dead fifo, dead config, lost window, lost busy, lost fifo, filtered. The strobe that fills SNAP_LAST first moves SNAP_LAST to SNAP_PREV. Read ``SNAP_COUNT`` before and after the set to detect a strobe between the reads.
 
-Image window reads return the stored 32 data bits without correction, and holes read as zero.
+Image window reads return the stored 32 data bits of ECC words without correction and the vote of the copies of every other word. Holes read as zero.
 
 Interrupts
 ~~~~~~~~~~
 
-Each source sets its ``IRQ_STATUS`` bit for one event. Writing 1 clears a bit, and a set on the same tick as the clear wins. ``irq_o`` is the OR of the bits set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, so it is high on tick ``t + 1`` when some bit is set in both registers on tick ``t``. A status bit is set two ticks after its event, and ``irq_o`` follows one tick later. The event of a command error is its command tick, of a switch or fallback its decision tick ``D``, of an arm result the tick before ``CFG_STATUS`` shows it, and of a strobe the strobe tick.
+Each source sets its ``IRQ_STATUS`` bit for one event. Writing 1 clears a bit, and a set on the same tick as the clear wins. ``irq_o`` is the OR of the bits set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, so it is high on tick ``t + 1`` when some bit is set in both registers on tick ``t``. A status bit is set two ticks after its event, and ``irq_o`` follows one tick later. The event of a command error is its command tick, of a switch or fallback its decision tick ``D``, of an arm result the tick before ``CFG_STATUS`` shows it, of a strobe the strobe tick, and of a copy disagreement the tick before ``CFG_UPSETS`` shows the new count.
 
-===  ==============  ======================================================
-Bit  Source          Set when
-===  ==============  ======================================================
-0    arm done        an arm walk matched
-1    arm fail        an arm walk found a CRC mismatch or an uncorrectable word
-2    switch          a switch was applied
-3    command error   a command was refused
-4    active ECC      the active double-error flag was first set
-5    last-good ECC   last-good was marked invalid by an uncorrectable word
-6    fallback        a fallback switch was applied
-7    scrub fix       the scrubber corrected a word
-8    strobe          a snapshot strobe
-9    flywheel        a flywheel strobe
-===  ==============  ======================================================
+===  =================  ======================================================
+Bit  Source             Set when
+===  =================  ======================================================
+0    arm done           an arm walk matched
+1    arm fail           an arm walk found a CRC mismatch or an uncorrectable word
+2    switch             a switch was applied
+3    command error      a command was refused
+4    active ECC         the active double-error flag was first set
+5    last-good ECC      last-good was marked invalid by an uncorrectable word
+6    fallback           a fallback switch was applied
+7    scrub fix          the scrubber corrected a word
+8    strobe             a snapshot strobe
+9    flywheel           a flywheel strobe
+10   copy disagreement  some upset flag rose
+===  =================  ======================================================
 
 Requests that meet
 ------------------
@@ -528,6 +667,8 @@ Strobe versus a snapshot read                     A strobe between two reads of 
 Strobe versus a ``TIME_LO`` read                  ``TIME_HI`` returns the high half latched by the ``TIME_LO`` read, so the pair is coherent.
 Two strobes close together                        Both intervals are kept, one in SNAP_LAST and one in SNAP_PREV.
 Injection versus a switch on the same tick         The copy wins over an injection write into active or last-good.
+Write or switch versus the refresh                The write, or the switch's load, wins for the copies that it loads. The other copies reload their vote.
+One-copy staging write versus a waiting proposal  The proposal takes the vote, so it keeps the word that it read.
 Double error versus a pending commit              With last-good valid, the commit is cancelled and a fallback follows.
 Rollback versus last-good turning invalid         The rollback is cancelled.
 Two switch commands                               Only one switch can be pending. The second is refused.

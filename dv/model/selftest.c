@@ -757,21 +757,353 @@ static void test_restart(void)
     w = restart_scenario();
     advance(w + 2);
     vt_model_apb_read(0x038, &value);
-    check(vt_model_read_check(0x038, 0x00001033) == 1, "INJ_CTRL[31] may read 0 on w + 1");
-    advance(w + 20);
-    vt_model_apb_read(0x1800 + 4 * 0x033, &value);
-    check(vt_model_read_check(0x1800 + 4 * 0x033, 0x300) == 0 && value == 0,
-          "then the write landed before the copy and the flip is lost");
+    check(vt_model_read_check(0x038, 0x00001033) == 0, "INJ_CTRL[31] never reads 0 on w + 1, the write being due on w + 6");
 
     w = restart_scenario();
     advance(w + 20);
     vt_model_apb_read(0x1800 + 4 * 0x033, &value);
     check(vt_model_read_check(0x1800 + 4 * 0x033, 0x00070302) == 0, "a write into the old word after the copy fails");
-    check(vt_model_read_check(0x1800 + 4 * 0x033, 0) == 1, "unpolled, the active word may read as either outcome");
-    vt_model_apb_read(0x1800 + 4 * 0x033, &value);
-    check(value == 0 && vt_model_read_check(0x1800 + 4 * 0x033, 0x300) == 0,
-          "and the model follows the one it read");
+    check(vt_model_read_check(0x1800 + 4 * 0x033, 0) == 0 && vt_model_read_check(0x1800 + 4 * 0x033, 0x300) == 1,
+          "unpolled, the active word reads the restored word with the flip only");
     check(vt_model_error()[0] == 0, "no refusal from the model");
+}
+
+/* ---------------------------------------------------------------- copies of plain words */
+
+/* Start an injection on this tick into one image word, flipping data in the named copies */
+static int inject(unsigned image, unsigned address, unsigned copies, uint32_t data)
+{
+    vt_model_apb_write(0x030, (unsigned)data, 0xF);
+    return vt_model_apb_write(0x038, 0x80000000u | copies << 16 | image << 12 | address, 0xF);
+}
+
+/* Whether a read on this tick may return seen, which pins what it shows */
+static int may_read(unsigned address, unsigned seen)
+{
+    unsigned value;
+
+    vt_model_apb_read((int)address, &value);
+    return vt_model_read_check((int)address, seen);
+}
+
+static void test_copy_vote(void)
+{
+    long long w = 50, u = w + 3;
+    unsigned flag = 1u << (4 * 3 + 0);
+
+    printf("Copies: vote, flag, count and interrupt\n");
+    scenario(0);
+    advance(10);
+    vt_model_apb_write(0x0F4, 0x7FF, 0xF);
+    advance(w);
+    check(inject(0, 0x001, 1, 0x3) == 0, "one-copy start into staging word 0x001 accepted");
+    advance(w + 1);
+    check(reg(0x038) == 0x80010001u, "INJ_CTRL reads back the copy mask in [18:16]");
+    advance(u + 1);
+    check(reg(0x1000 + 4 * 0x001) == 0 && vt_model_image_word(0, 0x001) == 0, "one copy outvoted: the word keeps 0");
+    check(reg(0x038) == 0x00010001u, "INJ_CTRL[31] clear once the injection is done");
+    advance(u + 2);
+    check(reg(0x00C) == 0, "flag low on u + 1");
+    advance(u + 3);
+    check(reg(0x00C) == flag && reg(0x03C) == 0, "pile-up unit flag of staging high on u + 2, count still 0");
+    check(vt_model_irq() == 2, "irq_o may be high while the injection tick is bounded");
+    advance(u + 4);
+    check(reg(0x00C) == 0 && reg(0x03C) == 1, "flag low again on u + 3, count 1 from u + 3");
+    advance(u + 5);
+    check((reg(0x0F0) & 0x400) != 0, "IRQ_STATUS[10] set on u + 4");
+    advance(w + 13);
+    check(vt_model_irq() == 3, "irq_o high by w + 13, one tick after the last possible set");
+    check(reg(0x03C) == 1 && reg(0x00C) == 0, "one rise counts once");
+
+    scenario(0);
+    advance(w);
+    inject(0, 0x001, 1, 0x3);
+    advance(w + 3);
+    check(may_read(0x00C, flag) == 0, "flag never high before w + 3");
+    advance(w + 4);
+    check(may_read(0x00C, flag) == 1, "flag may be high on w + 3, the injection being done on w + 1");
+    advance(w + 5);
+    check(may_read(0x00C, flag) == 0 && may_read(0x00C, 0) == 1, "and then it is low on w + 4");
+    advance(w + 12);
+    check(may_read(0x00C, flag) == 0, "flag never high after w + 10");
+
+    scenario(0);
+    advance(w);
+    inject(0, 0x001, 1, 0x3);
+    advance(w + 4);
+    check(may_read(0x03C, 1) == 0, "count never 1 before w + 4");
+    advance(w + 5);
+    check(may_read(0x03C, 1) == 1, "count may read 1 on w + 4");
+    advance(w + 6);
+    check(may_read(0x03C, 0) == 0, "and never 0 again once it read 1");
+
+    scenario(0);
+    advance(w);
+    inject(0, 0x001, 1, 0x3);
+    advance(w + 11);
+    check(may_read(0x03C, 0) == 1, "count may still read 0 on w + 10");
+    advance(w + 12);
+    check(may_read(0x03C, 0) == 0 && may_read(0x03C, 1) == 1, "and reads 1 from w + 11");
+    check(vt_model_error()[0] == 0, "no model message");
+}
+
+/* The rollback and injection of restart_scenario, with one copy named */
+static void test_copy_restart(void)
+{
+    struct change engine3 = { 0x033, 0x00070002u };
+    long long w = 681;
+
+    printf("Copies: one-copy injection restarted by a switch\n");
+    scenario(0);
+    commit(0, &engine3, 1, 0);
+    advance(500);
+    vt_model_apb_write(0x010, 3, 0xF);
+    advance(w);
+    check(inject(1, 0x033, 1, 0x300) == 0, "one-copy start into active engine 3 on the tick before D");
+    advance(w + 19);
+    check(may_read(0x03C, 0) == 1, "count may still read 0 on w + 18, the restart being done by w + 16");
+    advance(w + 20);
+    check(may_read(0x03C, 0) == 0 && may_read(0x03C, 1) == 1, "and reads 1 from w + 19");
+    check(may_read(0x1800 + 4 * 0x033, 0) == 1 && may_read(0x1800 + 4 * 0x033, 0x300) == 0,
+          "the restored word keeps its vote under either outcome");
+    check(vt_model_error()[0] == 0, "no model message");
+}
+
+/* Tower 0 on tick 100 under an active menu word whose TKR bit an injection on tick 50 may clear */
+static long long menu_scenario(int small, unsigned copies)
+{
+    scenario(small);
+    tower_pulse(0, 100, 100);
+    advance(50);
+    inject(1, 0x003, copies, 0x1);
+    return first_accept(0, 300);
+}
+
+static void test_copy_masks(void)
+{
+    unsigned flag = 1u << (4 * 5 + 1);
+    long long accept;
+
+    printf("Copies: one, two or every copy of an active word\n");
+    accept = menu_scenario(0, 0);
+    check(accept < 0 && reg(0x1800 + 4 * 0x003) == 0xF00, "mask 0: TKR cleared, no accept");
+    check(reg(0x03C) == 0 && (reg(0x0F0) & 0x400) == 0, "mask 0: nothing counted, no interrupt");
+    accept = menu_scenario(0, 7);
+    check(accept < 0 && reg(0x1800 + 4 * 0x003) == 0xF00 && reg(0x03C) == 0, "mask 7 acts as mask 0");
+    for (unsigned copies = 1; copies < 7; copies++) {
+        int two = copies == 3 || copies == 5 || copies == 6;
+        char label[96];
+
+        accept = menu_scenario(copies == 6, copies);
+        snprintf(label, sizeof label, "%s build, mask %u: %s", copies == 6 ? "small" : "large", copies,
+                 two ? "word flipped, no accept, as mask 0" : "word kept, accepted on tick 140");
+        check(two ? accept < 0 && reg(0x1800 + 4 * 0x003) == 0xF00 : accept == 140 && reg(0x1800 + 4 * 0x003) == 0xF01,
+              label);
+        snprintf(label, sizeof label, "mask %u: one rise of the menu unit's active flag, counted once", copies);
+        check(reg(0x03C) == 1 && (reg(0x0F0) & 0x400) != 0, label);
+    }
+
+    scenario(0);
+    advance(10);
+    vt_model_apb_write(0x0F4, 0x400, 0xF);
+    advance(50);
+    inject(1, 0x003, 3, 0x1);
+    advance(56);
+    check(reg(0x1800 + 4 * 0x003) == 0xF01, "mask 3: old value up to w = x + 6");
+    advance(57);
+    check(reg(0x1800 + 4 * 0x003) == 0xF00, "mask 3: flipped value from d = x + 7");
+    advance(59);
+    check(reg(0x00C) == 0, "mask 3: flag low on d + 1");
+    advance(60);
+    check(reg(0x00C) == flag && reg(0x03C) == 0, "mask 3: flag of the menu unit, active image, on d + 2");
+    advance(61);
+    check(reg(0x00C) == 0 && reg(0x03C) == 1, "copies agree again on d + 3, count 1 from d + 3");
+    check((reg(0x0F0) & 0x400) == 0 && vt_model_irq() == 0, "IRQ_STATUS[10] clear on d + 3, irq_o low on d + 4");
+    advance(62);
+    check((reg(0x0F0) & 0x400) != 0 && vt_model_irq() == 3, "IRQ_STATUS[10] set on d + 4, irq_o high on d + 5");
+}
+
+static void test_copy_refusals(void)
+{
+    printf("Copies: refusals and injections without effect\n");
+    scenario(0);
+    advance(10);
+    check(inject(1, 0x100, 1, 0x1) == 1, "copy mask into a table word refused");
+    check(inject(2, 0x180, 6, 0x1) == 1, "copy mask into a map word refused");
+    advance(11);
+    check(reg(0x038) == 0, "refused starts leave INJ_CTRL as it was");
+    check(vt_model_apb_write(0x038, 7u << 16 | 1u << 12 | 0x100, 0xF) == 0, "but a write without start is taken");
+    advance(12);
+    check(reg(0x038) == 0x00071100u, "and reads back");
+    check(inject(1, 0x100, 0, 0x1) == 0, "mask 0 into a table word starts as in release 1.2");
+    advance(20);
+    check(reg(0x1800 + 4 * 0x100) == 0x00010000u, "and flips the stored word");
+
+    check(inject(0, 0x0F0, 1, 0xFFFFFFFFu) == 0, "copy mask into a hole starts");
+    advance(30);
+    check(inject(0, 0x001, 2, 0xFFFFFC00u) == 0, "an injection of undefined bits only starts");
+    advance(40);
+    check(reg(0x03C) == 0 && reg(0x00C) == 0 && reg(0x1000 + 4 * 0x001) == 0,
+          "neither changes a word nor counts");
+    check(vt_model_apb_write(0x00C, 1, 0xF) == 1 && vt_model_apb_write(0x03C, 1, 0xF) == 1,
+          "writes to CFG_UPSET_FLAGS and CFG_UPSETS get pslverr");
+}
+
+/* Step an idle model, past the scenario's tick limit */
+static void idle(int ticks)
+{
+    static svBitVecVal quiet[LINE_WORDS];
+
+    for (int i = 0; i < ticks; i++)
+        vt_model_step(quiet, 0, 0, 0, 0);
+}
+
+static void test_copy_saturation(void)
+{
+    int counted = 1;
+
+    printf("Copies: saturating count\n");
+    scenario(1);
+    idle(10);
+    vt_model_apb_write(0x030, 0x1, 0xF);
+    for (unsigned i = 0; i < 65534; i++) {
+        idle(4);
+        vt_model_apb_write(0x038, 0x80000000u | 1u << 16 | 0x002, 0xF);
+        if (i == 1000) {
+            idle(8);
+            counted = reg(0x03C) == 1001;
+        }
+    }
+    idle(8);
+    check(counted && reg(0x03C) == 65534, "one count for each of 65,534 one-copy injections");
+    vt_model_apb_write(0x038, 0x80000000u | 1u << 16 | 0x002, 0xF);
+    idle(4);
+    vt_model_apb_write(0x038, 0x80000000u | 2u << 16 | 0x002, 0xF);
+    idle(12);
+    check(reg(0x03C) == 65535, "count saturates at 65,535");
+    vt_model_apb_write(0x0F0, 0x400, 0xF);
+    idle(2);
+    check((reg(0x0F0) & 0x400) == 0, "interrupt cleared");
+    vt_model_apb_write(0x038, 0x80000000u | 4u << 16 | 0x002, 0xF);
+    idle(7);
+    check((reg(0x0F0) & 0x400) == 0, "not set before u + 4");
+    idle(1);
+    check((reg(0x0F0) & 0x400) != 0 && reg(0x03C) == 65535, "a rise while saturated still interrupts on u + 4");
+    check(vt_model_error()[0] == 0, "no model message over 65,537 injections");
+}
+
+/*
+ * Channel 5 has two edges in the interval of the strobe on 63, above a
+ * threshold of 1, so the run enabled on 70 proposes it in staging mask
+ * word 0x040. An injection into that word on 75 lands inside the run.
+ */
+static void detect_scenario(unsigned copies)
+{
+    scenario(0);
+    pulse(5, 20, 20);
+    pulse(5, 30, 30);
+    pps_tick = 60;
+    advance(40);
+    vt_model_apb_write(0x110, 1, 0xF);
+    advance(70);
+    vt_model_apb_write(0x100, 1, 0xF);
+    advance(75);
+    inject(0, 0x040, copies, 0xA0);
+    advance(400);
+}
+
+static void test_copy_detector(void)
+{
+    unsigned word = 0x1000 + 4 * 0x040;
+
+    printf("Copies: a noisy-channel proposal around an injection\n");
+    detect_scenario(1);
+    check(reg(0x104) == 1, "the run proposes channel 5");
+    check(may_read(word, 0xA0) == 0 && may_read(word, 0x80) == 0, "one copy: the proposal never takes the flip");
+    check(may_read(word, 0x20) == 1, "and writes the word it read with its bit");
+    check(reg(0x03C) == 1, "the disagreement is counted");
+
+    for (unsigned copies = 3; copies <= 7; copies += 4) {
+        char label[96];
+
+        detect_scenario(copies);
+        snprintf(label, sizeof label, "mask %u: the proposal takes the injected word, or the flip comes after it",
+                 copies);
+        check(may_read(word, 0xA0) == 1 && may_read(word, 0x80) == 1, label);
+        check(may_read(word, 0x20) == 0 && may_read(word, 0x00) == 0, "never the word without the injection");
+    }
+    check(vt_model_error()[0] == 0, "no model message");
+}
+
+/* ---------------------------------------------------------------- injections into active words in flight */
+
+/*
+ * Tower 0 captured on tick 100 (a = 100, T = 112, A = 140) and one
+ * injection with copy mask 0 into an active word, started on access
+ * tick x, so it writes on x + 6. Returns the first accept.
+ */
+static long long inflight_run(long long x, unsigned address, uint32_t data)
+{
+    scenario(0);
+    collect = 1;
+    tower_pulse(0, 100, 100);
+    advance(x);
+    inject(1, address, 0, data);
+    return first_accept(0, 300);
+}
+
+/* Prescaler of engine 0 at N = 3 with two selections counted, then N changed by flip on tick 650 */
+static long long prescale_run(uint32_t flip)
+{
+    struct change engine0 = { 0x030, 0x3 };
+
+    scenario(0);
+    for (int k = 0; k < 5; k++)
+        tower_pulse(0, 500 + 100 * k, 500 + 100 * k);
+    commit(0, &engine0, 1, 0);
+    advance(650);
+    inject(1, 0x030, 0, flip);
+    return first_accept(415, 1100);
+}
+
+static void test_inflight(void)
+{
+    long long accept;
+
+    printf("Injections into active words with a request in flight\n");
+    check(inflight_run(104, 0x003, 0x1) < 0, "request mask cleared on w = a + 10: no request");
+    check(inflight_run(105, 0x003, 0x1) == 140, "cleared on w = a + 11: the request is formed on T");
+
+    check(inflight_run(107, 0x030, 1u << 20) < 0, "engine 0 inhibited on w = T + 1: rejected");
+    check(inflight_run(108, 0x030, 1u << 20) == 140, "inhibited on w = T + 2: accepted");
+    accept = inflight_run(107, 0x030, 5u << 16);
+    check(accept == 140 && ((beat2_at[140] >> 16) & 0xFFFF) == 960, "readout mode changed on w = T + 1: accepted");
+    check(inflight_run(108, 0x030, 5u << 16) == 140, "and on w = T + 2");
+
+    accept = inflight_run(125, 0x005, 1u << 5);
+    check(accept == 140 && read_at[140] == 0xFFDF, "tower 5 disabled on w = T + 19: not read");
+    accept = inflight_run(126, 0x005, 1u << 5);
+    check(accept == 140 && read_at[140] == 0xFFFF && ((beat2_at[140] >> 16) & 0xFFFF) == 960,
+          "disabled on w = T + 20: still read on A");
+
+    accept = inflight_run(127, 0x000, 0x100);
+    check(accept == 140 && ((beat2_at[140] >> 16) & 0xFFFF) == 704, "L from 960 to 704 on w = T + 21: L(A) 704");
+    accept = inflight_run(128, 0x000, 0x100);
+    check(accept == 140 && ((beat2_at[140] >> 16) & 0xFFFF) == 960, "on w = T + 22: L(A) 960");
+    accept = inflight_run(127, 0x000, 0x00100000u);
+    check(accept == 140 && ((beat2_at[140] >> 16) & 0xFFFF) == 976, "Lt from 0 to 1 on w = T + 21: L(A) 976");
+    accept = inflight_run(128, 0x000, 0x00100000u);
+    check(accept == 140 && ((beat2_at[140] >> 16) & 0xFFFF) == 960, "on w = T + 22: L(A) 960");
+
+    /* delays of tower 0's first six channels from 0 to 4: u(100) takes the new delay when w <= 101 */
+    check(inflight_run(95, 0x080, 0x00444444u) == 144, "delay 0 to 4 on w = a + 1: the pulse is read on a + 4");
+    check(inflight_run(96, 0x080, 0x00444444u) == 140, "on w = a + 2: u(a) keeps the old delay");
+
+    accept = prescale_run(0x2);
+    check(accept < 0, "N from 3 to 1 with the count at 2: the next three selections do not pass");
+    accept = prescale_run(0x1);
+    check(accept == 740, "N from 3 to 2 with the count at 2: the third selection passes");
+    check(vt_model_error()[0] == 0, "no model message");
 }
 
 /* ---------------------------------------------------------------- track-direction filter */
@@ -787,7 +1119,7 @@ static void test_filter_image(void)
 
         scenario(small);
         advance(2);
-        check(reg(0x008) == 0x00000102u, small ? "small build: VERSION reads release 1.2" : "VERSION reads release 1.2");
+        check(reg(0x008) == 0x00000103u, small ? "small build: VERSION reads release 1.3" : "VERSION reads release 1.3");
         for (unsigned window = 0x1000; window <= 0x2000; window += 0x800) {
             defaults_ok &= reg(window + 4 * 0x004) == 0;
             for (int k = 0; k < classes; k++)
@@ -1388,6 +1720,13 @@ int main(void)
     test_monitor();
     test_interrupts();
     test_restart();
+    test_inflight();
+    test_copy_vote();
+    test_copy_restart();
+    test_copy_masks();
+    test_copy_refusals();
+    test_copy_saturation();
+    test_copy_detector();
     test_filter_image();
     test_distance();
     test_set_class();

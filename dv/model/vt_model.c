@@ -35,6 +35,26 @@ enum {
     SELECT_COUNT_LAG = 27
 };
 
+/*
+ * Ticks on which the datapath reads the active image, from the aligned
+ * tick a or the request tick T. An injection into an active plain word
+ * reaches each read from the tick after it writes.
+ */
+enum {
+    DELAY_READ = 2,
+    TOWER_READ = 6,
+    CNO_READ = 8,
+    SPARE_READ = 11,
+    ENGINE_READ = 2,
+    SETTLE_READ = 15,
+    LIMIT_READ = 17,
+    GATE_READ = 20,
+    WINDOW_READ = 22
+};
+
+/* An injection into an active plain word writes on its access tick + 6, so the word holds the new value from + 7 */
+enum { INJECT_ACTIVE_TICKS = 7, CONFIG_HISTORY = 8 };
+
 /* Bounds where the specification gives no exact tick */
 enum {
     INJECT_BOUND = 8,
@@ -66,14 +86,18 @@ enum { STROBE_NONE, STROBE_PPS, STROBE_FLYWHEEL };
 enum { COMMAND_NONE, COMMAND_CMD, COMMAND_KEY };
 
 enum { SPAN_MAX = 256, IRQ_SPANS = 10, ERROR_QUEUE = 16, SLOTS = 8, MASK_WORDS_MAX = 19 };
-enum { SPAN_SET, SPAN_XOR, SPAN_ADD };
+enum { SPAN_SET, SPAN_XOR, SPAN_ADD, SPAN_PULSE };
 enum { CLOSE_FIXED, CLOSE_PARENT, CLOSE_IDLE, CLOSE_NOMINAL, CLOSE_QUIET };
 
 /* Outcomes of an injection that a switch meets: written before the copy, or restarted on the new image */
 enum { OUTCOME_BEFORE, OUTCOME_RESTARTED };
 
-/* Model events that name the tick of a span, as key = event * 4096 + image * 512 + address */
-enum { EVENT_LAND = 1, EVENT_SCRUB_FIX, EVENT_ACTIVE_FLAG, EVENT_LASTGOOD_LOST, EVENT_WALK_END, EVENT_SWITCH };
+/* Model events that name the tick of a span, as key = event * 4096 + image * 512 + address, or + injection number */
+enum { EVENT_LAND = 1, EVENT_SCRUB_FIX, EVENT_ACTIVE_FLAG, EVENT_LASTGOOD_LOST, EVENT_WALK_END, EVENT_SWITCH,
+       EVENT_UPSET_FLAG, EVENT_UPSET_COUNT };
+
+/* Ticks from a copy disagreement to its flag and to the count that shows the flag's rise */
+enum { UPSET_FLAG_LAG = 2, UPSET_COUNT_LAG = 3, UPSET_HISTORY = 8 };
 
 #ifndef VT_REG_MON_CTRL
 #define VT_REG_MON_CTRL 0x100u
@@ -116,19 +140,22 @@ struct config {
     int map_error;
 };
 
-/* Everything known about one aligned tick */
+/* Everything known about one aligned tick, filled in stage by stage */
 struct aligned {
     uint8_t word;
-    uint16_t towers;
+    uint16_t towers, shadows;
     uint64_t first_pairs;
-    uint8_t multiplicity, cno, map_error;
+    uint8_t multiplicity, high_count, cno, map_error, spares;
     uint16_t stale_layers;
     uint64_t prompt[2], tile_edges[2];
 };
 
-/* Outcome of one request tick */
+/* Outcome of one request tick, filled in stage by stage up to its accept */
 struct request {
-    uint8_t config, pass, engine, mode, word, ecc;
+    uint8_t config, formed, pass, engine, mode, word, ecc, filter_mask, scope, filter, removed, sampled;
+    uint16_t engines, set, towers;
+    uint64_t first_pairs;
+    unsigned length;
 };
 
 struct message { uint64_t beat[3]; long long due; };
@@ -148,6 +175,8 @@ struct detect_run {
     uint16_t channel[MAX_LINES];
     uint32_t old_word[MASK_WORDS_MAX];
     uint32_t old_proposals;
+    uint32_t flip[MASK_WORDS_MAX];
+    int flip_lo[MASK_WORDS_MAX];
 };
 
 /* An uncorrectable ECC word that the scrubber counts on every pass */
@@ -178,6 +207,11 @@ static struct model {
     uint16_t ecc_order[IMAGE_SIZE];
     struct config cfg;
     int cfg_dirty;
+
+    /* active image as decoded on each of its last changes, and the tick each is in use from */
+    struct config cfg_history[CONFIG_HISTORY];
+    long long cfg_from[CONFIG_HISTORY];
+    int cfg_latest;
     uint8_t channel_class[MAX_LINES];
 
     long long tick;
@@ -233,7 +267,8 @@ static struct model {
     int command;
     uint32_t command_value;
     long long image_access;
-    long long inject_due;
+    long long inject_due, inject_access;
+    int inject_serial;
     int scrub_position, scrub_lastgood;
 
     /* registers */
@@ -245,6 +280,12 @@ static struct model {
     long long irq_tick;
     uint32_t held[LOCAL_WORDS];
     long long held_tick;
+
+    /* copy disagreements by tick, gathered flags and their count */
+    uint32_t upset_seen[UPSET_HISTORY];
+    int upset_key[UPSET_HISTORY];
+    uint32_t upset_flags, upset_count;
+    int upset_rises;
 
     /* rate monitor */
     uint32_t mon_live[MON_WORDS], mon_bank[MON_BANKS][MON_WORDS];
@@ -482,6 +523,57 @@ static int image_uncorrectable(int image)
     return bad;
 }
 
+/* Unit that holds a plain word, whose flag shows a disagreement of its copies */
+static int upset_unit(int address)
+{
+    if (address == VT_IMG_RO_CTRL || address == VT_IMG_RO_TOWERS)
+        return VT_UPSET_RO;
+    if (address == VT_IMG_PU_CTRL)
+        return VT_UPSET_PU;
+    if (address == VT_IMG_ACD_CTRL)
+        return VT_UPSET_ACD;
+    if (address == VT_IMG_MENU_CTRL || (address >= (int)VT_IMG_ENGINE_BASE && address < (int)VT_IMG_MASK_BASE))
+        return VT_UPSET_MENU;
+    if (address == VT_IMG_L2_CTRL || (address >= (int)VT_IMG_L2_LIMIT_BASE && address < (int)VT_IMG_IN_CLASS_BASE))
+        return VT_UPSET_L2;
+    if (address >= (int)VT_IMG_TRK_BASE && address < (int)VT_IMG_ENGINE_BASE)
+        return VT_UPSET_TRK;
+    return VT_UPSET_IN;
+}
+
+/* Copies named by INJ_CTRL, all three for a mask of 0 and for an ECC word */
+static unsigned injection_copies(int address)
+{
+    unsigned copies = (m.inj_ctrl & VT_INJ_COPIES_MASK) >> VT_INJ_COPIES_SHIFT;
+
+    return copies == 0 || m.kind[address] != PLAIN ? 7u : copies;
+}
+
+/* An injection into a plain word of the active image writes on a fixed tick, unless a switch restarts it */
+static int injection_exact(void)
+{
+    int image = (int)((m.inj_ctrl & VT_INJ_IMAGE_MASK) >> VT_INJ_IMAGE_SHIFT);
+    int address = (int)((m.inj_ctrl & VT_INJ_ADDR_MASK) >> VT_INJ_ADDR_SHIFT);
+
+    return image == ACTIVE && m.kind[address] == PLAIN;
+}
+
+/* Data bits that an injection flips in the vote of a word */
+static uint32_t injection_vote_flip(int address)
+{
+    uint32_t flip = m.inj_data & m.field_mask[address];
+
+    return __builtin_popcount(injection_copies(address)) >= 2 ? flip : 0;
+}
+
+/* An injection into a plain word that leaves its copies apart for a tick */
+static int injection_splits(int address)
+{
+    unsigned copies = injection_copies(address);
+
+    return m.kind[address] == PLAIN && (m.inj_data & m.field_mask[address]) && copies != 7;
+}
+
 int vt_model_image_words(void) { return m.b.image_words; }
 int vt_model_ecc_words(void) { return m.b.ecc_words; }
 uint32_t vt_model_image_word(int image, int address) { return m.data[image][address & 0x1FF]; }
@@ -564,6 +656,23 @@ static void config_decode(void)
         }
 
     m.cfg_dirty = 0;
+
+    /* keep the decoded image by the tick it is in use from */
+    if (m.cfg_from[m.cfg_latest] != m.tick)
+        m.cfg_latest = (m.cfg_latest + 1) % CONFIG_HISTORY;
+    m.cfg_history[m.cfg_latest] = *c;
+    m.cfg_from[m.cfg_latest] = m.tick;
+}
+
+/* The active image as the datapath reads it on tick t, t being at most a few ticks back */
+static const struct config *config_at(long long t)
+{
+    int k = m.cfg_latest;
+
+    for (int n = 0; n < CONFIG_HISTORY; n++, k = (k + CONFIG_HISTORY - 1) % CONFIG_HISTORY)
+        if (m.cfg_from[k] <= t)
+            return &m.cfg_history[k];
+    return &m.cfg_history[(m.cfg_latest + 1) % CONFIG_HISTORY];
 }
 
 /* Bounded events */
@@ -632,16 +741,45 @@ static void model_error(const char *format, ...)
         snprintf(m.error[(m.error_head + m.error_count++) % ERROR_QUEUE], sizeof m.error[0], "%s", text);
 }
 
+/*
+ * Take a fresh span, or once the table is full a retired one. A retired
+ * span stays put while a live span takes its bounds from it, and so do the
+ * interrupt spans that irq_o of this tick is still to be checked against.
+ */
+static int span_slot(void)
+{
+    uint8_t kept[SPAN_MAX];
+
+    if (m.spans < SPAN_MAX)
+        return m.spans++;
+    memset(kept, 0, sizeof kept);
+    for (int i = 0; i < m.spans; i++) {
+        if (m.span[i].done)
+            continue;
+        for (int k = m.span[i].parent; k >= 0; k = m.span[k].parent)
+            kept[k] = 1;
+        for (int k = m.span[i].source; k >= 0; k = m.span[k].parent)
+            kept[k] = 1;
+    }
+    for (int k = 0; k < m.irq_count; k++)
+        kept[m.irq_list[k]] = 1;
+    for (int i = 0; i < m.spans; i++)
+        if (m.span[i].done && !kept[i])
+            return i;
+    return -1;
+}
+
 static int span_new(const char *what, unsigned addr, uint32_t mask, uint32_t old_value, uint32_t new_value,
                     long long lo, long long hi)
 {
     struct span *s;
+    int slot = span_slot();
 
-    if (m.spans == SPAN_MAX) {
-        model_error("more than %d bounded events in one run", SPAN_MAX);
+    if (slot < 0) {
+        model_error("more than %d bounded events open at once", SPAN_MAX);
         return SPAN_MAX - 1;
     }
-    s = &m.span[m.spans];
+    s = &m.span[slot];
     memset(s, 0, sizeof *s);
     s->what = what;
     s->addr = addr;
@@ -658,8 +796,8 @@ static int span_new(const char *what, unsigned addr, uint32_t mask, uint32_t old
     s->source = -1;
     s->pin_lo = -NEVER;
     s->pin_hi = NEVER;
-    trace("span %d: %s, 0x%04x mask 0x%08x from %lld to %lld", m.spans, what, addr, mask, lo, hi);
-    return m.spans++;
+    trace("span %d: %s, 0x%04x mask 0x%08x from %lld to %lld", slot, what, addr, mask, lo, hi);
+    return slot;
 }
 
 /* A span whose bounds follow another's, shifted by dlo and dhi */
@@ -707,9 +845,11 @@ static uint32_t span_apply(int i, uint32_t value, int choice, long long t)
 
     if (s->kind == SPAN_SET)
         return (value & ~s->mask) | (choice ? s->new_value : s->old_value);
+    if (s->kind == SPAN_PULSE)
+        nominal = s->nominal >= 0 && t == s->nominal;
     if (choice == nominal)
         return value;
-    if (s->kind == SPAN_XOR)
+    if (s->kind == SPAN_XOR || s->kind == SPAN_PULSE)
         return value ^ s->new_value;
     field = choice ? field + s->new_value : field - s->new_value;
     return (value & ~s->mask) | (field & s->mask);
@@ -735,6 +875,8 @@ static int spans_check(unsigned addr, long long t, uint32_t nominal, uint32_t se
         }
         list[count] = i;
         choices[count] = t < span_lo(i) ? 1 : t >= span_hi(i) ? 2 : 3;
+        if (m.span[i].kind == SPAN_PULSE)
+            choices[count] = choices[count] == 3 ? 3 : 1;
         agree_new[count] = agree_old[count] = 0;
         count++;
     }
@@ -776,6 +918,15 @@ static int spans_check(unsigned addr, long long t, uint32_t nominal, uint32_t se
         struct span *s = &m.span[list[k]];
         if (choices[k] != 3)
             continue;
+        if (s->kind == SPAN_PULSE) {
+            /* a pulse seen high fixes its tick, one seen low pins nothing */
+            if (agree_new[k] && !agree_old[k]) {
+                trace("span %d pinned: pulse on %lld", list[k], t);
+                s->pin_lo = t;
+                s->pin_hi = t + 1;
+            }
+            continue;
+        }
         if (agree_new[k] && !agree_old[k] && t < s->pin_hi) {
             trace("span %d pinned: new by %lld", list[k], t);
             s->pin_hi = t;
@@ -992,6 +1143,7 @@ static void detect_start(long long s, long long t, const uint16_t *channels, int
     memcpy(r->channel, channels, sizeof r->channel[0] * (size_t)count);
     for (int j = 0; j < m.b.mask_words; j++)
         r->old_word[j] = m.data[STAGING][VT_IMG_MASK_BASE + j];
+    memset(r->flip, 0, sizeof r->flip);
     r->old_proposals = m.mon_proposals;
     r->written_lo = 0;
     r->proposed_lo = 0;
@@ -1021,32 +1173,51 @@ static void detect_disturbed(long long t, const char *what)
     trace("detector run of tick %lld delayed by %s, end not bounded", r->start, what);
 }
 
-static uint32_t detect_word(int word, int written)
+/*
+ * An injection that changes the vote of a staging mask word during a run
+ * lands after an unknown number of the run's writes, no fewer than the
+ * reads had shown when it lands. A proposal that read the word before the
+ * injection and writes it after takes the injected word, so it counts as a
+ * write after the injection. Two such injections into one word share the
+ * split of the first.
+ */
+static void detect_injected(int address, uint32_t flip)
 {
-    uint32_t value = m.run.old_word[word];
+    struct detect_run *r = &m.run;
+    int word = address - (int)VT_IMG_MASK_BASE;
 
-    for (int k = 0; k < written; k++)
-        if (m.run.channel[k] / 32 == word)
-            value |= 1u << (m.run.channel[k] % 32);
-    return value;
+    if (!flip || word < 0 || word >= m.b.mask_words || !detect_open(m.tick))
+        return;
+    if (!r->flip[word])
+        r->flip_lo[word] = r->written_lo;
+    r->flip[word] ^= flip;
 }
 
-/* Staging mask word read during a run */
+/* Check a staging mask word read during a run, k writes in and any injection after split of them */
 static int detect_check_word(int word, uint32_t seen)
 {
     struct detect_run *r = &m.run;
+    uint32_t proposed[MAX_LINES + 1], flip = r->flip[word];
     size_t used = 0;
 
+    proposed[0] = 0;
+    for (int k = 0; k < r->count; k++)
+        proposed[k + 1] = proposed[k] | (r->channel[k] / 32 == word ? 1u << (r->channel[k] % 32) : 0);
+
     m.allowed[0] = 0;
-    for (int k = r->written_lo; k <= r->count; k++) {
-        uint32_t value = detect_word(word, k);
-        if (used + 12 < sizeof m.allowed && (k == r->written_lo || value != detect_word(word, k - 1)))
-            used += (size_t)snprintf(m.allowed + used, sizeof m.allowed - used, "%s%08x", used ? " " : "", value);
-        if (value == seen) {
-            r->written_lo = k;
-            return 1;
+    for (int k = r->written_lo; k <= r->count; k++)
+        for (int split = flip ? r->flip_lo[word] : k; split <= k; split++) {
+            uint32_t value = ((r->old_word[word] | proposed[split]) ^ flip) | (proposed[k] & ~proposed[split]);
+            char item[16];
+
+            snprintf(item, sizeof item, "%08x", value);
+            if (used + 12 < sizeof m.allowed && !strstr(m.allowed, item))
+                used += (size_t)snprintf(m.allowed + used, sizeof m.allowed - used, "%s%s", used ? " " : "", item);
+            if (value == seen) {
+                r->written_lo = k;
+                return 1;
+            }
         }
-    }
     return 0;
 }
 
@@ -1197,9 +1368,33 @@ static void fallback_spans(int flag)
 }
 
 /*
+ * Spans of a copy disagreement on the tick the injection lands. The flag
+ * is high on one tick, the count adds one on the tick after, and the
+ * interrupt is set two ticks after the flag rises. A count that is
+ * saturated, or will be by the rises before, gets no span.
+ */
+static void upset_spans(int done, uint32_t flag)
+{
+    int open = 0, serial = m.inject_serial & 4095;
+
+    for (int i = 0; i < m.spans; i++)
+        if (!m.span[i].done && m.span[i].addr == VT_REG_CFG_UPSETS && m.span[i].nominal < 0)
+            open++;
+    span_change(done, "copy disagreement flag", VT_REG_CFG_UPSET_FLAGS, flag, flag, SPAN_PULSE,
+                EVENT_UPSET_FLAG * 4096 + serial, UPSET_FLAG_LAG, UPSET_FLAG_LAG + 1);
+    if (m.upset_count + (uint32_t)open < VT_UPSETS_COUNT_MASK)
+        span_change(done, "copy disagreement count", VT_REG_CFG_UPSETS, VT_UPSETS_COUNT_MASK, 1, SPAN_ADD,
+                    EVENT_UPSET_COUNT * 4096 + serial, UPSET_COUNT_LAG, UPSET_COUNT_LAG);
+    if (irq_free(VT_IRQ_UPSET))
+        span_irq(done, "copy disagreement interrupt", VT_IRQ_UPSET, UPSET_FLAG_LAG + IRQ_LAG,
+                 UPSET_FLAG_LAG + IRQ_LAG);
+}
+
+/*
  * Spans of an injection started on access tick w: the injection is done
- * within INJECT_BOUND ticks, an active map word it spoils is found within
- * FALLBACK_BOUND ticks of that, and any other error waits for the scrubber.
+ * within INJECT_BOUND ticks, or exactly on w + 7 for an active plain word,
+ * an active map word it spoils is found within FALLBACK_BOUND ticks of
+ * that, and any other error waits for the scrubber.
  */
 static void inject_spans(long long w)
 {
@@ -1210,13 +1405,20 @@ static void inject_spans(long long w)
     uint32_t mask, data, check, corrected;
     unsigned window;
 
-    done = span_new("injection", VT_REG_INJ_CTRL, VT_INJ_START, VT_INJ_START, 0, w + 1, w + INJECT_BOUND);
+    if (injection_exact())
+        done = span_new("injection", VT_REG_INJ_CTRL, VT_INJ_START, VT_INJ_START, 0, w + INJECT_ACTIVE_TICKS,
+                        w + INJECT_ACTIVE_TICKS);
+    else
+        done = span_new("injection", VT_REG_INJ_CTRL, VT_INJ_START, VT_INJ_START, 0, w + 1, w + INJECT_BOUND);
     if (image > LASTGOOD || m.kind[address] == HOLE)
         return;
     mask = m.field_mask[address];
     window = window_base(image) + 4u * (unsigned)address;
-    if (m.inj_data & mask)
-        span_change(done, "injected word", window, mask, m.inj_data & mask, SPAN_XOR, EVENT_LAND * 4096 + key, 0, 0);
+    if (injection_vote_flip(address))
+        span_change(done, "injected word", window, mask, injection_vote_flip(address), SPAN_XOR,
+                    EVENT_LAND * 4096 + key, 0, 0);
+    if (injection_splits(address))
+        upset_spans(done, VT_UPSET_FLAG((unsigned)upset_unit(address), (unsigned)image));
     if (image == STAGING || m.kind[address] != ECC)
         return;
 
@@ -1547,6 +1749,32 @@ static void switch_apply(long long t)
         }
 }
 
+/* Note copies that disagree on this tick, in the unit and image of the word */
+static void upset_record(int image, int address)
+{
+    m.upset_seen[m.tick & (UPSET_HISTORY - 1)] |= VT_UPSET_FLAG((unsigned)upset_unit(address), (unsigned)image);
+    m.upset_key[m.tick & (UPSET_HISTORY - 1)] = m.inject_serial & 4095;
+}
+
+/*
+ * Plain words are held as their vote. Copies that are not written reload
+ * the vote on every tick, so they can differ only on the tick an injection
+ * writes some of them, and the model builds the three copies just there.
+ */
+static void inject_copies(int image, int address)
+{
+    uint32_t flip = m.inj_data & m.field_mask[address], copy[3];
+    unsigned copies = injection_copies(address);
+
+    for (int k = 0; k < 3; k++)
+        copy[k] = m.data[image][address] ^ ((copies >> k) & 1 ? flip : 0);
+    m.data[image][address] = (copy[0] & copy[1]) | (copy[0] & copy[2]) | (copy[1] & copy[2]);
+    if (image == STAGING)
+        detect_injected(address, injection_vote_flip(address));
+    if (copy[0] != copy[1] || copy[1] != copy[2])
+        upset_record(image, address);
+}
+
 static void inject_apply(void)
 {
     int image = (int)((m.inj_ctrl & VT_INJ_IMAGE_MASK) >> VT_INJ_IMAGE_SHIFT);
@@ -1557,20 +1785,24 @@ static void inject_apply(void)
     spans_key(EVENT_LAND * 4096 + image * 512 + address, m.tick);
     if (image > LASTGOOD || m.kind[address] == HOLE)
         return;
-    m.data[image][address] ^= m.inj_data & m.field_mask[address];
-    if (m.kind[address] == ECC)
+    if (m.kind[address] == ECC) {
+        m.data[image][address] ^= m.inj_data;
         m.check[image][address] ^= (uint8_t)(m.inj_check & VT_INJ_CHECK_MASK);
+    } else
+        inject_copies(image, address);
     if (image == ACTIVE)
         m.cfg_dirty = 1;
 }
 
-/* The open span of the last injection on INJ_CTRL, or -1 */
+/* The open span of the last injection on INJ_CTRL, or -1, found by start tick because slots are reused */
 static int injection_span(void)
 {
-    for (int i = m.spans - 1; i >= 0; i--)
-        if (!m.span[i].done && m.span[i].addr == VT_REG_INJ_CTRL)
-            return i;
-    return -1;
+    int last = -1;
+
+    for (int i = 0; i < m.spans; i++)
+        if (!m.span[i].done && m.span[i].addr == VT_REG_INJ_CTRL && (last < 0 || m.span[i].lo >= m.span[last].lo))
+            last = i;
+    return last;
 }
 
 /* Check bits above the data bits, so one value carries a whole stored word */
@@ -1609,6 +1841,8 @@ static void restart_choose(int outcome)
         m.inject_due = -1;
         m.inj_ctrl &= ~VT_INJ_START;
         spans_key(EVENT_LAND * 4096 + r->image * 512 + r->address, m.tick);
+        if (injection_splits(r->address))
+            upset_record(r->image, r->address);
     }
 }
 
@@ -1616,10 +1850,12 @@ static void restart_choose(int outcome)
  * A switch whose copy is on edge t meets an injection started on access
  * tick w. The write may land before the copy anywhere in its span, and a
  * copy that falls between the read and the write, or on the write's own
- * tick, restarts it on the new image, so it then ends by w + 16. The model
- * restarts when its own write is not yet in. Where the two outcomes leave
- * different words, the word reads as either until a read shows which one.
- * Returns 1 when the model's write must land before the copy.
+ * tick, restarts it on the new image, so it then ends by w + 16. An active
+ * plain word is written exactly on w + 6, so a copy on D = w to w + 6
+ * restarts it and a later one finds it written. The model restarts when
+ * its own write is not yet in. Where the two outcomes leave different
+ * words, the word reads as either until a read shows which one. Returns 1
+ * when the model's write must land before the copy.
  */
 static int inject_switch(long long t, int kind)
 {
@@ -1634,9 +1870,9 @@ static int inject_switch(long long t, int kind)
         model_error("switch on tick %lld while the outcome of a restarted injection is not known", t - 1);
         r->open = 0;
     }
-    if (i < 0 || t <= m.span[i].lo - 1)
+    if (i < 0 || t <= m.inject_access)
         return 0;
-    w = m.span[i].lo - 1;
+    w = m.inject_access;
 
     /* decide which outcomes the span still allows, nothing to follow once the write is certainly in */
     if (span_lo(i) <= t - 1)
@@ -1646,6 +1882,8 @@ static int inject_switch(long long t, int kind)
     possible |= 1 << OUTCOME_RESTARTED;
     if (m.span[i].hi < w + RESTART_BOUND)
         m.span[i].hi = w + RESTART_BOUND;
+    if (m.span[i].lo > t)
+        m.span[i].lo = t;
     memset(r, 0, sizeof *r);
     r->image = image;
     r->address = address;
@@ -1660,7 +1898,7 @@ static int inject_switch(long long t, int kind)
         return 0;
 
     /* final words under each outcome, from the words before the injection */
-    flip = m.inj_data & m.field_mask[address];
+    flip = injection_vote_flip(address);
     if (m.kind[address] == ECC)
         flip |= (uint64_t)(m.inj_check & VT_INJ_CHECK_MASK) << 32;
     for (int k = 0; k < 3; k++)
@@ -1939,10 +2177,75 @@ static inline int sample(int c, long long k)
 }
 
 /*
- * Condition aligned tick t - 5 under the image active on tick t. The
- * delay is taken from that image too, so a switch on D changes the delay
- * from aligned tick D - 4. An uncorrectable map word flags every decision,
- * whichever towers trigger.
+ * Tower vector, first pairs, stale layers and ROI of aligned tick a on
+ * a + 6, from the channel outputs of a that m.line and m.stale still hold.
+ */
+static void tower_stage(long long a)
+{
+    const struct build *b = &m.b;
+    const struct config *c = &m.cfg;
+    struct aligned *out = &m.aligned[a & (ALIGNED_DEPTH - 1)];
+
+    for (int tower = 0; tower < b->towers; tower++) {
+        unsigned hits = 0, run = c->run[tower], full = (1u << run) - 1;
+        int first = -1;
+
+        for (int p = 0; p < b->pairs; p++) {
+            int x = m.line[(tower * b->pairs + p) * 2];
+            int y = m.line[(tower * b->pairs + p) * 2 + 1];
+            int hit = c->or_mode[tower] ? (x | y) : (x & y);
+
+            if (hit && !((c->layer_mask[tower] >> p) & 1))
+                hits |= 1u << p;
+        }
+        for (int p = 0; p + (int)run <= b->pairs; p++)
+            if (((hits >> p) & full) == full) {
+                first = p;
+                break;
+            }
+        if (first < 0)
+            continue;
+
+        out->towers |= (uint16_t)(1u << tower);
+        out->first_pairs |= (uint64_t)first << (4 * tower);
+        for (int p = 0; p < b->pairs; p++) {
+            int x = (tower * b->pairs + p) * 2;
+            if (m.stale[x] | m.stale[x + 1])
+                out->stale_layers |= (uint16_t)(1u << p);
+        }
+    }
+    if (out->towers)
+        out->word |= VT_COND_TKR;
+    if (out->towers & out->shadows)
+        out->word |= VT_COND_ROI;
+}
+
+/* CNO tag of aligned tick a on a + 8 */
+static void cno_stage(long long a)
+{
+    struct aligned *out = &m.aligned[a & (ALIGNED_DEPTH - 1)];
+    unsigned threshold = m.cfg.cno_threshold;
+
+    out->cno = threshold != 0 && out->high_count >= threshold;
+    if (out->cno)
+        out->word |= VT_COND_CNO;
+}
+
+/* EXTERNAL bit of aligned tick a on a + 11, which completes its condition word */
+static void spare_stage(long long a)
+{
+    struct aligned *out = &m.aligned[a & (ALIGNED_DEPTH - 1)];
+
+    if (out->spares & m.cfg.spare_enable)
+        out->word |= VT_COND_EXTERNAL;
+}
+
+/*
+ * Condition aligned tick t - 5 under the image active on tick t, except
+ * for the delay: sample u(k) takes the delay active on k + 2. A switch
+ * reads every sample up to D - 1 of a re-delayed channel as high, so on
+ * either side of it both delays read the same samples. An uncorrectable
+ * map word flags every decision, whichever towers trigger.
  */
 static void channel_chain(long long t)
 {
@@ -1950,27 +2253,37 @@ static void channel_chain(long long t)
     const struct config *c = &m.cfg;
     long long a = t - CHANNEL_LAG;
     struct aligned *out;
+    const uint8_t *delay[3];
     unsigned hit_low[3] = { 0, 0, 0 }, edge_low[3] = { 0, 0, 0 };
     int high_count = 0, low_count = 0;
     unsigned word = 0;
 
     monitor_add_rises();
+
+    /* finish the later stages of earlier aligned ticks */
+    if (t - TOWER_READ >= 0)
+        tower_stage(t - TOWER_READ);
+    if (t - CNO_READ >= 0)
+        cno_stage(t - CNO_READ);
+    if (t - SPARE_READ >= 0)
+        spare_stage(t - SPARE_READ);
     if (a < 0)
         return;
     out = &m.aligned[a & (ALIGNED_DEPTH - 1)];
     memset(out, 0, sizeof *out);
+    for (int k = 0; k < 3; k++)
+        delay[k] = config_at(a + k + DELAY_READ)->delay;
 
     /* condition every channel */
     for (int ch = 0; ch < b->lines; ch++) {
         int k = m.channel_class[ch];
         unsigned filter = c->filter[k];
-        long long base = a - c->delay[ch];
-        int level = sample(ch, base);
+        int level = sample(ch, a - delay[0][ch]);
 
         if (filter >= 2)
-            level &= sample(ch, base + 1);
+            level &= sample(ch, a + 1 - delay[1][ch]);
         if (filter >= 3)
-            level &= sample(ch, base + 2);
+            level &= sample(ch, a + 2 - delay[2][ch]);
 
         int rise = level && !m.level_prev[ch];
         m.level_prev[ch] = (uint8_t)level;
@@ -2005,59 +2318,28 @@ static void channel_chain(long long t)
     out->tile_edges[0] = edge_low[0] | (uint64_t)edge_low[1] << 32;
     out->tile_edges[1] = edge_low[2];
     out->multiplicity = (uint8_t)low_count;
-    out->cno = c->cno_threshold != 0 && high_count >= (int)c->cno_threshold;
+    out->high_count = (uint8_t)high_count;
     out->map_error = (uint8_t)c->map_error;
 
-    /* find tower runs and shadows */
-    for (int tower = 0; tower < b->towers; tower++) {
-        unsigned hits = 0, run = c->run[tower], full = (1u << run) - 1;
-        int first = -1;
-
-        for (int p = 0; p < b->pairs; p++) {
-            int x = m.line[(tower * b->pairs + p) * 2];
-            int y = m.line[(tower * b->pairs + p) * 2 + 1];
-            int hit = c->or_mode[tower] ? (x | y) : (x & y);
-
-            if (hit && !((c->layer_mask[tower] >> p) & 1))
-                hits |= 1u << p;
-        }
-        for (int p = 0; p + (int)run <= b->pairs; p++)
-            if (((hits >> p) & full) == full) {
-                first = p;
-                break;
-            }
-        if (first < 0)
-            continue;
-
-        out->towers |= (uint16_t)(1u << tower);
-        out->first_pairs |= (uint64_t)first << (4 * tower);
-        for (int p = 0; p < b->pairs; p++) {
-            int x = (tower * b->pairs + p) * 2;
-            if (m.stale[x] | m.stale[x + 1])
-                out->stale_layers |= (uint16_t)(1u << p);
-        }
+    /* find the shadows, which ROI meets with the tower vector a tick later */
+    for (int tower = 0; tower < b->towers; tower++)
         for (int j = 0; j < b->map_words_per_tower; j++)
             if (c->map[tower][j] & hit_low[j])
-                word |= VT_COND_ROI;
-    }
+                out->shadows |= (uint16_t)(1u << tower);
 
-    /* assemble condition word */
+    /* assemble the bits of the lines */
     int ext = b->tracker_lines + 2 * b->tiles;
-    if (out->towers)
-        word |= VT_COND_TKR;
     if (m.line[ext + 0])
         word |= VT_COND_CAL_LO;
     if (m.line[ext + 1])
         word |= VT_COND_CAL_HI;
-    if (out->cno)
-        word |= VT_COND_CNO;
     if (m.line[ext + 2])
         word |= VT_COND_PERIODIC;
     if (m.line[ext + 3])
         word |= VT_COND_SOLICITED;
     for (int j = 0; j < 4; j++)
-        if (((c->spare_enable >> j) & 1) && m.line[ext + 4 + j])
-            word |= VT_COND_EXTERNAL;
+        if (m.line[ext + 4 + j])
+            out->spares |= (uint8_t)(1u << j);
     out->word = (uint8_t)word;
 
     if (c->map_error)
@@ -2067,15 +2349,17 @@ static void channel_chain(long long t)
 /* Requests, table and prescalers */
 
 /*
- * Form the request of request tick t from aligned tick t - 12. Every
- * formed rise is a pile-up request, even one that the table rejects or a
- * prescaler drops. The table is read only for formed requests.
+ * Form the request of request tick t from aligned tick t - 12, with the
+ * request mask active on t - 1. Every formed rise is a pile-up request,
+ * even one that the table rejects or a prescaler drops. The table is read
+ * only for formed requests.
  */
 static void request_form(long long t)
 {
     long long a = t - REQUEST_LAG;
     struct request *r = &m.request[t & (REQUEST_DEPTH - 1)];
     const struct config *c = &m.cfg;
+    unsigned request_mask = config_at(t - 1)->request_mask;
     int blocked = t >= m.block_from && t <= m.block_to;
 
     memset(r, 0, sizeof *r);
@@ -2089,9 +2373,9 @@ static void request_form(long long t)
     const struct aligned *before = &m.aligned[(a - 1) & (ALIGNED_DEPTH - 1)];
     unsigned previous_word = a > 0 ? before->word : 0;
     unsigned previous_towers = a > 0 ? before->towers : 0;
-    int rise = (c->request_mask & now->word & ~previous_word) != 0;
+    int rise = (request_mask & now->word & ~previous_word) != 0;
 
-    if ((c->request_mask & VT_COND_TKR) && (now->towers & ~previous_towers))
+    if ((request_mask & VT_COND_TKR) && (now->towers & ~previous_towers))
         rise = 1;
     if (!rise)
         return;
@@ -2104,24 +2388,47 @@ static void request_form(long long t)
     m.last_formed = t;
     spans_request(t);
 
-    /* select engine and prescale */
+    /* read the table */
     int table_error = c->table_error[now->word / 2];
-    unsigned engines = c->table[now->word] & ~c->inhibit;
 
+    r->formed = 1;
     r->word = now->word;
     r->ecc = (uint8_t)(now->map_error | table_error);
+    r->engines = c->table[now->word];
     if (table_error)
         active_error(t);
-    if (!engines)
+}
+
+/*
+ * Choose the engine of request tick t - 2 and run its prescaler. The
+ * count passes only when it equals N, so a count left above a lowered N
+ * runs on to the wrap.
+ */
+static void engine_stage(long long t)
+{
+    const struct config *c = &m.cfg;
+    long long request_tick = t - ENGINE_READ;
+    struct request *r;
+    unsigned engines;
+    int e;
+
+    if (request_tick < 0)
         return;
-    int e = __builtin_ctz(engines);
-    m.mon_selection[t & 31] = (uint8_t)(e + 1);
+    r = &m.request[request_tick & (REQUEST_DEPTH - 1)];
+    engines = r->engines & ~c->inhibit;
+    if (!r->formed || !engines)
+        return;
+    e = __builtin_ctz(engines);
+    m.mon_selection[request_tick & 31] = (uint8_t)(e + 1);
     r->engine = (uint8_t)e;
     r->mode = (uint8_t)c->mode[e];
-    if (++m.prescale_count[e] > c->prescale[e]) {
+    r->filter_mask = (uint8_t)c->filter_mask[e];
+    r->scope = (uint8_t)c->scope[e];
+    if (m.prescale_count[e] == c->prescale[e]) {
         m.prescale_count[e] = 0;
         r->pass = 1;
-    }
+    } else
+        m.prescale_count[e] = (m.prescale_count[e] + 1) & 0xFFFFu;
 }
 
 /* Track-direction filter */
@@ -2151,39 +2458,61 @@ static int set_class(unsigned towers, const uint8_t *first, const uint8_t *minim
 }
 
 /*
- * Gather the towers that trigger on aligned ticks a to a + C, each with
- * the first pair of the first of those ticks on which it triggers. The
- * accept stage asks on a + 40, when a + 15 is long computed, and no
- * switch can fall between the request tick and then.
+ * Gather the towers of a passing request on T + 15: every tower that
+ * triggers on aligned ticks a to a + C, each with the first pair of the
+ * first of those ticks on which it triggers.
  */
-static int filter_class(long long a, unsigned *set)
+static void settle_stage(long long t)
 {
-    const struct config *c = &m.cfg;
-    uint8_t first[MAX_TOWERS];
+    long long request_tick = t - SETTLE_READ, a = request_tick - REQUEST_LAG;
+    struct request *r;
     unsigned towers = 0;
+    uint64_t first = 0;
 
-    for (long long k = a; k <= a + (long long)c->settle; k++) {
+    if (a < 0)
+        return;
+    r = &m.request[request_tick & (REQUEST_DEPTH - 1)];
+    if (!r->pass)
+        return;
+    for (long long k = a; k <= a + (long long)m.cfg.settle; k++) {
         const struct aligned *al = &m.aligned[k & (ALIGNED_DEPTH - 1)];
         unsigned fresh = al->towers & ~towers;
 
-        for (int t = 0; t < m.b.towers; t++)
-            if ((fresh >> t) & 1)
-                first[t] = (uint8_t)((al->first_pairs >> (4 * t)) & 0xF);
+        for (int tower = 0; tower < m.b.towers; tower++)
+            if ((fresh >> tower) & 1)
+                first |= al->first_pairs & (0xFull << (4 * tower));
         towers |= fresh;
     }
-    *set = towers;
-    return set_class(towers, first, c->limit_min, c->limit_max);
+    r->set = (uint16_t)towers;
+    r->first_pairs = first;
+}
+
+/* Judge the set of a passing request on T + 17 */
+static void class_stage(long long t)
+{
+    long long request_tick = t - LIMIT_READ;
+    const struct config *c = &m.cfg;
+    struct request *r;
+    uint8_t first[MAX_TOWERS];
+
+    if (request_tick < 0)
+        return;
+    r = &m.request[request_tick & (REQUEST_DEPTH - 1)];
+    if (!r->pass)
+        return;
+    for (int tower = 0; tower < m.b.towers; tower++)
+        first[tower] = (uint8_t)((r->first_pairs >> (4 * tower)) & 0xF);
+    r->filter = (uint8_t)set_class(r->set, first, c->limit_min, c->limit_max);
 }
 
 /* Partial readout */
 
-/* Towers read under the engine's scope for a tower set, enable mask applied */
-static unsigned readout_towers(unsigned engine, unsigned set)
+/* Towers read under a scope for a tower set, enable mask applied */
+static unsigned readout_towers(unsigned scope, unsigned set)
 {
-    const struct config *c = &m.cfg;
     unsigned towers = 0;
 
-    switch (c->scope[engine]) {
+    switch (scope) {
     case VT_SCOPE_ENABLED:
         towers = (1u << m.b.towers) - 1;
         break;
@@ -2199,37 +2528,78 @@ static unsigned readout_towers(unsigned engine, unsigned set)
     default:
         break;
     }
-    return towers & c->tower_enable;
-}
-
-/* Window length of an accept that reads these towers, with L already raised to 64 */
-static unsigned readout_window(unsigned towers)
-{
-    const struct config *c = &m.cfg;
-    unsigned length = c->window + (unsigned)__builtin_popcount(towers) * c->tower_step;
-
-    return length > 0xFFFFu ? 0xFFFFu : length;
+    return towers & m.cfg.tower_enable;
 }
 
 /*
  * Gate a request that its prescaler passed, in request order. Returns 1
- * when the filter removes it, and sets *sampled when it samples it.
+ * when the filter removes it, and sets *sampled when it samples it. A hit
+ * under M = 0 clears the count, and a count left above a lowered M runs
+ * on to the wrap.
  */
-static int filter_gate(const struct request *r, int filter, int *sampled)
+static int filter_gate(const struct request *r, int *sampled)
 {
-    const struct config *c = &m.cfg;
+    unsigned sample_value = m.cfg.sample_value;
 
     *sampled = 0;
-    if (!((c->filter_mask[r->engine] >> filter) & 1))
+    if (!((r->filter_mask >> r->filter) & 1))
         return 0;
-    if (c->sample_value != 0 && m.sample_count == (uint16_t)(c->sample_value - 1)) {
+    if (sample_value == 0) {
+        m.sample_count = 0;
+        return 1;
+    }
+    if (m.sample_count == (uint16_t)(sample_value - 1)) {
         m.sample_count = 0;
         *sampled = 1;
         return 0;
     }
-    if (c->sample_value != 0)
-        m.sample_count++;
+    m.sample_count++;
     return 1;
+}
+
+/* Gate a passing request on T + 20 and fix the towers it reads */
+static void gate_stage(long long t)
+{
+    long long request_tick = t - GATE_READ;
+    struct request *r;
+    int sampled;
+
+    if (request_tick < 0)
+        return;
+    r = &m.request[request_tick & (REQUEST_DEPTH - 1)];
+    if (!r->pass)
+        return;
+    r->removed = (uint8_t)filter_gate(r, &sampled);
+    r->sampled = (uint8_t)sampled;
+    if (!r->removed)
+        r->towers = (uint16_t)readout_towers(r->scope, r->set);
+}
+
+/* Fix the window length L(A) of a passing request on T + 22, with L already raised to 64 */
+static void window_stage(long long t)
+{
+    long long request_tick = t - WINDOW_READ;
+    const struct config *c = &m.cfg;
+    struct request *r;
+    unsigned length;
+
+    if (request_tick < 0)
+        return;
+    r = &m.request[request_tick & (REQUEST_DEPTH - 1)];
+    if (!r->pass || r->removed)
+        return;
+    length = c->window + (unsigned)__builtin_popcount(r->towers) * c->tower_step;
+    r->length = length > 0xFFFFu ? 0xFFFFu : length;
+}
+
+/* Run the stages of the requests in flight, oldest read last as in request order */
+static void request_stages(long long t)
+{
+    engine_stage(t);
+    settle_stage(t);
+    class_stage(t);
+    gate_stage(t);
+    window_stage(t);
 }
 
 /* Accept stage, pile-up and events */
@@ -2239,11 +2609,11 @@ static struct record *record_current(void)
     return &m.rec[m.window_record];
 }
 
-static void event_accept(long long t, const struct request *r, int filter, int sampled, unsigned towers)
+static void event_accept(long long t, const struct request *r)
 {
     const struct aligned *al = &m.aligned[(t - ACCEPT_LAG) & (ALIGNED_DEPTH - 1)];
     const struct config *c = &m.cfg;
-    unsigned length = readout_window(towers);
+    unsigned length = r->length, towers = r->towers;
     struct message *msg;
     struct record *rec;
     int pre = 0;
@@ -2264,7 +2634,7 @@ static void event_accept(long long t, const struct request *r, int filter, int s
                    (uint64_t)(r->mode & 0xF) << 52 | (uint64_t)r->word << 56;
     msg->beat[1] = (uint64_t)t;
     msg->beat[2] = (uint64_t)towers << VT_READOUT_TOWERS_SHIFT | (uint64_t)length << VT_READOUT_WINDOW_SHIFT |
-                   (uint64_t)(filter & 3) << VT_READOUT_CLASS_SHIFT | (sampled ? VT_READOUT_SAMPLE : 0);
+                   (uint64_t)(r->filter & 3) << VT_READOUT_CLASS_SHIFT | (r->sampled ? VT_READOUT_SAMPLE : 0);
     msg->due = t;
 
     m.window_record = (int)(m.rec_tail % QUEUE_DEPTH);
@@ -2340,17 +2710,14 @@ static int accept_stage(long long t)
         window_collect(t);
 
     if (r && r->pass) {
-        unsigned set;
-        int filter = filter_class(t - ACCEPT_LAG, &set), sampled;
-
-        if (filter_gate(r, filter, &sampled)) {
-            trace("request of class %d removed by the filter", filter);
+        if (r->removed) {
+            trace("request of class %d removed by the filter", r->filter);
             m.filtered_prev = 1;
         } else if (tick_class == CLASS_LIVE) {
-            m.tower_read = readout_towers(r->engine, set);
-            trace("accept, word 0x%02x engine %d class %d%s, towers 0x%04x, window %u", r->word, r->engine, filter,
-                  sampled ? " sampled" : "", m.tower_read, readout_window(m.tower_read));
-            event_accept(t, r, filter, sampled, m.tower_read);
+            m.tower_read = r->towers;
+            trace("accept, word 0x%02x engine %d class %d%s, towers 0x%04x, window %u", r->word, r->engine, r->filter,
+                  r->sampled ? " sampled" : "", m.tower_read, r->length);
+            event_accept(t, r);
             m.accept_now = 1;
         } else if (tick_class == CLASS_WINDOW)
             m.lost_prev = COUNT_LOST_WINDOW;
@@ -2365,6 +2732,35 @@ static int accept_stage(long long t)
 /* Tick */
 
 static void registers_hold(void);
+
+/*
+ * Gather the flags of tick t from the disagreements of t - 2, add the
+ * rises of t - 1 to the count and raise the interrupt for the rises of t,
+ * also when the count is saturated.
+ */
+static void upsets_update(long long t)
+{
+    uint32_t before = m.upset_flags, rises;
+    int flag_key = m.upset_key[(t - UPSET_FLAG_LAG) & (UPSET_HISTORY - 1)];
+    int count_key = m.upset_key[(t - UPSET_COUNT_LAG) & (UPSET_HISTORY - 1)];
+
+    if (m.upset_rises) {
+        m.upset_count += (uint32_t)m.upset_rises;
+        if (m.upset_count > VT_UPSETS_COUNT_MASK)
+            m.upset_count = VT_UPSETS_COUNT_MASK;
+        spans_key(EVENT_UPSET_COUNT * 4096 + count_key, t);
+    }
+    m.upset_seen[t & (UPSET_HISTORY - 1)] = 0;
+    m.upset_flags = t >= UPSET_FLAG_LAG ? m.upset_seen[(t - UPSET_FLAG_LAG) & (UPSET_HISTORY - 1)] : 0;
+    if (m.upset_flags)
+        spans_key(EVENT_UPSET_FLAG * 4096 + flag_key, t);
+    rises = m.upset_flags & ~before;
+    m.upset_rises = __builtin_popcount(rises);
+    if (rises) {
+        trace("copy disagreement flags 0x%08x rise", rises);
+        raise(VT_IRQ_UPSET, t);
+    }
+}
 
 /*
  * Apply the register updates of clock edge t. Counters, snapshots,
@@ -2384,6 +2780,7 @@ static void edge_update(long long t)
     m.irq_enable = m.irq_enable_next;
     m.irq_status |= m.irq_pending[t & 3];
     m.irq_pending[t & 3] = 0;
+    upsets_update(t);
 
     if (previous >= 0) {
         static const int count_of_class[] = { COUNT_LIVE, COUNT_DEAD_WINDOW, COUNT_DEAD_BUSY,
@@ -2462,6 +2859,7 @@ int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_h
     spans_quiet(t, quiet_at(t));
     channel_chain(t);
     request_form(t);
+    request_stages(t);
 
     int accept = accept_stage(t);
 
@@ -2538,6 +2936,8 @@ static int local_value(unsigned addr, uint32_t *data)
     case VT_REG_ID: *data = VT_ID_VALUE; break;
     case VT_REG_BUILD: *data = m.b.build_register; break;
     case VT_REG_VERSION: *data = VT_VERSION_VALUE; break;
+    case VT_REG_CFG_UPSET_FLAGS: *data = m.upset_flags; break;
+    case VT_REG_CFG_UPSETS: *data = m.upset_count; break;
     case VT_REG_CFG_CMD: break;
     case VT_REG_CFG_KEY: break;
     case VT_REG_CFG_CRC: *data = m.cfg_crc; break;
@@ -2668,15 +3068,20 @@ static int apb_write(int address, unsigned data, int strb)
     case VT_REG_INJ_CTRL:
         if (data & VT_INJ_START) {
             unsigned target = (data & VT_INJ_IMAGE_MASK) >> VT_INJ_IMAGE_SHIFT;
+            int word = (int)((data & VT_INJ_ADDR_MASK) >> VT_INJ_ADDR_SHIFT);
             if (m.inject_due >= 0 || target > LASTGOOD || (target == STAGING && m.locked))
+                return 1;
+            if ((data & VT_INJ_COPIES_MASK) && m.kind[word] == ECC)
                 return 1;
             if (m.restart.open)
                 model_error("injection started while the outcome of a restarted injection is not known");
         }
-        m.inj_ctrl = (data & (VT_INJ_ADDR_MASK | VT_INJ_IMAGE_MASK)) | (m.inj_ctrl & VT_INJ_START);
+        m.inj_ctrl = (data & (VT_INJ_ADDR_MASK | VT_INJ_IMAGE_MASK | VT_INJ_COPIES_MASK)) | (m.inj_ctrl & VT_INJ_START);
         if (data & VT_INJ_START) {
+            m.inject_serial++;
             m.inj_ctrl |= VT_INJ_START;
-            m.inject_due = m.tick + INJECT_TICKS;
+            m.inject_due = m.tick + (injection_exact() ? INJECT_ACTIVE_TICKS : INJECT_TICKS);
+            m.inject_access = m.tick;
             inject_spans(m.tick);
         }
         break;
@@ -2929,7 +3334,14 @@ void vt_model_reset(void)
     m.cfg_bound = VT_CFG_BOUND_RESET;
     m.scrub_ctrl = VT_SCRUB_CTRL_RESET;
     m.fly_period = VT_FLY_PERIOD_RESET;
+    m.inject_access = -1;
     config_decode();
+
+    /* fill the history, so every earlier tick reads the reset image */
+    for (int k = 0; k < CONFIG_HISTORY; k++) {
+        m.cfg_history[k] = m.cfg;
+        m.cfg_from[k] = m.tick;
+    }
 }
 
 void vt_model_init(int small_build)

@@ -662,6 +662,10 @@ package vt_tb_pkg;
     bit cov_sample;
     int cov_read_count;
     int cov_span;
+    int cov_copies;
+    int cov_unit;
+    int cov_image;
+    int cov_flag;
 
     covergroup cg_msg;
       cp_tkr: coverpoint cov_cond[CondTkr];
@@ -730,6 +734,26 @@ package vt_tb_pkg;
       }
     endgroup
 
+    covergroup cg_upset;
+      cp_copies: coverpoint cov_copies {
+        bins mask[] = {[0:7]};
+      }
+      cp_unit: coverpoint cov_unit {
+        bins unit[] = {[0:6]};
+      }
+      cp_image: coverpoint cov_image {
+        bins image[] = {[0:2]};
+      }
+      cx_unit_image: cross cp_unit, cp_image;
+    endgroup
+
+    // Flag bits caught high by a CFG_UPSET_FLAGS read, unit u in 4u + image
+    covergroup cg_upset_flag;
+      cp_flag: coverpoint cov_flag {
+        bins flag[] = {0, 1, 2, 4, 5, 6, 8, 9, 10, 12, 13, 14, 16, 17, 18, 20, 21, 22, 24, 25, 26};
+      }
+    endgroup
+
     function new(virtual vt_tb_if vif, longint unsigned seed);
       this.vif = vif;
       rng = new(seed);
@@ -750,6 +774,21 @@ package vt_tb_pkg;
       cg_class = new();
       cg_filter = new();
       cg_readout = new();
+      cg_upset = new();
+      cg_upset_flag = new();
+    endfunction
+
+    // Coverage of the injections and of the upset flags read
+    function void cover_upset(int copies, int unit, int image);
+      cov_copies = copies;
+      cov_unit = unit;
+      cov_image = image;
+      cg_upset.sample();
+    endfunction
+
+    function void cover_flag(int bit_index);
+      cov_flag = bit_index;
+      cg_upset_flag.sample();
     endfunction
 
     // Reporting
@@ -804,7 +843,7 @@ package vt_tb_pkg;
                           "NUM_ECC_WORDS"};
       longint values[$] = '{'h020, 'h030, 'h040, 'h080, 'h100, 'h180, 'h600, 'h1F_F000, 'hE_0000, 'h10_0000,
                             8, 12, 16, 20, 24, 28, 32, 36, 40, 'h004, 'h006, 'hF_0000, 'hF00, 'h1E0_0000,
-                            'h102, 'h000, 'h005, 'hFFFF, 'hF_0000, 20, 'hFFF0_0000, 'h000F_03C0, 0,
+                            'h103, 'h000, 'h005, 'hFFFF, 'hF_0000, 20, 'hFFF0_0000, 'h000F_03C0, 0,
                             25, 'h600_0000, ScopeEnabled, ScopeSet, ScopeNeighbours, ScopeNone, MsgBeats, 0, 'hFFFF,
                             16, 'hFFFF_0000, 32, 'h3_0000_0000, 'h4_0000_0000,
                             // the C side does not see the Verilog defines, so these follow its own BUILD_SMALL

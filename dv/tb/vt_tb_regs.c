@@ -41,6 +41,8 @@ static const struct vt_tb_named vt_tb_table[] = {
     {"SNAP_PREV", VT_REG_SNAP_PREV},
     {"EVT_SEQ", VT_REG_EVT_SEQ},
     {"EVT_LEVEL", VT_REG_EVT_LEVEL},
+    {"CFG_UPSET_FLAGS", VT_REG_CFG_UPSET_FLAGS},
+    {"CFG_UPSETS", VT_REG_CFG_UPSETS},
     {"IRQ_STATUS", VT_REG_IRQ_STATUS},
     {"IRQ_ENABLE", VT_REG_IRQ_ENABLE},
     {"IMG_STAGING", VT_IMG_STAGING},
@@ -71,9 +73,16 @@ static const struct vt_tb_named vt_tb_table[] = {
     {"SCRUB_FAILED", VT_SCRUB_FAILED_MASK},
     {"INJ_CTRL_ADDR", VT_INJ_ADDR_MASK},
     {"INJ_CTRL_IMAGE", VT_INJ_IMAGE_MASK},
+    {"INJ_CTRL_COPIES", VT_INJ_COPIES_MASK},
     {"INJ_CTRL_START", VT_INJ_START},
+    {"IMAGE_STAGING", VT_IMAGE_STAGING},
     {"IMAGE_ACTIVE", VT_IMAGE_ACTIVE},
     {"IMAGE_LASTGOOD", VT_IMAGE_LASTGOOD},
+
+    /* copy upsets */
+    {"UPSET_CFG", VT_UPSET_CFG},
+    {"UPSET_FLAGS_MASK", VT_UPSET_FLAGS_MASK},
+    {"UPSETS_COUNT_MASK", VT_UPSETS_COUNT_MASK},
 
     /* time and snapshots */
     {"TIME_STATUS_FLYWHEEL", VT_TIME_STATUS_FLYWHEEL},
@@ -96,6 +105,7 @@ static const struct vt_tb_named vt_tb_table[] = {
     {"IRQ_SCRUB_FIX", VT_IRQ_SCRUB_FIX},
     {"IRQ_STROBE", VT_IRQ_STROBE},
     {"IRQ_FLYWHEEL", VT_IRQ_FLYWHEEL},
+    {"IRQ_UPSET", VT_IRQ_UPSET},
     {"IRQ_ALL", VT_IRQ_ALL},
 
 #ifdef VT_REG_MON_CTRL

@@ -1964,6 +1964,8 @@ class vt_filter_test extends vt_base_test;
 endclass
 
 `include "vt_tb_readout.svh"
+`include "vt_tb_upset.svh"
+`include "vt_tb_inflight.svh"
 
 function automatic vt_test make_test(vt_env env, string name);
   vt_latency_test latency;
@@ -1977,6 +1979,7 @@ function automatic vt_test make_test(vt_env env, string name);
   vt_corner_test corner;
   vt_filter_test filter;
   vt_readout_test readout;
+  vt_upset_test upset;
   if (name.len() > 7 && name.substr(0, 6) == "filter_") begin
     filter = new(env, name);
     return filter;
@@ -1985,6 +1988,11 @@ function automatic vt_test make_test(vt_env env, string name);
     readout = new(env, name);
     return readout;
   end
+  if (name.len() > 6 && name.substr(0, 5) == "upset_") begin
+    upset = new(env, name);
+    return upset;
+  end
+  if (name.len() > 9 && name.substr(0, 8) == "inflight_") begin vt_inflight_test inflight = new(env, name); return inflight; end
   case (name)
     "latency": begin latency = new(env); return latency; end
     "detect_storm": begin detect_storm = new(env); return detect_storm; end

@@ -100,7 +100,8 @@ equivalence() {
   local lib_args=()
   for lib in "${macro_libs[@]}"; do lib_args+=(--lib "$lib"); done
   gatesyn ref --top "$top" "${lib_args[@]}" --findings "$dir/in/ref.findings" \
-    -o "$dir/in/ref.v" -f "$(dirname "$stages")/sources.f" > "$dir/ref.log" 2>&1 || return 1
+    --json "$dir/in/ref.json" -o "$dir/in/ref.v" -f "$(dirname "$stages")/sources.f" \
+    > "$dir/ref.log" 2>&1 || return 1
   cp "$netlist" "$dir/in/net.v"
   local libs
   libs=$(printf "'%s', " "${cell_libs[@]}" "${macro_libs[@]}")
@@ -158,6 +159,7 @@ block() {
     result "$name synthesis" fail "see $dir/synth/synth.log"
     result "$name layout" fail "no netlist"
     result "$name equivalence" fail "no netlist"
+    result "$name copy check" fail "no netlist"
     echo "equivalence: not run" >> "$dir/summary.txt"
     return 1
   fi
@@ -171,6 +173,7 @@ block() {
       echo "router violations: $(grep -c '^violation type' "$drc" || true)" >> "$dir/summary.txt"
     fi
     result "$name equivalence" fail "no routed netlist"
+    result "$name copy check" fail "no routed netlist"
     echo "equivalence: not run" >> "$dir/summary.txt"
     return 1
   fi
@@ -190,6 +193,15 @@ block() {
     result "$name equivalence" fail "see $dir/eq/eqcheck.log"
     echo "equivalence: failed" >> "$dir/summary.txt"
   fi
+
+  # Check the copies and voters of every stored cell bit against the registers of the RTL
+  local lib_args=()
+  for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do lib_args+=(--lib "$lib"); done
+  local copies=pass
+  python3 syn/check_copies.py --rtl "$dir/eq/in/ref.json" "${lib_args[@]}" \
+    "$dir/flow/results/asap7/$name/base/6_final.v" > "$dir/copies.log" 2>&1 || copies=fail
+  grep -v '^copies: reading' "$dir/copies.log" | sed 's/^/pnr: /' || true
+  result "$name copy check" $copies "see $dir/copies.log"
 }
 
 case $build in

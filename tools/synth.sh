@@ -28,9 +28,12 @@ for name in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
   libs+=("$lib_dir/asap7sc7p5t_$name")
 done
+macro_args=()
 for model in $(grep '^rtl/asap7/' "$list"); do
   libs+=("$lib_dir/$(basename "$model" .sv).lib")
+  macro_args+=(--lib "$lib_dir/$(basename "$model" .sv).lib")
 done
+copies_failed=0
 
 # Synthesize one block, refusing constraints that were dropped
 synthesize() {
@@ -42,6 +45,24 @@ synthesize() {
     echo "synth: a constraint was not applied (see $dir/synth.log)" >&2
     return 1
   fi
+}
+
+# Check the copies and voters of every stored cell bit against the registers of the RTL
+check_copies() {
+  local dir=$1 block=$2 status=passed lib_args=()
+  for lib in "${libs[@]}"; do lib_args+=(--lib "$lib"); done
+  if ! gatesyn ref --top "$block" "${macro_args[@]}" --json "$dir/ref.json" -o "$dir/ref.v" \
+    -f "$out/sources.f" > "$dir/ref.log" 2>&1; then
+    echo "copies: FAILED, no reference of the RTL (see $dir/ref.log)" > "$dir/copies.log"
+    status=FAILED
+  elif ! python3 syn/check_copies.py --rtl "$dir/ref.json" "${lib_args[@]}" "$dir/$block.v" \
+    > "$dir/copies.log" 2>&1; then
+    status=FAILED
+  fi
+  grep -v '^copies: reading' "$dir/copies.log" | sed "s/^/synth: $block /" || true
+  printf '%-8s %-7s %s\n' "$block" "$status" \
+    "$(sed -n 's/^copies: \([0-9]\)/\1/p' "$dir/copies.log")" >> "$out/copies.txt"
+  [[ $status == passed ]] || copies_failed=1
 }
 
 # Worst estimated path of a block, as one line of unit, slack, start and end
@@ -56,6 +77,8 @@ worst_path() {
 # Synthesize the whole build
 echo "synth: $top from $list, $(grep -c '\.sv$' "$out/sources.f") files"
 synthesize "$out" "$top" "$sdc"
+: > "$out/copies.txt"
+check_copies "$out" "$top"
 grep -o 'FLOW-04[0-2]\] .*' "$out/synth.log" | sed 's/^/synth: /'
 
 # Synthesize every unit alone under the unit constraints, for its own estimated paths
@@ -63,6 +86,7 @@ grep -o 'FLOW-04[0-2]\] .*' "$out/synth.log" | sed 's/^/synth: /'
 for unit in "${units[@]}"; do
   echo "synth: $unit alone"
   synthesize "$out/units/$unit" "$unit" "$unit_sdc"
+  check_copies "$out/units/$unit" "$unit"
   worst_path "$unit" "$out/units/$unit/estimate.txt" >> "$out/paths.txt"
 done
 sort -k2,2g -o "$out/paths.txt" "$out/paths.txt"
@@ -97,9 +121,16 @@ estimate=$(grep -o 'FLOW-040\] .*' "$out/synth.log" | sed 's/^FLOW-040\] //')
   worst_path "$top" "$out/estimate.txt" | sed 's/^/worst estimated path: /'
   echo "worst estimated path of each unit alone (ps):"
   cat "$out/paths.txt"
+  echo "copy check of each block:"
+  cat "$out/copies.txt"
 } | tee "$out/summary.txt"
 if [[ -z $(figure cells) || -z $(figure registers) || -z $(figure area) || -z $setup || -z $hold ||
-  -z $estimate || $(wc -l < "$out/paths.txt") -ne ${#units[@]} ]]; then
+  -z $estimate || $(wc -l < "$out/paths.txt") -ne ${#units[@]} ||
+  $(wc -l < "$out/copies.txt") -ne $((${#units[@]} + 1)) ]]; then
   echo "synth: a figure is missing from the reports" >&2
+  exit 1
+fi
+if ((copies_failed)); then
+  echo "synth: the copy check failed (see copies.log of each block)" >&2
   exit 1
 fi

@@ -1106,6 +1106,46 @@ static void test_inflight(void)
     check(vt_model_error()[0] == 0, "no model message");
 }
 
+/* Word 0x001 injected on access tick 100 (written on 106), then changed 32 times more, once every 10 ticks */
+static void test_word_history(void)
+{
+    uint32_t word = 0;
+    int errors = 0;
+
+    printf("Active word history\n");
+    scenario(0);
+    advance(100);
+    inject(1, 0x001, 0, 0x1);
+    advance(120);
+    check(vt_model_active_word_at(0x001, 106) == 0 && vt_model_active_word_at(0x001, 107) == 1,
+          "pre-window written on 106: the old word on 106, the new one from 107");
+    check(vt_model_active_word_at(0x000, 50) == 0x000F03C0u, "readout word of an earlier tick");
+    check(vt_model_error()[0] == 0, "no model message for ticks the history keeps");
+
+    for (int k = 0; k < 32; k++) {
+        inject(1, 0x001, 0, 0x2);
+        advance(now + 10);
+    }
+    word = vt_model_image_word(1, 0x001);
+    check(word == 1, "32 flips of bit 1 leave the word as it was");
+    check(vt_model_active_word_at(0x001, now - 31) == (word ^ 0x2) && vt_model_active_word_at(0x001, now) == word,
+          "the last 32 ticks are kept");
+    check(vt_model_error()[0] == 0, "no model message for the last 32 ticks");
+
+    /* ask for what the history cannot give */
+    check(vt_model_active_word_at(0x001, 106) == 0, "a tick older than the history reads 0");
+    while (vt_model_error()[0])
+        errors++;
+    check(errors == 1, "and is a model error");
+    vt_model_active_word_at(0x100, now);
+    vt_model_active_word_at(0x0F0, now);
+    vt_model_active_word_at(0x001, now + 1);
+    errors = 0;
+    while (vt_model_error()[0])
+        errors++;
+    check(errors == 3, "a table word, a hole and a later tick are model errors");
+}
+
 /* ---------------------------------------------------------------- track-direction filter */
 
 static void test_filter_image(void)
@@ -1721,6 +1761,7 @@ int main(void)
     test_interrupts();
     test_restart();
     test_inflight();
+    test_word_history();
     test_copy_vote();
     test_copy_restart();
     test_copy_masks();

@@ -53,7 +53,14 @@ enum {
 };
 
 /* An injection into an active plain word writes on its access tick + 6, so the word holds the new value from + 7 */
-enum { INJECT_ACTIVE_TICKS = 7, CONFIG_HISTORY = 8 };
+enum { INJECT_ACTIVE_TICKS = 7 };
+
+/*
+ * Decoded active images kept, at most one per tick. Keep 32 so that an
+ * accept can still look up the engine word read 26 ticks earlier when the
+ * image has changed on every tick since.
+ */
+enum { CONFIG_HISTORY = 32, PLAIN_WORDS = 0x100 };
 
 /* Bounds where the specification gives no exact tick */
 enum {
@@ -208,8 +215,9 @@ static struct model {
     struct config cfg;
     int cfg_dirty;
 
-    /* active image as decoded on each of its last changes, and the tick each is in use from */
+    /* active image as decoded on each of its last changes, its plain words, and the tick each is in use from */
     struct config cfg_history[CONFIG_HISTORY];
+    uint32_t cfg_words[CONFIG_HISTORY][PLAIN_WORDS];
     long long cfg_from[CONFIG_HISTORY];
     int cfg_latest;
     uint8_t channel_class[MAX_LINES];
@@ -315,6 +323,7 @@ static struct model {
 } m;
 
 static unsigned window_base(int image);
+static void model_error(const char *format, ...);
 
 /* Print model events when VT_MODEL_TRACE is set in the environment */
 static int trace_on;
@@ -661,18 +670,51 @@ static void config_decode(void)
     if (m.cfg_from[m.cfg_latest] != m.tick)
         m.cfg_latest = (m.cfg_latest + 1) % CONFIG_HISTORY;
     m.cfg_history[m.cfg_latest] = *c;
+    memcpy(m.cfg_words[m.cfg_latest], m.data[ACTIVE], sizeof m.cfg_words[0]);
     m.cfg_from[m.cfg_latest] = m.tick;
 }
 
-/* The active image as the datapath reads it on tick t, t being at most a few ticks back */
-static const struct config *config_at(long long t)
+/* Entry of the history in use on tick t, or -1 when t is older than every entry kept */
+static int history_entry(long long t)
 {
     int k = m.cfg_latest;
 
     for (int n = 0; n < CONFIG_HISTORY; n++, k = (k + CONFIG_HISTORY - 1) % CONFIG_HISTORY)
         if (m.cfg_from[k] <= t)
-            return &m.cfg_history[k];
-    return &m.cfg_history[(m.cfg_latest + 1) % CONFIG_HISTORY];
+            return k;
+    return -1;
+}
+
+/* The active image as the datapath reads it on tick t, t being at most a few ticks back */
+static const struct config *config_at(long long t)
+{
+    int k = history_entry(t);
+
+    if (k < 0) {
+        model_error("active image of tick %lld is older than the history kept", t);
+        k = (m.cfg_latest + 1) % CONFIG_HISTORY;
+    }
+    return &m.cfg_history[k];
+}
+
+unsigned vt_model_active_word_at(int address, long long tick)
+{
+    int k = history_entry(tick);
+
+    if (address < 0 || address >= PLAIN_WORDS || m.kind[address] != PLAIN) {
+        model_error("active word 0x%03x asked for on tick %lld is not a plain word", (unsigned)address, tick);
+        return 0;
+    }
+    if (tick > m.tick) {
+        model_error("active word 0x%03x asked for on tick %lld, after the model's tick %lld", (unsigned)address,
+                    tick, m.tick);
+        return 0;
+    }
+    if (k < 0) {
+        model_error("active word 0x%03x of tick %lld is older than the history kept", (unsigned)address, tick);
+        return 0;
+    }
+    return m.cfg_words[k][address];
 }
 
 /* Bounded events */
@@ -3340,6 +3382,7 @@ void vt_model_reset(void)
     /* fill the history, so every earlier tick reads the reset image */
     for (int k = 0; k < CONFIG_HISTORY; k++) {
         m.cfg_history[k] = m.cfg;
+        memcpy(m.cfg_words[k], m.data[ACTIVE], sizeof m.cfg_words[0]);
         m.cfg_from[k] = m.tick;
     }
 }

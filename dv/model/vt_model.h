@@ -52,6 +52,9 @@ int vt_model_window_open(void);
 int vt_model_lock_refusal(int address, int strb);
 unsigned vt_model_counter(int set, int index);
 
+/* Plain active word (below 0x100) in use on an earlier tick. The last 32 ticks are always kept. */
+unsigned vt_model_active_word_at(int address, long long tick);
+
 /* Building blocks, also used by the self-test */
 uint32_t vt_model_crc32(uint32_t crc, const uint8_t *bytes, unsigned length);
 uint32_t vt_model_secded_check(uint32_t data);

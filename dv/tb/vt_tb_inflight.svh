@@ -19,6 +19,13 @@ class vt_inflight_test extends vt_base_test;
   localparam int ClassLimit = 11;
   localparam int SampleValue = 12;
   localparam int SpareEnable = 13;
+  localparam int StretchLonger = 14;
+  localparam int FilterLength = 15;
+  localparam int CnoThreshold = 16;
+  localparam int SettleSpan = 17;
+  localparam int FilterMask = 18;
+  localparam int EngineScope = 19;
+  localparam int ReadAll = 20;
 
   // settings of the sweep image
   localparam int SweepWindow = 100;
@@ -36,6 +43,11 @@ class vt_inflight_test extends vt_base_test;
   // write ticks of the random injections, and the accept ticks seen
   longint writes[$];
   longint accept_ticks[$];
+
+  // random injections that changed L or Lt, disabled a tower, or set a scope of 0 or 3
+  int window_flips;
+  int disables;
+  int scope_flips;
 
   function new(vt_env env, string name);
     super.new(env, name);
@@ -60,15 +72,18 @@ class vt_inflight_test extends vt_base_test;
 
   // Image and injections
 
-  // Plain engine 0 on every word but CAL_HI alone, which goes to engine 1 with every class a hit and M = 1.
-  // Both read the tower set, and one tower is disabled unless every tower is asked for.
+  // Plain engine 0 on every word but CAL_HI alone, which goes to engine 1 with every class a hit and M = 1,
+  // and PERIODIC alone, which goes to engine 2. Engines 0 and 1 read the tower set and engine 2 every tower.
+  // One tower is disabled unless every tower is asked for.
   function vt_image sweep_image(bit all_enabled);
-    vt_image img = plain_image(SweepWindow, 8'h01 | 8'h04 | 8'h08 | 8'h80);
+    vt_image img = plain_image(SweepWindow, 8'h01 | 8'h04 | 8'h08 | 8'h20 | 8'h80);
     img.set_busy_enables(SweepBusy);
     img.set_scope(0, ScopeSet);
     img.set_scope(1, ScopeSet);
     img.set_filter_mask(1, 4'hF);
     img.make_plain(1 << CondCalHi, 1);
+    img.make_plain(1 << CondPeriodic, 2);
+    img.set_scope(2, ScopeEnabled);
     img.set_filter(1, 0);
     img.set_tower_enable(all_enabled ? AllTowers : AllTowers & ~(16'd1 << enable_tower));
     return img;
@@ -78,10 +93,11 @@ class vt_inflight_test extends vt_base_test;
     return (32'd1 << Pairs) - 1;
   endfunction
 
-  // Copy the model's word into the testbench's own active image
-  function void follow(int a);
+  // Copy the model's word into the testbench's own active image, which holds it from w + 1
+  function void follow(int a, longint w);
     env.active.word[a] = vt_model_image_word(Active, a);
-    env.window_floor = env.lastgood.window() < env.active.window() ? env.lastgood.window() : env.active.window();
+    env.set_window_floor(env.lastgood.window() < env.active.window() ? env.lastgood.window() : env.active.window(),
+                         w + 1);
   endfunction
 
   function bit [31:0] control(int a, int copies);
@@ -105,7 +121,7 @@ class vt_inflight_test extends vt_base_test;
     if (slverr) env.err($sformatf("injection into active word 0x%03h got pslverr", a));
     injections++;
     env.wait_tick(w + 1);
-    follow(a);
+    follow(a, w);
   endtask
 
   // Wait for the lines to settle and every window to close
@@ -140,6 +156,13 @@ class vt_inflight_test extends vt_base_test;
       PreWindow: return "pre-window";
       ClassLimit: return "class limit";
       SpareEnable: return "spare enable";
+      StretchLonger: return "longer stretch";
+      FilterLength: return "filter length";
+      CnoThreshold: return "CNO threshold";
+      SettleSpan: return "settle span";
+      FilterMask: return "filter mask";
+      EngineScope: return "readout scope";
+      ReadAll: return "tower enable under scope 0";
       default: return "sample value";
     endcase
   endfunction
@@ -255,6 +278,59 @@ class vt_inflight_test extends vt_base_test;
         accept = env.probe_ext(4, at, 0);
         read_tick = accept - 40 + 11;
       end
+      StretchLonger: begin
+        // The probe's own request is lost to busy line 1, so that a second rise of CAL_LO can be accepted.
+        // Under S = 4 its line ends on aligned tick a + 4, which is read on a + 9.
+        a = 'h013;
+        flip = 32'h0000_0008;
+        accept = env.probe_ext(0, at, 0);
+        env.busy_at(1, accept - 3, 1);
+        read_tick = accept - 40 + 9;
+      end
+      FilterLength: begin
+        // F goes from 1 to 3 before a two-sample pulse, and the run's write sets it back to 1
+        a = 'h013;
+        flip = 32'h0000_0400;
+        inject_at(a, flip, env.tick + 20, word_copies());
+        at = env.tick + 40;
+        env.pulse_at(ChanExt, at, 2);
+        accept = at + env.active.delay(ChanExt) + 40;
+        read_tick = accept - 40 + 5;
+      end
+      CnoThreshold: begin
+        a = 'h002;
+        flip = 32'h0000_0002;
+        accept = env.probe_ext(0, at, 0);
+        env.pulse_at(ChanHi + int'(env.rng.below(Tiles)), at, 3);
+        read_tick = accept - 40 + 8;
+      end
+      SettleSpan: begin
+        // tower 1 rises three ticks after tower 0, so a span of 4 takes it into the set
+        a = 'h004;
+        flip = 32'h0004_0000;
+        accept = env.probe_tower(0, at, 0);
+        if (env.probe_tower(1, at + 3, 0) != accept + 3) env.err("settle span: tower 1 does not rise on a + 3");
+        read_tick = accept - 40 + 27;
+      end
+      FilterMask: begin
+        a = 'h030;
+        flip = 32'h01E0_0000;
+        accept = env.probe_ext(0, at, 0);
+        read_tick = accept - 40 + 14;
+      end
+      EngineScope: begin
+        // scope 1 to 0 on even offsets and to 3 on odd ones
+        a = 'h030;
+        flip = offset % 2 == 0 ? 32'h0200_0000 : 32'h0400_0000;
+        accept = env.probe_tower(tower, at, 0);
+        read_tick = accept - 40 + 14;
+      end
+      ReadAll: begin
+        a = 'h005;
+        flip = 32'd1 << enable_tower;
+        accept = env.probe_ext(2, at, 0);
+        read_tick = accept - 40 + 32;
+      end
       default: begin
         a = 'h004;
         flip = 32'h0000_0001;
@@ -273,6 +349,7 @@ class vt_inflight_test extends vt_base_test;
     inject_at(a, flip, w, word_copies());
     settle = accept > w ? accept : w;
     if (field == PreWindow) settle = accept + SweepWindow + 8;
+    if (field == StretchLonger) settle = w + 36;
     env.wait_tick(settle + 16);
 
     // read the outcome
@@ -281,11 +358,16 @@ class vt_inflight_test extends vt_base_test;
         seen_new = env.last_accept != accept;
       EngineMode: seen_new = message_of(accept) && env.last_msg[55:52] != 4'(previous[19:16]);
       Delay: seen_new = env.last_accept == accept + 4;
-      TowerEnable: seen_new = message_of(accept) && env.last_read[enable_tower] != previous[enable_tower];
+      TowerEnable, ReadAll: seen_new = message_of(accept) && env.last_read[enable_tower] != previous[enable_tower];
       WindowLength, TowerStep:
         seen_new = message_of(accept) && env.last_msg[MsgWindowBit+:16] != 16'(SweepWindow);
       PreWindow: seen_new = record_of(accept) && env.last_rec[2*64+26];
-      SpareEnable: seen_new = env.last_accept == accept;
+      SpareEnable, FilterLength: seen_new = env.last_accept == accept;
+      StretchLonger: seen_new = env.last_accept != w + 36;
+      CnoThreshold: seen_new = message_of(accept) && !env.last_msg[56+CondCno];
+      SettleSpan: seen_new = message_of(accept) && env.last_read[1];
+      FilterMask: seen_new = message_of(accept) && env.last_msg[MsgSampleBit];
+      EngineScope: seen_new = message_of(accept) && env.last_read != 16'd1 << tower;
       default: seen_new = message_of(accept) && env.last_msg[MsgClassBit+:2] == 2'd3;
     endcase
     judge(field_name(field), w, read_tick, seen_new);
@@ -300,10 +382,17 @@ class vt_inflight_test extends vt_base_test;
                           rise, stretched ? "expected" : "not expected"));
     end
 
-    // undo the change
+    // A write on a + 5 judges y(a) under F = 3 and y(a + 1) under F = 1, which moves the edge to a + 1
+    if (field == FilterLength && !seen_new && (env.last_accept == accept + 1) != (w == read_tick))
+      env.err($sformatf("filter length written on %0d: accept on %0d, the edge on %0d %s", w, env.last_accept,
+                        accept - 39, w == read_tick ? "expected" : "not expected"));
+
+    // undo the change, which the filter length run has made already
     quiet_lines();
-    inject_at(a, flip, env.tick + 20, word_copies());
-    quiet_lines();
+    if (field != FilterLength) begin
+      inject_at(a, flip, env.tick + 20, word_copies());
+      quiet_lines();
+    end
   endtask
 
   function string tick_text(int offset);
@@ -326,7 +415,7 @@ class vt_inflight_test extends vt_base_test;
     env.reg_wr("IRQ_ENABLE", env.c("IRQ_UPSET"));
   endtask
 
-  // Request and channel fields, an engine word and a delay
+  // Request and channel fields, an engine word, a delay, a class word and the CNO threshold
   task menu_sweeps();
     start_sweeps();
     sweep(RequestMask, -3, 3);
@@ -336,37 +425,42 @@ class vt_inflight_test extends vt_base_test;
     sweep(TowerWord, -3, 3);
     sweep(Delay, -3, 3);
     sweep(SpareEnable, -3, 4);
+    sweep(StretchLonger, -3, 3);
+    sweep(FilterLength, -3, 3);
+    sweep(CnoThreshold, -3, 3);
   endtask
 
-  // Readout fields: tower enables, L and Lt, busy enables and the pre-window
+  // Readout fields: tower enables under scopes 1 and 0, L and Lt, the scope, busy enables and the pre-window.
+  // The enables, L and Lt are also written after their read tick, up to the tick after the accept.
   task readout_sweeps();
     start_sweeps();
-    sweep(TowerEnable, -3, 3);
-
-    // A message whose L or Lt the image no longer holds on its accept tick fails the message check of the
-    // testbench, so the old side of L and Lt is taken from writes on the accept tick and after.
-    sweep(WindowLength, -4, -1);
-    sweep(WindowLength, 6, 8);
-    sweep(TowerStep, -4, -1);
-    sweep(TowerStep, 6, 8);
+    sweep(TowerEnable, -3, 9);
+    sweep(ReadAll, -3, 9);
+    sweep(WindowLength, -4, 7);
+    sweep(TowerStep, -4, 7);
+    sweep(EngineScope, -3, 3);
     sweep(BusyEnable, -3, 3);
     sweep(PreWindow, -3, 3);
     strobe_and_check();
   endtask
 
-  // A tower disabled, and L and Lt changed, after they were read for a request in flight. The request still
-  // reads the tower and keeps the L(A) it read.
+  // A tower disabled, and L and Lt changed, after they were read for a request in flight, up to A - 1. The
+  // request still reads the tower and keeps the L(A) it read.
   task late_sweeps();
     start_sweeps(1);
-    sweep(TowerEnable, -2, 6);
+    sweep(TowerEnable, -2, 7);
+    sweep(ReadAll, -2, 7);
     sweep(WindowLength, -1, 5);
     sweep(TowerStep, -1, 5);
   endtask
 
-  // Class limits and the sample value, then M lowered under a running sample count
+  // Class limits, the settle span, an engine's filter mask and the sample value, then M lowered under a
+  // running sample count
   task filter_sweeps();
     start_sweeps();
     sweep(ClassLimit, -3, 3);
+    sweep(SettleSpan, -3, 3);
+    sweep(FilterMask, -3, 3);
     sweep(SampleValue, -3, 3);
     sample_count_lowered();
     strobe_and_check();
@@ -429,18 +523,22 @@ class vt_inflight_test extends vt_base_test;
     endcase
   endfunction
 
-  // Flip that keeps the image legal and short. L and Lt, a tower disable and a scope of 0 or 3 are left
-  // out, because the testbench checks every message against the readout words of its accept tick.
+  // Flip that keeps the image legal and its windows short. L stays below 128 and Lt below 16, because the
+  // random image starts below both.
   function bit [31:0] legal_flip(int a);
-    bit [31:0] now = vt_model_image_word(Active, a);
     bit [31:0] field;
     bit [31:0] data;
-    if (a == 'h000) field = 32'h000F_0000;
+    if (a == 'h000)
+      case (env.rng.below(3))
+        0: field = 32'h000F_0000;
+        1: field = 32'h0000_007F;
+        default: field = 32'h00F0_0000;
+      endcase
     else if (a == 'h001) field = 32'h0000_03FF;
     else if (a == 'h002) field = 32'h0000_000F;
     else if (a == 'h003) field = 32'h0000_0FFF;
     else if (a == 'h004) field = 32'h000F_0007;
-    else if (a == 'h005) field = ~now & 32'(AllTowers);
+    else if (a == 'h005) field = 32'(AllTowers);
     else if (a < 'h010) field = 32'h0000_0F0F;
     else if (a < 'h020) field = 32'h001F_F63F;
     else if (a < 'h030) field = 32'h000F_0000 | pair_mask();
@@ -449,7 +547,7 @@ class vt_inflight_test extends vt_base_test;
     else field = 32'hFFFF_FFFF;
     data = 32'(env.rng.next()) & field;
     if (a == 'h003 || a >= 'h040) data &= 32'(env.rng.next()) & 32'(env.rng.next());
-    if (a >= 'h030 && a < 'h040 && env.rng.chance(0.3)) data |= 32'h0600_0000;
+    if (a >= 'h030 && a < 'h040 && env.rng.chance(0.3)) data |= 32'(env.rng.range(1, 3)) << 25;
     if (data == 0 && field != 0) begin
       int k;
       do k = int'(env.rng.below(32)); while (!field[k]);
@@ -458,18 +556,26 @@ class vt_inflight_test extends vt_base_test;
     return data;
   endfunction
 
-  // Random image whose engines all read the tower set or its neighbours. Few engines filter, and M is small,
-  // so that most requests still reach the accept stage.
+  // Random image with every readout scope. Few engines filter, and M is small, so that most requests still
+  // reach the accept stage.
   function vt_image random_image();
     vt_image img = probe_image(64, 120, 0.1);
     img.randomize_filter(env.rng);
     img.set_filter(env.rng.range(1, 3), env.rng.below(16));
     img.randomize_readout(env.rng, 8);
-    for (int e = 0; e < 16; e++) begin
-      img.set_scope(e, env.rng.chance(0.5) ? ScopeSet : ScopeNeighbours);
+    for (int e = 0; e < 16; e++)
       if (env.rng.chance(0.7)) img.set_filter_mask(e, 4'h0);
-    end
     return img;
+  endfunction
+
+  // Count the readout changes that a flip makes
+  function void count_flip(int a, bit [31:0] flip);
+    bit [31:0] now = vt_model_image_word(Active, a);
+    bit [1:0] scope = 2'(now[26:25] ^ flip[26:25]);
+    if (a == 'h000 && (flip & 32'hFFF0_FFFF) != 0) window_flips++;
+    if (a == 'h005 && (flip & now) != 0) disables++;
+    if (a >= 'h030 && a < 'h040 && flip[26:25] != 0 && (scope == 2'(ScopeEnabled) || scope == 2'(ScopeNone)))
+      scope_flips++;
   endfunction
 
   task random_injections();
@@ -497,6 +603,8 @@ class vt_inflight_test extends vt_base_test;
       bit [31:0] flip = legal_flip(a);
       int copies = env.rng.chance(0.1) ? 1 << env.rng.below(3) : word_copies();
       if (flip == 0) continue;
+      if ($countones(copies) != 1) count_flip(a, flip);
+
       // mostly write while an event of its own is in flight, from its capture to its accept
       if (env.rng.chance(0.7)) begin
         longint at = env.tick + 12 + env.rng.below(8);
@@ -518,6 +626,9 @@ class vt_inflight_test extends vt_base_test;
     strobe_and_check();
     env.note($sformatf("%0d of %0d injections wrote while an accepted request was in flight, %0d accepts",
                        in_flight(), writes.size(), accept_ticks.size()));
+    env.note($sformatf("%0d changes of L or Lt, %0d tower disables, %0d scopes set to 0 or 3", window_flips,
+                       disables, scope_flips));
+    if (window_flips == 0 || disables == 0 || scope_flips == 0) env.err("a kind of readout change never came");
   endtask
 
   // Writes on a tick from an accepted request's aligned tick to its accept tick

@@ -33,6 +33,7 @@ package vt_tb_pkg;
   import "DPI-C" function string vt_model_allowed();
   import "DPI-C" function int vt_model_bounded_reads();
   import "DPI-C" function string vt_model_error();
+  import "DPI-C" function int unsigned vt_model_active_word_at(input int address, input longint tick);
 
   // constants of the software register header
   import "DPI-C" function int vt_tb_const(input string name);
@@ -78,8 +79,11 @@ package vt_tb_pkg;
   // Every tower of the build, one bit each
   localparam bit [15:0] AllTowers = 16'((32'd1 << Towers) - 1);
 
-  // Image numbers of the model
-  localparam int ModelActive = 1;
+  // Request tick before the accept tick, and the ticks after it on which the readout words are read
+  localparam int DecisionLag = 28;
+  localparam int EngineRead = 2;
+  localparam int EnableRead = 20;
+  localparam int WindowRead = 22;
 
   // Window of an accept against its readout word: max(L, 64), longer by n * Lt, or held at 65,535
   localparam int SpanBase = 0;
@@ -634,6 +638,11 @@ package vt_tb_pkg;
     bit [15:0] last_read;
     int window_of[longint];
 
+    // floor of the last accept's window, and the floor before the last change with the tick it holds from
+    int accept_floor;
+    int floor_before;
+    longint floor_from;
+
     // message beats and their copies in the record, by sequence number until the other one arrives
     bit [191:0] msg_copy[int unsigned];
     bit [191:0] rec_copy[int unsigned];
@@ -769,6 +778,9 @@ package vt_tb_pkg;
       in_reset = 1;
       last_accept = -1;
       window_floor = 64;
+      accept_floor = 64;
+      floor_before = 64;
+      floor_from = -1;
       cg_msg = new();
       cg_cmd = new();
       cg_class = new();
@@ -1050,9 +1062,9 @@ package vt_tb_pkg;
 
       // window of the previous accept: the image floor, then its own L(A) from the model
       if (vif.trig_accept === 1'b1) begin
-        if (last_accept >= 0 && tick - last_accept < window_floor)
+        if (last_accept >= 0 && tick - last_accept < accept_floor)
           err($sformatf("accept %0d ticks after the accept on tick %0d, under the window floor %0d",
-                        tick - last_accept, last_accept, window_floor));
+                        tick - last_accept, last_accept, accept_floor));
         if (last_accept >= 0 && !window_of.exists(last_accept))
           err($sformatf("no window length from the model for the accept on tick %0d", last_accept));
         else if (last_accept >= 0 && tick - last_accept < window_of[last_accept])
@@ -1063,6 +1075,7 @@ package vt_tb_pkg;
         accepts++;
         last_accept = tick;
         last_read = 16'(vif.tower_read);
+        accept_floor = tick - DecisionLag + WindowRead >= floor_from ? window_floor : floor_before;
       end
 
       // APB access phase
@@ -1085,7 +1098,7 @@ package vt_tb_pkg;
       while (vt_model_pop_msg(b0, b1, b2)) begin
         exp_msg.push_back({320'h0, b2, b1, b0});
         exp_msg_due.push_back(tick);
-        exp_msg_span.push_back(model_span(b0, b2));
+        exp_msg_span.push_back(model_span(b0, b1, b2));
         window_of[longint'(b1)] = int'(b2[31:16]);
       end
       while (vt_model_pop_rec(r)) begin
@@ -1125,12 +1138,14 @@ package vt_tb_pkg;
       end
     endfunction
 
-    // Readout of a message the model has just given, checked against the model's active image, which
-    // is the image that judged the request. Returns the kind of window for the coverage.
-    function int model_span(bit [63:0] head, bit [63:0] readout);
-      bit [31:0] control = vt_model_image_word(ModelActive, 'h000);
-      bit [31:0] engine = vt_model_image_word(ModelActive, 'h030 + int'(head[51:48]));
-      bit [15:0] enables = 16'(vt_model_image_word(ModelActive, 'h005)) & AllTowers;
+    // Readout of a message the model has just given, checked against the active words that the model
+    // held on the request's read ticks. Injections can change the words while the request is in flight.
+    // Returns the kind of window for the coverage.
+    function int model_span(bit [63:0] head, bit [63:0] accept_tick, bit [63:0] readout);
+      longint request = longint'(accept_tick) - DecisionLag;
+      bit [31:0] engine = vt_model_active_word_at('h030 + int'(head[51:48]), request + EngineRead);
+      bit [15:0] enables = 16'(vt_model_active_word_at('h005, request + EnableRead)) & AllTowers;
+      bit [31:0] control = vt_model_active_word_at('h000, request + WindowRead);
       bit [15:0] towers = readout[15:0];
       int scope = int'(engine[26:25]);
       longint base = control[15:0] < 64 ? 64 : longint'(control[15:0]);
@@ -1147,6 +1162,13 @@ package vt_tb_pkg;
         err($sformatf("model window length %0d, the readout word gives %0d", readout[31:16], span));
       if (span > 65535) return SpanSaturated;
       return span > base ? SpanExtended : SpanBase;
+    endfunction
+
+    // Window floor from the given tick on. An accept keeps the floor of the tick on which it reads L.
+    function void set_window_floor(int floor, longint from);
+      floor_before = window_floor;
+      window_floor = floor;
+      floor_from = from;
     endfunction
 
     // Drop the window lengths of accepts before the given tick
@@ -1313,6 +1335,9 @@ package vt_tb_pkg;
       lastgood.set_default();
       epoch_seen = 0;
       window_floor = 64;
+      accept_floor = 64;
+      floor_before = 64;
+      floor_from = -1;
       irq_prev = 0;
       repeat (cycles) @(tick_ev);
       vif.rst_n = 1;

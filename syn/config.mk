@@ -48,6 +48,11 @@ endif
 export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL = $(SYN_DIR)/hold.tcl
 
+# Keep the logic of timing repair as synthesis built it. Pin swapping rebuilds cones of
+# logic and was seen to share one gate between two copies of a three-copy cell, which the
+# copy check refuses.
+export SKIP_PIN_SWAP = 1
+
 # Time data pins alone until the reset tree is buffered
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/pre_place.tcl
 export PRE_GLOBAL_PLACE_TCL = $(SYN_DIR)/pre_place.tcl

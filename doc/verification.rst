@@ -1,19 +1,20 @@
 Verification
 ============
 
-The block is checked by a top-level testbench against a transaction-level reference model, by unit testbenches for the wrappers and the four hardest units, by formal proofs of the switch timing, the event streams and the tick counter, and by a table of deliberate one-line RTL faults. The model and the tests were written from ``doc/interface.rst`` and the top-level ports, not from the RTL. Where the two disagreed, the specification decided which side was changed.
+The block is checked by a top-level testbench against a transaction-level reference model, by unit testbenches for the wrappers and the four hardest units, by formal proofs of the switch timing, the event streams, the tick counter and the three-copy store, and by a table of deliberate one-line RTL faults. The model and the tests were written from ``doc/interface.rst`` and the top-level ports, not from the RTL. Where the two disagreed, the specification decided which side was changed.
 
 Reference model
 ---------------
 
-The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` and ``irq_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the bound of an injection and an injection restarted by a switch) and the track-direction filter (distance classes of chosen tower pairs in both builds, the class of hand-made tower sets and settle spans, the sample sequence for sample values of 0 to 3 and its restart at a switch, and the new image words with the CRC of the default image). ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
+The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` and ``irq_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. It holds three copies of every plain word of every image, applies one- and two-copy injections to the copies they name and reads the vote, and predicts the upset flags, ``CFG_UPSETS`` and the copy-disagreement interrupt. For injections into the active image it keeps the active images of its last eight changes with the tick each came into use, so each stage of a request in flight reads its word on its own read tick. ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the bound of an injection and an injection restarted by a switch) and the track-direction filter (distance classes of chosen tower pairs in both builds, the class of hand-made tower sets and settle spans, the sample sequence for sample values of 0 to 3 and its restart at a switch, and the new image words with the CRC of the default image). It also covers the vote of the three copies, the ticks of the upset flags, count and interrupt, masks 0 to 7 on an active word, the count's saturation after 65,537 one-copy injections, the proposal rule T4, and the read tick of several fields of the active image for injections with requests in flight. ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
 
 Where the specification gives a bound instead of a tick, the model keeps its own pick inside the bound, and for every register field that the event changes it keeps a span of ticks. Before the span the field must hold its old value, from the end of the span its new value, and inside the span either. A read inside a span must return one of the values that the open spans allow, and ``irq_o`` must lie between the level of the bits that are certainly set and the level of those that may be set. A read or an ``irq_o`` level that shows on which side of its span an event is pins the span, so a field that goes back to its old value, or reaches its new value after its bound, fails. The spans, and the readings that the testbench takes where the specification's words are loose, are listed below. ``w`` is the access tick of the injection and ``E`` the number of ECC words.
 
 ================================================  ==============================================================================================
 Event                                             Span
 ================================================  ==============================================================================================
-End of an injection                               ``INJ_CTRL[31]`` and the injected word change together on one tick from ``w + 1`` to ``w + 8``
+End of an injection                               Into an active plain word exactly on ``w + 6``. Into any other word ``INJ_CTRL[31]`` and the injected word change together on one tick from ``w + 1`` to ``w + 8``, which holds the specification's ``w + 6``
+Copy disagreement of such an injection            The flag is high on one tick from ``w + 3`` to ``w + 10``, the count steps on one tick from ``w + 4`` to ``w + 11``, and ``IRQ_STATUS[10]`` is set from a tick between ``w + 5`` and ``w + 12``, each following the injection's own span
 Active map word made uncorrectable                The active double-error flag is set 0 to 16 ticks after the injection ends, and its interrupt bit 2 to 18 ticks after
 Fallback that follows                             Verifying shows with the flag, and the walk ends (verifying clear, pending set) ``E + 4`` to ``E + 5`` ticks after the flag. The switch comes between the first quiet tick after the earliest end of the walk and the first quiet tick after the latest
 Error found by the scrubber                       From the tick after the injection ends until the scrubber has had ``2E + 16`` ticks on which it may read (the fields of ``SCRUB_STATUS``, ``CFG_STATUS``, the corrected word, and the interrupt bit one tick later)
@@ -76,6 +77,16 @@ readout_edge               both   Requests whose accept tick is the last tick of
 readout_commit             both   Commits that change the scopes, the enables and the increment while requests are in flight and a window is open, with accepts of the old and the new epoch after the commit tick
 readout_backpressure       both   The message port stalled until its queue fills, with stalls inside a three-beat message, and the Fifo ticks and losses compared with the model at every snapshot
 readout_random             both   Random readout settings with traffic of every generator and a few commits
+upset_one_copy             both   One-copy injections with random copy and data into words of every unit in every image under random traffic, busy lines and backpressure: ``CFG_UPSETS`` adds one for each, ``CFG_UPSET_FLAGS`` is read on a timed tick and after the injection ends, and the interrupt is cleared and seen again (T3)
+upset_masks                both   Copy masks 0 to 7 on every unit, half of them on active, on quiet lines, then two-copy and full flips of the request mask, an engine's inhibit and prescale, a channel mask, a tower word and the readout window that probes then exercise (T5)
+upset_switch               both   One-copy injections into active and last-good accessed from 8 ticks before to 3 ticks after a commit's or rollback's decision tick, one-copy injections into staging before an arm that must still match, and commits while one-copy injections run back to back
+upset_proposal             both   A one-copy and a two-copy injection into a noisy channel's staging mask word, swept over the detector's read and write of that word: the proposal's bit lands, and the flip stays only after two copies (T4)
+upset_ecc                  both   A non-zero copy mask into table and map words of every image gets ``pslverr`` and changes nothing, mask 0 there works, a mask into a hole has no effect, and writes to the two new registers are refused
+inflight_menu              both   Injections into the request mask, an engine's inhibit and mode, a channel mask, a tower word, a delay and a spare enable, each with its write tick stepped across the field's read tick while a request is in flight
+inflight_readout           both   The same for the tower enables, ``L``, ``Lt``, the busy enables and the pre-window
+inflight_filter            both   The same for the class limits and the sample value, and a sample value lowered below a running count
+inflight_random            both   Random traffic with random full, two-copy and one-copy injections into active words of every unit, most of them timed onto a request in flight
+inflight_late              both   Tower enables cleared with the write on the read tick of a request in flight, whose accept must still read the tower
 =========================  =====  ==================================================================================
 
 Unit testbenches
@@ -84,9 +95,9 @@ Unit testbenches
 ===========================  ==============================================================================================
 Testbench                    What it shows
 ===========================  ==============================================================================================
-``dv/unit/wrappers``         FIFO full, empty and back-pressure, the SEC-DED code on every single and double error, both RAMs, the image bank
+``dv/unit/wrappers``         FIFO full, empty and back-pressure, the SEC-DED code on every single and double error, both RAMs, the image bank with one- and two-copy writes into every image, and the three-copy cell under 40,000 ticks of random full, one-copy and two-copy writes, loads and about 5,700 forced one-tick upsets of single copies (T1)
 ``dv/unit/vt_in``            Random pulses against an independent channel model for every filter, delay and stretch, masks, and delay changes at commits and restores (R7, F1)
-``dv/unit/vt_cfg``           Every command in every state, the races of the specification, bound 0 and the largest bound, reset in every state, the lock, scrubbing across a switch (R5), rollback over a bad last-good word (S2), mask proposals, the monitor registers, and every class-limit word written and every word of every unit read back, the tower enable word included (L1)
+``dv/unit/vt_cfg``           Every command in every state, the races of the specification, bound 0 and the largest bound, reset in every state, the lock, scrubbing across a switch (R5), rollback over a bad last-good word (S2), mask proposals, the monitor registers, and every class-limit word written and every word of every unit read back, the tower enable word included (L1). For the copy store: one copy of each of its cells forced for one tick in twelve states with every other output equal, tick by tick, to a run without the force (T2), a flag held high for 5,000 ticks that counts once while the rises of other flags count, two rises on one tick, saturation of the count at 65,535 (T3), injection copy masks 0 to 7, and one-copy injections at 13 offsets around a waiting proposal (T4)
 ``dv/unit/vt_mon``           Exact counts at the maximum edge rate across strobes a few ticks apart (R8, S5), saturation and the detector
 ``dv/unit/vt_l2``            The filter class and the tower set on every tick against the testbench's own model, with random tower vectors and first pairs, settle spans of 0 to 15, random limits (minimum above, at and below maximum, at 0 and 15) for every distance class, read-back of all three images, and resets in traffic (L2)
 ===========================  ==============================================================================================
@@ -134,105 +145,138 @@ Formal proofs
      - The count steps from a full low half into the high half, and from all ones to 0
      - BMC
      - 8
+   * - vt_tmr cell
+     - In a cell of two bits with every input free, a write that names one copy never changes the vote, the vote equals a one-register model driven by the writes that name two or more copies and the loads, every copy equals that model on the tick after a tick with no one-copy write, and a load wins over a write (T1)
+     - PDR
+     - unbounded
+   * - vt_tmr word
+     - The same for a three-image word of four bits with one undefined bit, with commits and restores free and any image written with any copy mask, beside a one-copy word
+     - PDR
+     - unbounded
+   * - vt_tmr cell_cover, word_cover
+     - A one-copy write repaired, a load that wins over a write, and a commit or restore right behind a one-copy upset
+     - BMC
+     - 6
 
 The vt_cfg proofs assume that the menu's busy flag falls once formation has been stopped for 28 ticks, and that a window opens only if formation was stopped for fewer than 29 ticks before. They take bounds up to 3 and windows up to 63 ticks, and leave every other input free, mask proposals included. The SEC-DED decoder inside vt_cfg is cut out and its outputs left free. The vt_evt proofs assume that accepts come only while ``fifo_full_o`` is low and never inside a window. ``formal/run --slow`` also shows that the bound is tight: a switch at B + 29 + W is found.
 
 The vt_time proof also shows that the registered carry is set exactly on the ticks whose low half reads all ones, which the induction needs. A carry from reset takes 2^32 ticks, so the cover task starts four ticks before one, with the high half free, from the counter and checker state that the proof shows on such a tick. Simulation never reaches the carry, and its cover point in vt_time is waived with a reference to this proof.
 
-The same properties are written as concurrent assertions in ``formal/*_check.sv``, and ``formal/vt_bind.sv`` binds them into vt_cfg, vt_evt and vt_time. The top-level testbench's file list takes in ``formal/sva.f``, so every top-level test runs them in both builds, in Verilator and in the simulator. The checkers state the general case. Only the proof harnesses (``formal/*_formal.sv``) limit the bound and the window length or pin the reset, and in simulation the checkers' own assumptions are checked like assertions.
+The same properties are written as concurrent assertions in ``formal/*_check.sv``, and ``formal/vt_bind.sv`` binds them into vt_cfg, vt_evt and vt_time, and into every instance of ``vt_tmr_cell`` and ``vt_img_word``. The top-level testbench's file list takes in ``formal/sva.f``, so every top-level test runs them in both builds, in Verilator and in the simulator. The checkers state the general case. Only the proof harnesses (``formal/*_formal.sv``) limit the bound and the window length or pin the reset, and in simulation the checkers' own assumptions are checked like assertions.
 
 Simulator run
 -------------
 
 The tests also run in the simulator, which is four-state, so every register starts at X instead of the random value that Verilator gives it. You run the whole list with ``make test`` and ``SIM`` set to the simulator's name, as given in ``tools/README.rst``. The simulator takes one job. To run a subset, you call ``dv/run_tests --only`` with the command template of ``tools/tools.mk``, as the Makefile does.
 
-Every test of ``dv/tests.list`` passed in the simulator on release 1.2's RTL and testbench (commit ``8b7f181``), with the property checkers bound into the top-level tests, and so did the model's self-test, which ``make test`` runs first. The unit tests do not take the checkers. Times are wall-clock seconds per test, elaboration included, on a shared 8-core machine.
+Every test of ``dv/tests.list`` passed in the simulator on release 1.3's RTL and testbench (commit ``a9ef3f3``), with the property checkers bound into the top-level tests, the checkers of every three-copy cell and three-image word among them, and so did the model's self-test, which ``make test`` runs first. The unit tests do not take the checkers. Times are wall-clock seconds per test, elaboration included, on a shared 8-core machine.
 
 ==============================  =====  =======  ========
 Test                            Build  Outcome  Time (s)
 ==============================  =====  =======  ========
-wrap_sync                       large  passed       0.1
-wrap_ram                        large  passed       0.4
-wrap_fifo                       large  passed       0.3
-wrap_fifo_small                 small  passed       0.4
-wrap_secded                     large  passed       0.4
-wrap_img_bank                   large  passed       0.8
-vt_in                           large  passed       5.2
-vt_in_small                     small  passed       1.1
-vt_cfg                          large  passed       4.7
-vt_cfg_small                    small  passed       1.9
-vt_mon                          large  passed      11.2
-vt_mon_small                    small  passed       2.2
-vt_l2                           large  passed       1.1
-vt_l2_small                     small  passed       0.5
-tb_latency_large                large  passed       9.0
-tb_throughput_large             large  passed       8.3
-tb_commits_large                large  passed       6.1
-tb_reset_large                  large  passed       7.0
-tb_commit_accept_large          large  passed       4.7
-tb_map_pipeline_large           large  passed       6.0
-tb_prescale_large               large  passed       4.7
-tb_window_edge_large            large  passed       4.4
-tb_stale_switch_large           large  passed       4.4
-tb_delay_change_large           large  passed       4.6
-tb_consecutive_large            large  passed       4.1
-tb_held_commit_large            large  passed       5.4
-tb_locked_staging_large         large  passed       7.8
-tb_active_dbe_large             large  passed       4.5
-tb_double_error_large           large  passed       5.4
-tb_scrub_large                  large  passed       5.2
-tb_stretch_shrink_large         large  passed       3.8
-tb_hold_pileup_large            large  passed       5.1
-tb_unmask_veto_large            large  passed       4.6
-tb_pps_flywheel_large           large  passed       5.2
-tb_commands_large               large  passed       5.3
-tb_table_single_large           large  passed       4.9
-tb_table_double_large           large  passed       4.6
-tb_inject_switch_large          large  passed       4.9
-tb_latency_small                small  passed      13.5
-tb_throughput_small             small  passed      15.6
-tb_commits_small                small  passed       8.4
-tb_commits1000_small            small  passed      31.9
-tb_accounting_small             small  passed      11.1
-tb_reset_small                  small  passed       8.4
-tb_backpressure_small           small  passed       9.3
-tb_monitor_small                small  passed       9.4
-tb_table_single_small           small  passed       7.2
-tb_table_double_small           small  passed       5.6
-tb_commands_small               small  passed       8.3
-tb_detect_storm_large           large  passed       5.8
-tb_detect_storm_small           small  passed       6.0
-tb_inject_switch_small          small  passed       5.6
-tb_filter_random_large          large  passed      19.4
-tb_filter_classes_large         large  passed      10.2
-tb_filter_sampling_large        large  passed      12.4
-tb_filter_settle_large          large  passed      12.5
-tb_filter_commit_large          large  passed      13.8
-tb_filter_pileup_large          large  passed      10.7
-tb_filter_counter_large         large  passed      16.9
-tb_filter_image_large           large  passed      14.0
-tb_filter_random_small          small  passed      10.4
-tb_filter_classes_small         small  passed       5.4
-tb_filter_sampling_small        small  passed       6.4
-tb_filter_settle_small          small  passed       4.7
-tb_filter_commit_small          small  passed       5.3
-tb_filter_pileup_small          small  passed       5.2
-tb_filter_counter_small         small  passed       7.0
-tb_filter_image_small           small  passed       6.6
-tb_readout_scopes_large         large  passed      15.9
-tb_readout_settle_large         large  passed      15.7
-tb_readout_step_large           large  passed      22.2
-tb_readout_edge_large           large  passed      12.4
-tb_readout_commit_large         large  passed      11.9
-tb_readout_backpressure_large   large  passed      17.2
-tb_readout_random_large         large  passed      20.8
-tb_readout_scopes_small         small  passed       7.2
-tb_readout_settle_small         small  passed       7.1
-tb_readout_step_small           small  passed       7.6
-tb_readout_edge_small           small  passed       5.9
-tb_readout_commit_small         small  passed       5.3
-tb_readout_backpressure_small   small  passed       6.4
-tb_readout_random_small         small  passed       7.4
+wrap_sync                       large  passed        0.1
+wrap_ram                        large  passed        0.2
+wrap_fifo                       large  passed        0.4
+wrap_fifo_small                 small  passed        0.2
+wrap_secded                     large  passed        0.2
+wrap_img_bank                   large  passed        1.2
+wrap_tmr_cell                   large  passed        0.2
+vt_in                           large  passed        4.8
+vt_in_small                     small  passed        1.2
+vt_cfg                          large  passed        2.8
+vt_cfg_small                    small  passed        1.8
+vt_mon                          large  passed        6.1
+vt_mon_small                    small  passed        1.3
+vt_l2                           large  passed        1.0
+vt_l2_small                     small  passed        0.5
+tb_latency_large                large  passed        8.7
+tb_throughput_large             large  passed        8.6
+tb_commits_large                large  passed        5.6
+tb_reset_large                  large  passed        5.9
+tb_commit_accept_large          large  passed        3.9
+tb_map_pipeline_large           large  passed        4.9
+tb_prescale_large               large  passed        5.0
+tb_window_edge_large            large  passed        4.3
+tb_stale_switch_large           large  passed        4.3
+tb_delay_change_large           large  passed        4.2
+tb_consecutive_large            large  passed        3.1
+tb_held_commit_large            large  passed        5.1
+tb_locked_staging_large         large  passed        7.4
+tb_active_dbe_large             large  passed        4.6
+tb_double_error_large           large  passed        5.4
+tb_scrub_large                  large  passed        5.6
+tb_stretch_shrink_large         large  passed        4.3
+tb_hold_pileup_large            large  passed        6.5
+tb_unmask_veto_large            large  passed        5.6
+tb_pps_flywheel_large           large  passed        7.3
+tb_commands_large               large  passed        6.2
+tb_table_single_large           large  passed        5.6
+tb_table_double_large           large  passed        5.1
+tb_inject_switch_large          large  passed        4.9
+tb_latency_small                small  passed        6.7
+tb_throughput_small             small  passed        9.5
+tb_commits_small                small  passed        7.2
+tb_commits1000_small            small  passed       25.5
+tb_accounting_small             small  passed        6.8
+tb_reset_small                  small  passed        5.3
+tb_backpressure_small           small  passed        5.5
+tb_monitor_small                small  passed        5.0
+tb_table_single_small           small  passed        3.9
+tb_table_double_small           small  passed        4.6
+tb_commands_small               small  passed        4.2
+tb_detect_storm_large           large  passed        9.1
+tb_detect_storm_small           small  passed        4.9
+tb_inject_switch_small          small  passed        4.6
+tb_filter_random_large          large  passed       10.3
+tb_filter_classes_large         large  passed        6.5
+tb_filter_sampling_large        large  passed        7.3
+tb_filter_settle_large          large  passed        5.9
+tb_filter_commit_large          large  passed        5.0
+tb_filter_pileup_large          large  passed        5.4
+tb_filter_counter_large         large  passed        7.5
+tb_filter_image_large           large  passed        7.4
+tb_filter_random_small          small  passed        7.6
+tb_filter_classes_small         small  passed        4.3
+tb_filter_sampling_small        small  passed        4.8
+tb_filter_settle_small          small  passed        4.5
+tb_filter_commit_small          small  passed        4.2
+tb_filter_pileup_small          small  passed        3.4
+tb_filter_counter_small         small  passed        4.8
+tb_filter_image_small           small  passed        5.0
+tb_readout_scopes_large         large  passed        9.6
+tb_readout_settle_large         large  passed        7.7
+tb_readout_step_large           large  passed       12.0
+tb_readout_edge_large           large  passed        5.4
+tb_readout_commit_large         large  passed        6.4
+tb_readout_backpressure_large   large  passed        7.4
+tb_readout_random_large         large  passed        8.5
+tb_readout_scopes_small         small  passed        5.4
+tb_readout_settle_small         small  passed        5.6
+tb_readout_step_small           small  passed        7.1
+tb_readout_edge_small           small  passed        5.2
+tb_readout_commit_small         small  passed        4.9
+tb_readout_backpressure_small   small  passed        6.0
+tb_readout_random_small         small  passed        8.6
+tb_upset_one_copy_large         large  passed        6.7
+tb_upset_masks_large            large  passed       14.2
+tb_upset_switch_large           large  passed        7.2
+tb_upset_proposal_large         large  passed        7.3
+tb_upset_ecc_large              large  passed        4.8
+tb_upset_one_copy_small         small  passed        6.2
+tb_upset_masks_small            small  passed        9.4
+tb_upset_switch_small           small  passed        5.4
+tb_upset_proposal_small         small  passed        5.3
+tb_upset_ecc_small              small  passed        5.3
+tb_inflight_menu_large          large  passed        6.0
+tb_inflight_readout_large       large  passed        6.5
+tb_inflight_filter_large        large  passed        5.0
+tb_inflight_random_large        large  passed        8.1
+tb_inflight_menu_small          small  passed        5.5
+tb_inflight_readout_small       small  passed        5.9
+tb_inflight_filter_small        small  passed        5.0
+tb_inflight_random_small        small  passed        6.9
+tb_inflight_late_large          large  passed        8.3
+tb_inflight_late_small          small  passed        5.7
 ==============================  =====  =======  ========
 
 Long runs
@@ -249,21 +293,21 @@ commits1000_large        large  1,000 random commits under 100 kHz traffic
 commits1000_long_small   small  the same with another seed
 =======================  =====  ===============================================================
 
-Every run of release 1.2 passed (commit ``26cc68f``), with as many messages and records as accepts and no error. Their images keep the default readout settings, so they drew the same requests and gave the same accepts as in release 1.1, now with three-beat messages. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.11% (large) and 0.12% (small). The runs took 19 minutes side by side with ``JOBS=4``, on a machine that was also running the layout and the test list.
+Every run of release 1.3 passed (commit ``a033921``, whose RTL is that of the release), with as many messages and records as accepts and no error. No run injects, so the three copies never differ, and the runs drew the same requests and gave the same accepts as in releases 1.1 and 1.2. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.11% (large) and 0.12% (small). The runs took 30 minutes side by side with ``JOBS=2``, on a machine that was also running the layout, the mutants and the test list.
 
 =======================  ==========  ========  =======  =======  ========
 Run                      Ticks       Requests  Accepts  Commits  Run time
 =======================  ==========  ========  =======  =======  ========
-throughput_long_small    20,160,962  10,559    7,028    0        742 s
-throughput_long_large    4,222,486   2,108     1,387    0        1,132 s
-commits1000_large        1,322,894   277       141      1,000    358 s
-commits1000_long_small   937,572     182       92       1,000    53 s
+throughput_long_small    20,160,962  10,559    7,028    0        1,386 s
+throughput_long_large    4,222,486   2,108     1,387    0        956 s
+commits1000_large        1,322,894   277       141      1,000    250 s
+commits1000_long_small   937,572     182       92       1,000    83 s
 =======================  ==========  ========  =======  =======  ========
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 46 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 28 of them in control logic and 18 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
+``dv/mutants/mutants.tsv`` holds 53 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 32 of them in control logic and 21 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. Release 1.3 added M50 to M56: two from the new unit vt_tmr (the copy and the cell, against ``wrap_tmr_cell``), two from vt_img (the image bank and word, against ``wrap_img_bank``), two from vt_cfg and one from vt_regs (against ``vt_cfg_small``), the units whose files the store changed most. The draw asked for three rows from vt_tmr and found only one line of control logic there, so it gave two. Rows whose lines moved in release 1.3 were moved with them. In the CI run of release 1.3 (commit ``3d25767``) 51 rows were killed and the 2 waived rows survived as their reasons say. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
 
 Coverage
 --------
@@ -282,5 +326,7 @@ Run time in CI
 --------------
 
 ``.ci/run`` must finish well inside CI's two-hour limit on a two-core machine, and should take about half an hour on eight cores. Most of that time goes into compiling the Verilator models. The test runner compiles up to ``JOBS`` models at once and hands out their C++ jobs from one make jobserver with ``JOBS`` slots. It starts the large build's top-level model first, and that model takes the cores that the smaller ones leave. Each model's run-once code (reset values, static set-up and the coverage points) is compiled at ``-O0`` and the rest at ``TEST_OPT``. GCC takes about ten minutes of CPU time over the coverage set-up function of the large top-level model at ``-O2``, and as long at ``-O1``, but under ten seconds at ``-O0``.
+
+The runner allows each model an hour to compile and fails a test whose model takes longer. A run of release 1.3 pinned to two CPUs, on a machine busy with a layout run and a second CI run, took more than 30 minutes over the large top-level model with coverage, so the limit was raised from 30 minutes to an hour.
 
 ccache keeps the objects in ``build/ccache``. A mutant's model is built with the same options as the test models, so only the files that its fault changes are compiled again, which is one or two files for most rows. A fault that changes a model's class header rebuilds the whole model.

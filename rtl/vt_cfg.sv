@@ -544,7 +544,7 @@ module vt_cfg
   // A write that loads one copy leaves the vote, and so the word, as it was read.
   logic vote_written;
 
-  assign vote_written = $countones(cfg_d.copies) >= 2;
+  assign vote_written = copies_decide_vote(cfg_d.copies);
   assign prop_snoop = cfg_d.wr && cfg_d.img == ImgStaging && cfg_d.addr == prop_addr_q &&
                       vote_written && !prop_write_go && prop_state_q inside {PropWait, PropWrite};
 

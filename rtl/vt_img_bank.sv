@@ -80,7 +80,7 @@ module vt_img_bank
       logic write_wins_vote;
 
       // Take a write only where it decides the vote, which needs two of the three copies
-      assign write_wins_vote = Copies == 1 || $countones(cfg_i.copies) >= 2;
+      assign write_wins_vote = Copies == 1 || copies_decide_vote(cfg_i.copies);
 
       always_comb begin
         if (cfg_i.commit) begin

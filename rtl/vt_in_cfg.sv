@@ -170,7 +170,7 @@ module vt_in_cfg
   // A write that names one copy leaves the vote, so the class word in use stays.
   logic write_wins_vote;
 
-  assign write_wins_vote = $countones(cfg_i.copies) >= 2;
+  assign write_wins_vote = copies_decide_vote(cfg_i.copies);
 
   always_comb begin
     for (int unsigned k = 0; k < NumInClasses; k++) begin

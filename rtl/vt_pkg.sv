@@ -263,6 +263,11 @@ package vt_pkg;
 
   localparam copy_mask_t AllCopies = '1;
 
+  // A write decides the vote of a word when it loads two copies or more
+  function automatic logic copies_decide_vote(copy_mask_t copies);
+    return $countones(copies) >= 2;
+  endfunction
+
   // Units that hold plain image words, in the order of their upset flags
   typedef enum int unsigned {
     UpsetIn   = 0,

@@ -100,8 +100,9 @@ mutants:
 formal:
 	@formal/run --work $(BUILD_DIR)/formal
 
+# Set COVERAGE_FLAGS=--no-run to report on the data of the last make test instead of running again
 coverage:
-	@dv/coverage --opt=$(TEST_OPT) --jobs $(JOBS) --work $(BUILD_DIR)/test
+	@dv/coverage --opt=$(TEST_OPT) --jobs $(JOBS) --work $(BUILD_DIR)/test $(COVERAGE_FLAGS)
 
 # The small build runs beside the large build's units, with its log shown when both are done
 pnr:

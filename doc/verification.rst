@@ -307,12 +307,12 @@ commits1000_long_small   937,572     182       92       1,000    83 s
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 53 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 32 of them in control logic and 21 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. Release 1.3 added M50 to M56: two from the new unit vt_tmr (the copy and the cell, against ``wrap_tmr_cell``), two from vt_img (the image bank and word, against ``wrap_img_bank``), two from vt_cfg and one from vt_regs (against ``vt_cfg_small``), the units whose files the store changed most. The draw asked for three rows from vt_tmr and found only one line of control logic there, so it gave two. Rows whose lines moved in release 1.3 were moved with them. In the CI run of release 1.3 (commit ``3d25767``) 51 rows were killed and the 2 waived rows survived as their reasons say. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
+``dv/mutants/mutants.tsv`` holds 53 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 32 of them in control logic and 21 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. Release 1.3 added M50 to M56: two from the new unit vt_tmr (the copy and the cell, against ``wrap_tmr_cell``), two from vt_img (the image bank and word, against ``wrap_img_bank``), two from vt_cfg and one from vt_regs (against ``vt_cfg_small``), the units whose files the store changed most. The draw asked for three rows from vt_tmr and found only one line of control logic there, so it gave two. Rows whose lines moved in release 1.3 were moved with them. In the CI runs of release 1.3 (commits ``3d25767`` and ``2ae63b7``) 51 rows were killed and the 2 waived rows survived as their reasons say. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
 
 Coverage
 --------
 
-``make test`` builds its Verilator models with line and user coverage and writes each test's data. ``make coverage`` runs the test list again on the same models, which Verilator does not rebuild while no source has changed, merges the runs and reports the lines and branches of every RTL file and the cover points (covergroups of the testbench and ``VT_COVER`` properties of the RTL). The target is 90% of lines and branches and every cover point.
+``make test`` builds its Verilator models with line and user coverage and writes each test's data. ``make coverage`` runs the test list again on the same models, which Verilator does not rebuild while no source has changed, merges the runs and reports the lines and branches of every RTL file and the cover points (covergroups of the testbench and ``VT_COVER`` properties of the RTL). With ``COVERAGE_FLAGS=--no-run`` it reports on the data of the last ``make test`` instead, which is how ``.ci/run`` calls it. It still fails when a test of the list left no data. The target is 90% of lines and branches and every cover point.
 
 An exclusion needs an entry in ``dv/coverage_waivers.txt`` with its reason of at least three words, as ``<file>:<line> line|branch|cover <reason>``. A ``line`` or ``branch`` entry removes the line or the branches on that line from the counts, and a ``cover`` entry removes the cover point on that line, which the report then lists apart with its reason. An entry that matches no point fails the run.
 
@@ -325,8 +325,23 @@ Point                Kind        Reason
 Run time in CI
 --------------
 
-``.ci/run`` must finish well inside CI's two-hour limit on a two-core machine, and should take about half an hour on eight cores. Most of that time goes into compiling the Verilator models. The test runner compiles up to ``JOBS`` models at once and hands out their C++ jobs from one make jobserver with ``JOBS`` slots. It starts the large build's top-level model first, and that model takes the cores that the smaller ones leave. Each model's run-once code (reset values, static set-up and the coverage points) is compiled at ``-O0`` and the rest at ``TEST_OPT``. GCC takes about ten minutes of CPU time over the coverage set-up function of the large top-level model at ``-O2``, and as long at ``-O1``, but under ten seconds at ``-O0``.
+``.ci/run`` must finish well inside CI's two-hour limit on a two-core machine, and should take about half an hour on eight cores. Most of that time goes into compiling the Verilator models. The test runner compiles up to ``JOBS`` models at once and hands out their C++ jobs from one make jobserver with ``JOBS`` slots. It starts the large build's top-level model first, and that model takes the cores that the smaller ones leave. Each model's run-once code (reset values, static set-up and the coverage points) is compiled at ``-O0`` and the rest at ``TEST_OPT``, which is ``-O1``. The coverage stage of ``.ci/run`` reports on the data that the test stage has just written and runs no test again.
 
-The runner allows each model an hour to compile and fails a test whose model takes longer. A run of release 1.3 pinned to two CPUs, on a machine busy with a layout run and a second CI run, took more than 30 minutes over the large top-level model with coverage, so the limit was raised from 30 minutes to an hour.
+``TEST_OPT`` was ``-O2`` up to the first CI runs of release 1.3. GCC then spent most of the large top-level model's build on two generated files, the channel registers of vt_in and the ECC decoders of the image words, and the model (verilation and C++) took 1,641 s on two CPUs with no other build on them. The same model takes 342 s at ``-O1`` and 215 s at ``-O0``. Its tests ran about 15% faster at ``-O1`` than at ``-O2`` and five to six times slower at ``-O0``, where the longest small test (``tb_commits1000_small``) passes the runner's limit of 600 s. The logs and coverage data of the eleven tests compared, five small and six large, were the same at the three settings. These builds were timed by hand with the runner's Verilator options, pinned to two CPUs, and not by a make target.
 
-ccache keeps the objects in ``build/ccache``. A mutant's model is built with the same options as the test models, so only the files that its fault changes are compiled again, which is one or two files for most rows. A fault that changes a model's class header rebuilds the whole model.
+The runner allows each model an hour to compile and fails a test whose model takes longer.
+
+ccache keeps the objects in ``build/ccache``. A mutant's model is built with the same options as the test models, so only the files that its fault changes are compiled again. A fault that changes the model's class header (a signal that Verilator then keeps or drops) rebuilds the whole model. In the two-CPU run below, a row on a unit testbench took 9 s to 31 s to build and run, except those of ``wrap_img_bank`` (40 s to 264 s). A row on a small top-level test took 43 s to 107 s, and the five rows whose fault changes the class header (M19, M24, M25, M29 and M46) took 388 s to 421 s.
+
+Verilator's hierarchical build, which would compile each unit apart and so rebuild only the unit of a fault, was tried on the small top-level model and is not used. Verilator refuses a block's library while the file list holds the testbench package, whose classes have delays under ``--timing``. With that worked around by editing its generated files, the generated main crashed while writing coverage because it deletes the blocks first, the checkers bound into vt_evt could not reach into a block, and the one test timed ran 2.3 times as slowly.
+
+Both runs below are of ``.ci/run`` on a clean clone of commit ``2ae63b7`` with an empty HOME, with nothing else running on the machine. Lint and elab run beside formal, so the total is the sum of formal, test, mutants and coverage.
+
+==================  ======  ====  ======  =======  =======  ========  ========  ================
+CPUs                lint    elab  formal  test     mutants  coverage  total     checks
+==================  ======  ====  ======  =======  =======  ========  ========  ================
+2 (pinned)          47 s    3 s   164 s   1,677 s  2,371 s  4 s       70.3 min  174 passed
+8                   42 s    2 s   149 s   470 s    658 s    4 s       21.3 min  174 passed
+==================  ======  ====  ======  =======  =======  ========  ========  ================
+
+The large top-level model took 745 s to compile in the two-CPU run, with the small one compiling beside it for the first 460 s, and 387 s in the eight-core run.

@@ -13,7 +13,7 @@ This tree is release 1.3 of the block, which the `VERSION` register reads as 0x0
 - the reference model, the top-level and unit testbenches, the proofs and the mutant table,
 - the synthesis and layout scripts with their constraints, and the figures below.
 
-Every check of the release passes: `make lint test elab coverage formal mutants` through `.ci/run`, and `make synth`, `make pnr` and `make long` outside CI. The known issues list what was not run, among them the two-CPU time of `.ci/run`.
+Every check of the release passes: `make lint test elab coverage formal mutants` through `.ci/run`, and `make synth`, `make pnr` and `make long` outside CI. `.ci/run` takes 70 minutes pinned to two CPUs and 21 minutes on eight.
 
 ## Block diagram
 
@@ -76,7 +76,7 @@ The ports, the image layout, the registers and every rule that the tests check a
 make lint test elab mutants
 ```
 
-This is the command that CI runs through `.ci/run`, together with `make formal` and `make coverage`. Set `JOBS` to run tests and mutants side by side. `make long` runs the long throughput and commit runs of `dv/long.list`, which stay outside CI. `make synth` synthesizes the large build at the slow corner, and each of its units alone for the unit's own estimated paths. `make pnr` takes the small build whole and every unit of the large build through place and route, and ends with one table of the sign-off figures. The tools that run each step, and their versions, are listed in `tools/README.rst`.
+This is the command that CI runs through `.ci/run`, together with `make formal` and `make coverage`. Set `JOBS` to run tests and mutants side by side, and `TEST_OPT` to change the C++ optimization of the test models (`-O1` by default). `make long` runs the long throughput and commit runs of `dv/long.list`, which stay outside CI. `make synth` synthesizes the large build at the slow corner, and each of its units alone for the unit's own estimated paths. `make pnr` takes the small build whole and every unit of the large build through place and route, and ends with one table of the sign-off figures. The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
 | Folder | Contents |
 |---|---|
@@ -92,7 +92,7 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Measured results
 
-The figures below are those of release 1.3. `make synth` ran on commit `881cd90`, `make pnr` on `28c0827`, `make long` on `a033921` and `.ci/run` on `3d25767`. The commits between them change the testbench, the model, the mutant table, the scripts of the copy check and the documents, so every run saw the same RTL.
+The figures below are those of release 1.3. `make synth` ran on commit `881cd90`, `make pnr` on `28c0827`, `make long` on `a033921` and `.ci/run` on `2ae63b7`. The commits between them change the testbench, the model, the mutant table, the scripts of the copy check, the C++ optimization of the test models, the coverage stage of CI and the documents, so every run saw the same RTL.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -112,8 +112,8 @@ The figures below are those of release 1.3. `make synth` ran on commit `881cd90`
 | Proofs | proved | 11 of 11: switch only on a quiet tick, switch within its bound, no record or message lost or duplicated (small and large), the 64-bit tick counter through its carry, and the three-copy cell and word (one copy written with any value never changes what readers see, and the copies agree on the next tick), each with a cover trace where it has one | `make formal` |
 | Mutants | every row killed, at most 2 waived | 51 killed, 2 waived with their reasons, out of 53 deliberate faults (7 of them drawn in release 1.3 from the three-copy cell, the image word and bank, the configuration master and the register block, all killed) | `make mutants` |
 | Coverage of the RTL | 90% of lines and branches, every cover point | 98.1% of lines (2,130 of 2,171), 97.5% of branches (540 of 554), 251 of 251 cover points, and one cover point excluded with its reason (the tick counter's carry, proved instead). vt_tmr_copy, vt_ro and vt_ro_image have every line and branch | `make coverage` |
-| CI on this 8-core machine | half an hour | 174 checks passed in 49 minutes on a clean clone with an empty HOME, with the small build's layout running beside it at the lowest priority for its first 28 minutes (lint 45 s, elab 3 s, formal 160 s beside them, test 1,516 s, mutants 1,115 s, coverage 142 s). Compiling the large top-level model with coverage took 1,430 s of it | `.ci/run` |
-| CI pinned to two CPUs | well inside two hours | not measured, see the known issues | `.ci/run` |
+| CI on this 8-core machine | half an hour | 174 checks passed in 21 minutes on a clean clone with an empty HOME, with nothing else running (lint 42 s, elab 2 s, formal 149 s beside them, test 470 s, mutants 658 s, coverage 4 s) | `.ci/run` |
+| CI pinned to two CPUs | well inside two hours | 174 checks passed in 70 minutes on a clean clone with an empty HOME, with nothing else running (lint 47 s, elab 3 s, formal 164 s beside them, test 1,677 s, mutants 2,371 s, coverage 4 s). The large top-level model took 745 s to compile | `.ci/run` |
 
 Every test of `dv/tests.list` also passed in the simulator with the property checkers bound, as `doc/verification.rst` records.
 
@@ -148,4 +148,3 @@ The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in b
 - The unit testbench of vt_l2 drives first pairs up to the build's highest layer pair (11 or 7), as the tracker reports them, so class limits of 12 to 15 are seen only as limits above every difference. Near a switch that changes the settle span, it accepts a tower set computed under either span in use, not only the one that the image of the request's tick gives. A stricter check of the same RTL, run once outside the suite over three seeds a build, found no difference.
 - The menu has no unit testbench. Its readout stages are checked at the top level against the model, by their own assertions, and once by a bench outside the suite that compared them with an independent model over about 80,000 requests a build.
 - The units of the large build were laid out before the layout config set `SKIP_PIN_SWAP`, and the small build after it. Each passed the copy check as it was run.
-- `.ci/run` took 49 minutes on the whole of this machine, above the half-hour aim, with a layout run at the lowest priority beside it for its first 28 minutes. The two-CPU time of `.ci/run` was not measured for this release. A run pinned to two CPUs, beside a six-core run and a layout run on the other cores, stopped its large top-level model's compile at the runner's limit of 30 minutes, so both runs were stopped before their end, the limit was raised to an hour, and `.ci/run` was run again on the whole machine. The large top-level model is 58 MB of C++ with coverage and 41 MB without, and CI on a two-core machine may exceed its two-hour limit.

@@ -1,7 +1,7 @@
 Vulpecula-TRG interface specification
 =====================================
 
-Vulpecula-TRG is the first-level trigger of a pair-conversion gamma-ray telescope. Every tick it samples the discriminator lines of the tracker towers, the anticoincidence shield and the external inputs, conditions each line, forms tracker and shield primitives, folds them into an 8-bit condition word and decides through a menu of 16 engines, with a track-direction filter over the triggering towers, whether to accept. An accept leaves on ``trig_accept_o`` exactly 40 ticks after the tick on which its condition first held. Each accept names the towers to be read on ``tower_read_o`` and produces a three-beat accept message at once and an eight-beat summary record when its readout window closes. Configuration is held in three images (staging, active and last-good), and the active image changes only on a quiet tick, so every event is judged by one image.
+Vulpecula-TRG is the first-level trigger of a pair-conversion gamma-ray telescope. Every tick it samples the discriminator lines of the tracker towers, the anticoincidence shield and the external inputs, conditions each line, forms tracker, shield and calorimeter-sum primitives, folds them into an 8-bit condition word and decides through a menu of 16 engines, with a track-direction filter over the triggering towers, whether to accept. An accept leaves on ``trig_accept_o`` exactly 40 ticks after the tick on which its condition first held. Each accept names the towers to be read on ``tower_read_o`` and produces a three-beat accept message at once and an eight-beat summary record when its readout window closes. Configuration is held in three images (staging, active and last-good), and the active image changes only on a quiet tick, so every event is judged by one image.
 
 This page states everything that can be seen at the ports and registers. The reference model and the tests are written from it.
 
@@ -57,6 +57,11 @@ Port                   Width               Direction  Description
 ``prdata_o``           32                  out
 ``pslverr_o``          1                   out
 ``irq_o``              1                   out        level interrupt
+``cal_clk_i``          1                   in         calorimeter sample clock, 10 to 125 MHz, asynchronous to ``clk_i``
+``cal_rst_ni``         1                   in         active-low reset of the calorimeter side, asserted asynchronously
+``cal_sum_i``          16                  in         energy sum, unsigned, synchronous to ``cal_clk_i``
+``cal_par_i``          1                   in         odd parity over ``cal_sum_i``
+``cal_valid_i``        1                   in         a sample on this ``cal_clk_i`` edge
 =====================  ==================  =========  ==================================================
 
 Tracker line ``trk_i[(t * P + p) * 2 + q]`` belongs to tower ``t``, layer pair ``p`` (``P`` pairs per tower) and plane ``q`` (0 for x, 1 for y). External line 0 is CAL_LO, 1 is CAL_HI, 2 is PERIODIC, 3 is SOLICITED and 4 to 7 are spares.
@@ -66,7 +71,9 @@ Inside the block every line is a channel. Channel numbers run over the tracker l
 Clock, reset and tick numbering
 -------------------------------
 
-There is one clock and one reset domain. ``rst_ni`` is asserted asynchronously and released through a two-flop synchronizer. While the block is in reset ``pready_o``, ``acc_tvalid_o``, ``rec_tvalid_o``, ``trig_accept_o``, ``tower_read_o`` and ``irq_o`` are low, so no port accepts a transfer. A reset returns every register, counter and all three configuration images to their reset values.
+Everything but the calorimeter sample input runs on ``clk_i``, with one reset, ``rst_ni``. It is asserted asynchronously and released through a two-flop synchronizer. While the block is in reset ``pready_o``, ``acc_tvalid_o``, ``rec_tvalid_o``, ``trig_accept_o``, ``tower_read_o`` and ``irq_o`` are low, so no port accepts a transfer. A reset returns every register, counter and all three configuration images to their reset values.
+
+The calorimeter sample input is a second clock domain, on ``cal_clk_i`` with the reset ``cal_rst_ni``. It holds only the input register and the write side of the queue that carries samples into the ``clk_i`` domain. Section Calorimeter energy sum gives the capture rule and what a reset of each domain alone does.
 
 A register holds a value "on tick t" during the clock cycle that follows clock edge ``t``. Tick 0 is the first tick on which the block is out of reset: if ``rst_ni`` is high at two consecutive rising edges ``e`` and ``e+1``, tick 0 follows edge ``e+1``. The tick counter reads ``t`` on tick ``t``.
 
@@ -107,6 +114,74 @@ A tile is hit low (or high) when its low-threshold (or high-threshold) line is a
 
 The map is stored with SEC-DED check bits. Every map word is decoded on every tick, single-bit errors are corrected in line, and a word with an uncorrectable error sets the ECC flag of every decision that uses it.
 
+Calorimeter energy sum
+----------------------
+
+The calorimeter's digitizer sends the energy sum of its crystals on its own clock, ``cal_clk_i``. The block turns the sum into two more detector primitives, the sum primitives CAL_LO and CAL_HI, which can stand in for, or be combined with, the calorimeter's discriminator lines on ``ext_i[1:0]`` (see Condition word and requests). With the default image the sum primitives are off and the condition word is that of release 1.3.
+
+Sample input and capture
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cal_clk_i`` runs at 10 to 125 MHz and is asynchronous to ``clk_i``. On every rising edge of ``cal_clk_i`` at which ``cal_valid_i`` is high the digitizer presents a sample: the sum ``cal_sum_i`` in ADC counts (unsigned) and ``cal_par_i``, set so that the 17 bits of ``cal_sum_i`` and ``cal_par_i`` hold an odd number of ones. A bus stuck at zero therefore shows as a parity error.
+
+The calorimeter side of the block is an input register and the write side of a queue of 4 samples that crosses into the ``clk_i`` domain. A sample presented on ``cal_clk_i`` edge ``e`` is taken by the input register on ``e`` and written into the queue on edge ``e + 1``. Its capture tick ``k`` is the first ``clk_i`` rising edge after edge ``e + 1``, counted as a tick as for every other input. The testbench keeps the edges of the two clocks apart, so ``k`` is exact. The trigger reads at most one sample per tick, and at 125 MHz or below every sample is captured on a tick of its own, at least 3 ticks after the one before.
+
+A ``cal_clk_i`` above 125 MHz is outside the specification. Samples can then be captured on consecutive ticks and later than the rule above, and the queue can fill. A sample presented while the queue is full is dropped, and the next sample written carries a mark, so it counts as a bad sample. No counter crosses between the clocks.
+
+The aligned tick of a sample is ``a = k + d``, where ``d`` (0 to 15) is the sum's alignment delay. On each aligned tick the delayed stream holds the sample whose aligned tick it is, if any. A sample is bad when its parity is even or it carries the mark.
+
+Link, bad samples and the moving sum
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every rule below is stated on aligned ticks and works on the delayed stream under the image fields read on the ticks given in Injections into active words.
+
+The link is up on aligned tick ``a`` when a sample has arrived in the delayed stream since reset and the latest one arrived on ``a - g`` with ``g <= W``, where ``W`` (0 to 1,023) is the timeout. Otherwise it is down. The link is down after reset and comes up on the aligned tick of the first sample. A link loss is an aligned tick on which the link is down and was up on the tick before.
+
+While the link is up, the block keeps the last good sample, which is the value of the latest good sample since the link came up, or 0 when there is none. Each sample enters the history as its own value when it is good, and as the last good sample of the tick before when it is bad. So one bad sample neither splits a pulse into two leading edges nor delays its rise. The history holds the last 4 entries and is cleared, like the last good sample, on every aligned tick on which the link is down.
+
+The moving sum ``m(a)`` is the sum of the latest ``K`` entries of the history (``K`` of 1 to 4), saturated at 65,535, on a tick on which the link is up, and 0 on a tick on which it is down. It changes only on the aligned ticks of samples and on link losses.
+
+Sum primitives
+~~~~~~~~~~~~~~
+
+Each sum primitive has a threshold (``T_lo`` or ``T_hi``). Its level is set on aligned tick ``a`` when its threshold is not 0 and ``m(a) >= T``, so a threshold of 0 turns the primitive off. A leading edge, an age counter and a stretch follow each level exactly as for a shield channel (see Channel conditioning) with the stretch ``S`` of 0 to 127 ticks, shared by both primitives. The sum primitive is active on ``a`` when ``age(a) < S``. There is no glitch filter and no mask.
+
+The sum primitives reach the condition word on the same tick as the shield's, so a condition that first holds on aligned tick ``a`` through a sum primitive is accepted on ``a + 40``, as every other condition.
+
+Timing against the tracker and the shield
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sum is late against the tracker and the shield. A particle's sum comes out of the digitizer after its own latency and up to one sample period, and its capture takes one more period and up to one tick. At 10 MHz this is more than 48 ticks, and alignment delays of 0 to 15 cannot close the gap. Two rules follow from this.
+
+* A condition that combines a sum primitive with other primitives must form its request on the rise of the sum primitive. Put only the CAL bit in the request mask, and stretch the tracker and shield lines (up to 511 and 127 ticks) over the gap, so that they are still active when the sum rises.
+* A request formed on an earlier rise, such as a TKR rise, is judged with the CAL bits of its own tick, before the sum of its particle can be there. A selection on the absence of a sum primitive therefore means nothing at that tick. With TKR and a CAL bit both in the request mask, one particle forms two requests, and the second is lost in the window of the first.
+
+Energy and link state in the record
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The record of a request on aligned tick ``a`` carries the energy ``E``, the peak moving sum over the aligned ticks ``a`` to ``a + X``, where ``X`` (0 to 63) is the peak span. It is gathered in accept time, over the accept ticks ``A`` to ``A + X``, and it is complete long before the record leaves, because ``L(A)`` is at least 64. It does not depend on either threshold, so the pulse's peak is recorded whichever primitive, if any, formed the request. The message and the record also carry the link state of the request's aligned tick.
+
+Errors, status and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block counts bad samples and link losses in ``CAL_ERRORS``, 16 bits each, saturating at 65,535. The event tick of a bad sample or a link loss on aligned tick ``a`` is ``a + 6``. The count shows it from tick ``a + 7``, and it raises the calorimeter interrupt (bit 11) under the rules of Interrupts. ``CAL_STATUS`` holds on tick ``t`` the link state and the moving sum of aligned tick ``t - 10``.
+
+The rate monitor counts the leading edges of both sum primitives (see Rate monitor). A leading edge on aligned tick ``a`` counts in the interval of the first strobe ``s`` with ``s >= a + 10``.
+
+Switches and resets
+~~~~~~~~~~~~~~~~~~~
+
+A switch changes no state of the sum, with one exception. The delay line, the link state and the time since the latest sample, the last good sample, the history, both levels, the age counters and the error counts carry across it, so a running stretch keeps running. When the switch changes ``d``, every sample captured on or before tick ``D - 1`` that has not yet passed its old delay, that is every sample with ``k + d > D - 2`` under the old ``d``, is dropped. Samples captured from tick ``D`` on take the new delay. The aligned ticks between see no sample, so a short timeout can report a link loss. Every stage that reads a setting of the sum does so on the aligned tick's ``a + 5`` or later, so the first request after a switch compares two condition words computed wholly under the new image, as for the other primitives, and the post-switch block stays 9 ticks.
+
+Each side of the queue is reset by either reset. Each reset is asserted asynchronously. The write side leaves reset on the second ``cal_clk_i`` rising edge at which both ``cal_rst_ni`` and ``rst_ni`` are high, and the read side on the second such ``clk_i`` edge. While either reset is asserted no sample is taken, and the first sample taken after both are released is the one presented on the third ``cal_clk_i`` rising edge at which both are high. A sample is in flight from the edge ``e`` that takes it to the end of tick ``k + 1``. A sample in flight when either reset is asserted may be lost. Every other sample that is taken is read exactly once and in order.
+
+=============================  ===========================================================================================
+Reset                          Effect
+=============================  ===========================================================================================
+``cal_rst_ni`` alone           The queue and the input register empty, and no sample is taken while it is low. The trigger side keeps its state: samples already captured pass the delay line, the link goes down ``W + 1`` ticks after the latest of them and counts a link loss, and the primitives then go off. The images, the counts and every other unit are not touched.
+``rst_ni`` alone               The whole trigger side and the queue are reset, as for every other register: the link is down, the history, levels and counts are 0 and the ages 511. No sample is taken until the write side leaves reset.
+=============================  ===========================================================================================
+
 Condition word and requests
 ---------------------------
 
@@ -117,13 +192,15 @@ Bit  Name        Set when
 ===  ==========  ===========================================================
 0    TKR         some tower triggers
 1    ROI         some triggering tower's shadow is set
-2    CAL_LO      external line 0 is active
-3    CAL_HI      external line 1 is active
+2    CAL_LO      external line 0 or the low sum primitive is active, as its source selects
+3    CAL_HI      external line 1 or the high sum primitive is active, as its source selects
 4    CNO         the CNO tag is set
 5    PERIODIC    external line 2 is active
 6    SOLICITED   external line 3 is active
 7    EXTERNAL    an external line 4 to 7 whose spare enable is set is active
 ===  ==========  ===========================================================
+
+The menu word gives each of CAL_LO and CAL_HI a source. With source 0 (the default) the bit is the external line, with 1 the sum primitive, with 2 the OR of the two and with 3 their AND.
 
 A trigger request is formed on aligned tick ``a`` when a bit of the request mask rises, that is when it is 1 in the word of ``a`` and 0 in the word of ``a - 1``. When TKR is in the request mask, the rise of any single tower also counts, even while another tower already triggers. The word of tick ``a`` is the one that is judged. There is no collection window, so primitives that must be seen together are brought into coincidence with the alignment delays and stretches.
 
@@ -252,6 +329,7 @@ Beat  Bits       Field
 2     31:16      window length ``L(A)``
 2     33:32      filter class
 2     34         sample flag
+2     35         calorimeter link down on the request's aligned tick
 ====  =========  ==============================================
 
 The record has eight beats, with ``tlast`` on beat 7. It is written when the window closes, and its first beat is presented from tick ``A + L(A)`` at the earliest and no later than ``A + L(A) + 4`` when nothing is ahead of it. Fields of towers, pairs and tiles that the build does not have are zero, as are all bits not listed.
@@ -274,10 +352,11 @@ Beat  Bits       Field
 5     31:0       prompt tiles hit low, tiles 64 to 95
 5     63:32      late tiles 0 to 31
 6     63:0       late tiles 32 to 95
-7     63:0       as beat 2 of the accept message
+7     35:0       as beat 2 of the accept message
+7     51:36      energy ``E``
 ====  =========  ==============================================
 
-The prompt tiles, tower vector, first pairs, multiplicity, CNO tag and stale layers are those of the request's aligned tick. The ECC flag is set when the decision read an uncorrectable map or table word. The filter class is the request's own, and the sample flag is set when the filter sampled the request.
+The prompt tiles, tower vector, first pairs, multiplicity, CNO tag and stale layers are those of the request's aligned tick. The ECC flag is set when the decision read an uncorrectable map or table word. The filter class is the request's own, and the sample flag is set when the filter sampled the request. The energy is the peak moving sum of Calorimeter energy sum.
 
 Both streams follow AXI4-Stream. ``tvalid`` is low in reset, and ``tdata`` and ``tlast`` stay stable while ``tvalid`` is high and ``tready`` low.
 
@@ -315,7 +394,7 @@ The table and the map are ECC words. They carry seven check bits, which are comp
      - shield: [6:0] CNO threshold
    * - 0x003
      - 1
-     - menu: [7:0] request mask, [11:8] spare enables of lines 4 to 7
+     - menu: [7:0] request mask, [11:8] spare enables of lines 4 to 7, [13:12] CAL_LO source, [15:14] CAL_HI source
    * - 0x004
      - 1
      - filter: [15:0] sample value ``M``, [19:16] settle span ``C``
@@ -328,6 +407,12 @@ The table and the map are ECC words. They carry seven check bits, which are comp
    * - 0x010
      - 4
      - class 0 tracker, 1 shield low, 2 shield high, 3 external: [8:0] stretch ``S`` (bits [8:7] are stored but ignored for classes 1 to 3), [10:9] filter length ``F``, [20:12] stale threshold ``H``
+   * - 0x014
+     - 1
+     - sum thresholds: [15:0] low threshold ``T_lo``, [31:16] high threshold ``T_hi``
+   * - 0x015
+     - 1
+     - sum: [1:0] ``K - 1``, [7:4] delay ``d``, [14:8] stretch ``S``, [25:16] timeout ``W``, [31:26] peak span ``X``
    * - 0x020
      - towers
      - tower ``t``: [15:0] layer mask (1 masks the pair), [16] OR mode, [19:17] run length ``n``
@@ -347,7 +432,7 @@ The table and the map are ECC words. They carry seven check bits, which are comp
      - towers x ceil(tiles / 32)
      - tower ``t``, tile ``i`` in bit ``i % 32`` of word ``0x180 + t * ceil(tiles / 32) + i / 32`` (ECC)
 
-The class limits span 0x006 to 0x00E in the large build and 0x006 to 0x007 in the small build. The mask words span 0x040 to 0x052 and the delay words 0x080 to 0x0C8 in the large build, and 0x040 to 0x044 and 0x080 to 0x090 in the small build. The map spans 0x180 to 0x1AF in the large build and 0x180 to 0x183 in the small build. In all, the image has 319 words in the large build and 186 in the small build, of which 176 and 132 are ECC words.
+The class limits span 0x006 to 0x00E in the large build and 0x006 to 0x007 in the small build. The mask words span 0x040 to 0x052 and the delay words 0x080 to 0x0C8 in the large build, and 0x040 to 0x044 and 0x080 to 0x090 in the small build. The map spans 0x180 to 0x1AF in the large build and 0x180 to 0x183 in the small build. In all, the image has 321 words in the large build and 188 in the small build, of which 176 and 132 are ECC words.
 
 After reset all three images hold the default image, last-good is valid and the epoch is 0.
 
@@ -358,10 +443,12 @@ readout                       0x000F03C0 (``L`` = 960, all busy lines enabled, `
 readout towers                0x0000FFFF large, 0x0000000F small (every tower)
 pile-up                       0
 shield                        1
-menu                          0x00000F01 (request on TKR, all spares enabled)
+menu                          0x00000F01 (request on TKR, all spares enabled, CAL bits from the lines)
 filter                        0 (``M`` = 0, ``C`` = 0)
 class limits                  0x00000F00 (every pair aligned)
 class words                   0x001FF210 (``S`` = 16, ``F`` = 1, ``H`` = 511)
+sum thresholds                0 (both sum primitives off)
+sum                           0x01001000 (``K`` = 1, ``d`` = 0, ``S`` = 16, ``W`` = 256, ``X`` = 0)
 tower words                   0x00060000 (AND mode, ``n`` = 3)
 engine words                  0 (scope 0, no filter mask)
 masks and delays              0
@@ -411,7 +498,7 @@ Rollback     Refused as no valid last-good when last-good is invalid, or as busy
 
 Staging is locked from the arm's command tick until the arm fails, a disarm cancels it or the switch is applied. While it is locked, APB writes to staging complete with ``pslverr`` and no effect.
 
-The arm walk reads one image word per tick in ascending address order, holes skipped. With no APB image access during it, ``CFG_STATUS`` and ``CFG_LAST_CRC`` show its result (armed, or the error) from tick ``w + N + 8``, where ``w`` is the arm's access tick and ``N`` is the number of image words (319 large, 186 small). The last-good walk of a rollback reads the ECC words the same way, and the restore is pending from tick ``w + E + 6``, where ``E`` is the number of ECC words (176 large, 132 small), so the switch can come on that tick. Every APB image access made during a walk delays it by one tick, and an injection by two. The bound of a switch is sampled when it becomes pending.
+The arm walk reads one image word per tick in ascending address order, holes skipped. With no APB image access during it, ``CFG_STATUS`` and ``CFG_LAST_CRC`` show its result (armed, or the error) from tick ``w + N + 8``, where ``w`` is the arm's access tick and ``N`` is the number of image words (321 large, 188 small). The last-good walk of a rollback reads the ECC words the same way, and the restore is pending from tick ``w + E + 6``, where ``E`` is the number of ECC words (176 large, 132 small), so the switch can come on that tick. Every APB image access made during a walk delays it by one tick, and an injection by two. The bound of a switch is sampled when it becomes pending.
 
 Quiet tick and switch
 ~~~~~~~~~~~~~~~~~~~~~
@@ -482,6 +569,7 @@ Bits   Unit                    Words
 22:20  menu                    menu, engine words
 26:24  readout                 readout, readout towers
 28     configuration master    command and switch state
+31:29  calorimeter sum         sum thresholds, sum
 =====  ======================  ==============================================
 
 Within each unit the lowest bit is staging, the next active and the highest last-good.
@@ -518,6 +606,12 @@ Stretch ``S``, filter ``F``, stale ``H``    ``0x010``    ``a + 5``     the filte
 Layer mask, OR mode, run length ``n``       ``0x020``    ``a + 6``     the tower vector, first pairs and stale layers of ``a``
 CNO threshold                               ``0x002``    ``a + 8``     the CNO tag of ``a``
 Spare enables                               ``0x003``    ``a + 11``    the EXTERNAL bit of the condition word of ``a``
+CAL_LO and CAL_HI sources                   ``0x003``    ``a + 11``    the CAL bits of the condition word of ``a``
+Sum delay ``d``                             ``0x015``    ``a + 2``     the delayed stream of ``a``
+Timeout ``W``                               ``0x015``    ``a + 5``     the link state, last good sample and history of ``a``
+Sum length ``K``                            ``0x015``    ``a + 6``     the moving sum of ``a``
+Thresholds ``T_lo``, ``T_hi``               ``0x014``    ``a + 8``     the sum primitive levels of ``a``
+Sum stretch ``S``                           ``0x015``    ``a + 9``     the sum primitives of ``a``
 Request mask                                ``0x003``    ``a + 11``    the request formed on ``a``
 Every field of every engine word            ``0x030``    ``T + 2``     the engine choice, prescaler, mode, filter mask and scope
 Settle span ``C``                           ``0x004``    ``T + 15``    the tower set of the request
@@ -527,6 +621,7 @@ Readout tower enables                       ``0x005``    ``T + 20``    the tower
 Window length ``L``, increment ``Lt``       ``0x000``    ``T + 22``    the window length ``L(A)`` of the request
 Busy enables                                ``0x000``    ``t``         the class of tick ``t``, for a request its tick ``A``
 Pre-window ``P``                            ``0x001``    ``A``         the pre flag of the accept on ``A``
+Peak span ``X``                             ``0x015``    ``A``         the energy of the accept on ``A``
 ==========================================  ===========  ============  ========================================================
 
 Each field is read on one tick for each event. The words listed with one address stand for their whole group (class words ``0x010`` to ``0x013``, tower words from ``0x020``, engine words ``0x030`` to ``0x03F``, class limits from ``0x006``, masks from ``0x040`` and delays from ``0x080``). The mask and class rows agree with the rule for a switch, under which the channel state of aligned tick ``a`` is computed under the image active on tick ``a + 5``.
@@ -541,6 +636,11 @@ A changed delay takes effect without the restart of a switch, and no sample is r
 The leading edge of ``a`` compares ``y(a)`` with ``y(a - 1)``, and each level is filtered under its own read tick. A change of ``F`` can therefore move an edge. For example, with ``F`` changed from 3 to 1 and ``w = a + 5``, a two-sample pulse that starts on ``a`` gives ``y(a) = 0`` under the old length and ``y(a + 1) = 1`` under the new one, so its edge is reported on ``a + 1``.
 
 The age counter does not depend on ``S``, and the line of ``a`` is ``age(a) < S`` with ``S`` read on ``a + 5``. A shorter ``S`` ends a running stretch on the first aligned tick read under it. A longer ``S`` extends a running stretch, and it also raises again a line whose stretch has ended while its age is still below the new ``S``. That line rises without a leading edge, and it forms a request like any other rise. The stale output follows ``H`` in the same way.
+
+Calorimeter sum
+^^^^^^^^^^^^^^^
+
+A changed sum delay takes effect without the restart of a switch, as for a channel. With the old delay ``d`` and the new delay ``d'``, the delayed stream of ``a`` holds the sample captured on ``a - d`` for ``a <= w - 2`` and the one captured on ``a - d'`` for ``a >= w - 1``. A longer delay therefore gives some samples a second time, and each of them enters the history again, while a shorter delay skips some samples. The other fields of the sum words act from the aligned ticks whose read tick is ``w + 1`` or later, and the state that they feed (link, history, levels, ages) carries on.
 
 Requests and primitives
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -569,6 +669,7 @@ Some events read one word on more than one tick, so a single injection can judge
 * A leading edge on ``a`` compares ``y(a - 1)`` under the old class word with ``y(a)`` under the new one when ``w = a + 4``.
 * A filter level ``y(a)`` with ``F`` of 2 or 3 takes ``u(a)`` under the old delay and a later sample under the new one when ``w`` is from ``a + 2`` to ``a + F``.
 * A stretch or stale run follows the old ``S`` and ``H`` up to aligned tick ``w - 5`` and the new ones from ``w - 4``.
+* A leading edge of a sum primitive on ``a`` compares the level of ``a - 1`` under the old thresholds with that of ``a`` under the new ones when ``w = a + 7``. A sum stretch follows the old ``S`` up to aligned tick ``w - 9`` and the new one from ``w - 8``.
 * A request on ``a`` compares the condition word of ``a - 1`` under the old word with that of ``a`` under the new one when ``w`` is the read tick of ``a - 1``. That is ``a + 4`` for a channel or class word, ``a + 5`` for a tower word, ``a + 7`` for the shield word and ``a + 10`` for the spare enables.
 * The tower set of a request mixes aligned ticks judged under the old and the new word when ``w`` is from ``a + 5`` to ``a + C + 4`` for a channel or class word, and from ``a + 6`` to ``a + C + 5`` for a tower word.
 * A change of the filter word with ``w`` from ``T + 15`` to ``T + 19`` builds the tower set under the old ``C`` and judges it under the new ``M``.
@@ -587,8 +688,8 @@ Offset   Name             Access  Reset         Fields
 =======  ===============  ======  ============  =========================================================================
 0x000    ID               RO      0x56544731
 0x004    BUILD            RO      build         [7:0] towers, [15:8] layer pairs, [23:16] tiles, [31:24] external lines
-0x008    VERSION          RO      0x00000103    [7:0] minor release, [15:8] major release (release 1.3)
-0x00C    CFG_UPSET_FLAGS  RO      0             [4u+2:4u] upset flags of unit ``u`` by image, [28] configuration master, see Three-copy store
+0x008    VERSION          RO      0x00000104    [7:0] minor release, [15:8] major release (release 1.4)
+0x00C    CFG_UPSET_FLAGS  RO      0             upset flags of each unit by image and of the configuration master, see Three-copy store
 0x010    CFG_CMD          WO                    1 arm, 2 disarm, 3 rollback, any other value is refused
 0x014    CFG_KEY          WO                    0x5654434B commits, any other value is refused
 0x018    CFG_CRC          RW      0             expected CRC-32 of staging
@@ -606,6 +707,8 @@ Offset   Name             Access  Reset         Fields
 0x048    FLY_PERIOD       RW      480000480     flywheel period ``W`` in ticks
 0x04C    TIME_STATUS      RO      0             [0] the last strobe came from the flywheel
 0x050    SNAP_COUNT       RO      0             strobes since reset, wrapping
+0x054    CAL_STATUS       RO      0             [0] calorimeter link up, [31:16] moving sum, both of aligned tick ``t - 10`` on tick ``t``
+0x058    CAL_ERRORS       RO      0             [15:0] bad samples, [31:16] link losses, both saturating
 0x060    SNAP_LAST        RO      0             eleven words, see below
 0x0A0    SNAP_PREV        RO      0             eleven words, the interval before
 0x0E0    EVT_SEQ          RO      0             next sequence number
@@ -631,7 +734,7 @@ Image window reads return the stored 32 data bits of ECC words without correctio
 Interrupts
 ~~~~~~~~~~
 
-Each source sets its ``IRQ_STATUS`` bit for one event. Writing 1 clears a bit, and a set on the same tick as the clear wins. ``irq_o`` is the OR of the bits set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, so it is high on tick ``t + 1`` when some bit is set in both registers on tick ``t``. A status bit is set two ticks after its event, and ``irq_o`` follows one tick later. The event of a command error is its command tick, of a switch or fallback its decision tick ``D``, of an arm result the tick before ``CFG_STATUS`` shows it, of a strobe the strobe tick, and of a copy disagreement the tick before ``CFG_UPSETS`` shows the new count.
+Each source sets its ``IRQ_STATUS`` bit for one event. Writing 1 clears a bit, and a set on the same tick as the clear wins. ``irq_o`` is the OR of the bits set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, so it is high on tick ``t + 1`` when some bit is set in both registers on tick ``t``. A status bit is set two ticks after its event, and ``irq_o`` follows one tick later. The event of a command error is its command tick, of a switch or fallback its decision tick ``D``, of an arm result the tick before ``CFG_STATUS`` shows it, of a strobe the strobe tick, of a copy disagreement the tick before ``CFG_UPSETS`` shows the new count, and of a bad sample or a link loss on aligned tick ``a`` the tick ``a + 6``.
 
 ===  =================  ======================================================
 Bit  Source             Set when
@@ -647,6 +750,7 @@ Bit  Source             Set when
 8    strobe             a snapshot strobe
 9    flywheel           a flywheel strobe
 10   copy disagreement  some upset flag rose
+11   calorimeter        a bad sample or a calorimeter link loss
 ===  =================  ======================================================
 
 Requests that meet
@@ -672,16 +776,21 @@ One-copy staging write versus a waiting proposal  The proposal takes the vote, s
 Double error versus a pending commit              With last-good valid, the commit is cancelled and a fallback follows.
 Rollback versus last-good turning invalid         The rollback is cancelled.
 Two switch commands                               Only one switch can be pending. The second is refused.
+Bad sample on the tick a sum primitive rises      The bad sample enters the history as the last good sample, so the level follows that value. The bad sample is counted either way.
+Link loss during a sum stretch                    The moving sum reads 0 and the level falls, but the stretch runs on to its end, as for a shield channel whose line falls.
+Switch changing the thresholds with a pulse on    The level of each aligned tick follows the image of its read tick. A level that the new thresholds raise while the old one was low gives a leading edge and restarts the stretch.
+Switch changing ``d`` with a pulse on             The samples that have not passed the old delay are dropped, so the pulse may end early or be lost, and no sample is delayed twice.
+Calorimeter reset with a request in flight        The request and its record go ahead. Samples that were already captured still reach the record's energy, and the later ticks of its peak span see the moving sum fall to 0 when the link goes down.
 ================================================  ====================================================================================
 
 Rate monitor
 ------------
 
-The rate monitor counts, in every snapshot interval, the leading edges of every channel before its mask, and for every engine its selections (a formed request that selects the engine, before the prescaler) and its accepts. Counters are 32 bits wide and saturate. Three banks hold the live interval, the last completed one and the one before it, so two strobes close together never lose an interval.
+The rate monitor counts, in every snapshot interval, the leading edges of every channel before its mask, for every engine its selections (a formed request that selects the engine, before the prescaler) and its accepts, and the leading edges of the two sum primitives. Counters are 32 bits wide and saturate. Three banks hold the live interval, the last completed one and the one before it, so two strobes close together never lose an interval.
 
-A leading edge on aligned tick ``a`` counts in the interval of the first strobe ``s`` with ``s >= a + 6``. A selection on request tick ``T`` counts in the interval of the first strobe with ``s >= T + 27``, and an accept on tick ``A`` in that of the first strobe with ``s >= A``.
+A leading edge on aligned tick ``a`` counts in the interval of the first strobe ``s`` with ``s >= a + 6``. A selection on request tick ``T`` counts in the interval of the first strobe with ``s >= T + 27``, an accept on tick ``A`` in that of the first strobe with ``s >= A``, and a leading edge of a sum primitive on aligned tick ``a`` in that of the first strobe with ``s >= a + 10``.
 
-You read the last completed interval in the ``MON_LAST`` window and the one before in ``MON_PREV``. Word ``i`` of a window holds channel ``i`` for ``i`` below the number of channels, followed by the 16 engine selection counts and the 16 engine accept counts. Other words read as zero. A read whose access starts after the strobe tick sees the new interval. A channel word read while two strobes fall within two ticks of the read (one strobe for ``MON_PREV``) can return zero, so check ``SNAP_COUNT`` around a set of reads, as for the snapshot registers.
+You read the last completed interval in the ``MON_LAST`` window and the one before in ``MON_PREV``. Word ``i`` of a window holds channel ``i`` for ``i`` below the number of channels, followed by the 16 engine selection counts, the 16 engine accept counts and the edge counts of the low and the high sum primitive. Other words read as zero. A read whose access starts after the strobe tick sees the new interval. A channel word read while two strobes fall within two ticks of the read (one strobe for ``MON_PREV``) can return zero, so check ``SNAP_COUNT`` around a set of reads, as for the snapshot registers.
 
 The noisy-channel detector runs once when ``MON_CTRL`` enables it and once after every strobe while it stays enabled, and turning it off stops a run in progress. A strobe that comes during a run ends it and starts a new one on the new interval. It compares each channel's count in the last completed interval with the threshold of its class, and for every channel above it sets that channel's mask bit in the staging image, in ascending channel order. A threshold of 0 turns the detector off for its class. It never writes the active image, and it waits while staging is locked. Its writes change the staging CRC, so turn it off, or read staging back, before you compute the CRC of an image you are about to arm. ``MON_PROPOSALS`` counts the channels it has proposed, including any whose bit was already set. A proposal that it has counted is written to staging even when a strobe or turning the detector off ends its run, and the proposals of a run that it has not yet counted are dropped.
 

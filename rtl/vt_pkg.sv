@@ -4,7 +4,7 @@ package vt_pkg;
 
   // Release read in the VERSION register
   localparam int unsigned ReleaseMajor = 1;
-  localparam int unsigned ReleaseMinor = 3;
+  localparam int unsigned ReleaseMinor = 4;
 
   // Build size
 `ifdef VT_BUILD_SMALL
@@ -64,6 +64,32 @@ package vt_pkg;
 
   typedef logic [AgeWidth-1:0] age_t;
 
+  // Calorimeter energy sum
+  localparam int unsigned CalSumWidth = 16;
+  localparam int unsigned CalSumMax = (1 << CalSumWidth) - 1;
+  localparam int unsigned CalMaxSamples = 4;
+  localparam int unsigned CalTimeoutWidth = 10;
+  localparam int unsigned CalSpanWidth = 6;
+  localparam int unsigned CalErrorWidth = 16;
+  localparam int unsigned NumCalPrims = 2;
+
+  typedef logic [CalSumWidth-1:0] cal_sum_t;
+
+  // Queue entry: the sample as it arrived, and the mark of a dropped sample ahead of it
+  typedef struct packed {
+    logic     mark;
+    logic     parity;
+    cal_sum_t sum;
+  } cal_word_t;
+
+  // Source of the CAL_LO and CAL_HI condition bits
+  typedef enum logic [1:0] {
+    CalSrcLine = 2'd0,
+    CalSrcSum  = 2'd1,
+    CalSrcOr   = 2'd2,
+    CalSrcAnd  = 2'd3
+  } cal_src_e;
+
   // Pipeline budget in ticks after the aligned tick
   localparam int unsigned InOutTick = 6;
   localparam int unsigned PrimOutTick = 11;
@@ -72,6 +98,11 @@ package vt_pkg;
   localparam int unsigned RequestToAccept = AcceptTick - RequestTick;
   localparam int unsigned EdgeToAccept = AcceptTick - InOutTick;
   localparam int unsigned SwitchBlockTicks = 9;
+
+  // Calorimeter stages, in ticks after the aligned tick: status and error counts, monitor edges
+  localparam int unsigned CalEventTick = 6;
+  localparam int unsigned CalMonTick = 10;
+  localparam int unsigned CalStatusTick = 10;
 
   // Condition word
   localparam int unsigned CondWidth = 8;
@@ -276,16 +307,19 @@ package vt_pkg;
     UpsetPu   = 3,
     UpsetL2   = 4,
     UpsetMenu = 5,
-    UpsetRo   = 6
+    UpsetRo   = 6,
+    UpsetCal  = 7
   } upset_unit_e;
 
-  localparam int unsigned NumUpsetUnits = 7;
+  localparam int unsigned NumUpsetUnits = 8;
 
   typedef img_flags_t [NumUpsetUnits-1:0] unit_upsets_t;
 
-  // Upset flags as CFG_UPSET_FLAGS shows them: unit u in [4u+2:4u], the master's cells in [28]
+  // Upset flags as CFG_UPSET_FLAGS shows them: unit u in [4u+2:4u] up to the readout, the
+  // calorimeter in [31:29] and the master's cells in [28]
   localparam int unsigned UpsetUnitStride = 4;
   localparam int unsigned UpsetCfgBit = 28;
+  localparam int unsigned UpsetCalBit = 29;
   localparam int unsigned NumUpsetFlags = NumUpsetUnits * NumImages + 1;
   localparam int unsigned UpsetCountWidth = 16;
 
@@ -294,9 +328,10 @@ package vt_pkg;
   function automatic logic [31:0] upset_flags_word(upset_flags_t flags);
     logic [31:0] word;
     word = '0;
-    for (int unsigned unit = 0; unit < NumUpsetUnits; unit++) begin
+    for (int unsigned unit = 0; unit < UpsetCal; unit++) begin
       word[UpsetUnitStride*unit+:NumImages] = flags[NumImages*unit+:NumImages];
     end
+    word[UpsetCalBit+:NumImages] = flags[NumImages*UpsetCal+:NumImages];
     word[UpsetCfgBit] = flags[NumUpsetFlags-1];
     return word;
   endfunction
@@ -316,6 +351,8 @@ package vt_pkg;
   localparam img_addr_t ImgRoTowers = 9'h005;
   localparam img_addr_t ImgL2LimitBase = 9'h006;
   localparam img_addr_t ImgInClassBase = 9'h010;
+  localparam img_addr_t ImgCalThreshold = 9'h014;
+  localparam img_addr_t ImgCalCtrl = 9'h015;
   localparam img_addr_t ImgTrkBase = 9'h020;
   localparam img_addr_t ImgEngineBase = 9'h030;
   localparam img_addr_t ImgMaskBase = 9'h040;
@@ -335,7 +372,7 @@ package vt_pkg;
     int unsigned count;
   } img_range_t;
 
-  localparam int unsigned NumImgRanges = 14;
+  localparam int unsigned NumImgRanges = 15;
 
   localparam img_range_t ImgRanges[NumImgRanges] = '{
       '{ImgRoCtrl, 1},
@@ -346,6 +383,7 @@ package vt_pkg;
       '{ImgRoTowers, 1},
       '{ImgL2LimitBase, NumDistClasses},
       '{ImgInClassBase, NumInClasses},
+      '{ImgCalThreshold, 2},
       '{ImgTrkBase, NumTowers},
       '{ImgEngineBase, NumEngines},
       '{ImgMaskBase, NumMaskWords},
@@ -431,10 +469,27 @@ package vt_pkg;
   } acd_ctrl_t;
 
   typedef struct packed {
-    logic [19:0]         reserved;
+    logic [15:0]         reserved;
+    cal_src_e            cal_hi_source;
+    cal_src_e            cal_lo_source;
     logic [NumSpare-1:0] spare_enable;
     cond_t               request_mask;
   } menu_ctrl_t;
+
+  typedef struct packed {
+    cal_sum_t high;
+    cal_sum_t low;
+  } cal_threshold_t;
+
+  typedef struct packed {
+    logic [CalSpanWidth-1:0]    peak_span;
+    logic [CalTimeoutWidth-1:0] timeout;
+    logic                       reserved_15;
+    logic [AcdStretchWidth-1:0] stretch;
+    logic [DelayWidth-1:0]      delay;
+    logic [1:0]                 reserved_2;
+    logic [1:0]                 samples_less_one;
+  } cal_ctrl_t;
 
   typedef struct packed {
     logic [10:0]                reserved;
@@ -482,6 +537,8 @@ package vt_pkg;
   localparam logic [31:0] DefaultRoTowers = 32'((64'd1 << NumTowers) - 1);
   localparam logic [31:0] DefaultL2Limit = 32'h0000_0F00;
   localparam logic [31:0] DefaultInClass = 32'h001F_F210;
+  localparam logic [31:0] DefaultCalThreshold = 32'h0000_0000;
+  localparam logic [31:0] DefaultCalCtrl = 32'h0100_1000;
   localparam logic [31:0] DefaultTrkCtrl = 32'h0006_0000;
   localparam logic [31:0] DefaultEngineCtrl = 32'h0000_0000;
   localparam logic [31:0] DefaultTableWord = 32'h0001_0001;
@@ -517,8 +574,16 @@ package vt_pkg;
     logic                 ecc_err;
   } acd_prim_t;
 
+  // Calorimeter sum primitives at PrimOutTick
+  typedef struct packed {
+    logic link_down;
+    logic high;
+    logic low;
+  } cal_prim_t;
+
   // Event context, latched at the request tick
   typedef struct packed {
+    logic                                   cal_down;
     cond_t                                  cond;
     logic [NumTowers-1:0]                   tower;
     logic [NumTowers-1:0][PairIdxWidth-1:0] first_pair;
@@ -566,6 +631,7 @@ package vt_pkg;
 
   // Pile-up result, valid with its done strobe
   typedef struct packed {
+    cal_sum_t                  energy;
     logic                      pre_flag;
     logic                      in_flag;
     logic [PileCountWidth-1:0] in_count;
@@ -632,10 +698,11 @@ package vt_pkg;
     IrqScrubFix    = 7,
     IrqStrobe      = 8,
     IrqFlywheel    = 9,
-    IrqUpset       = 10
+    IrqUpset       = 10,
+    IrqCal         = 11
   } irq_bit_e;
 
-  localparam int unsigned NumIrq = 11;
+  localparam int unsigned NumIrq = 12;
 
   // Register window to the images
   typedef struct packed {

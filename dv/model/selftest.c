@@ -9,6 +9,10 @@
 
 enum { LARGE_LINES = 584, LINE_WORDS = 19, TICKS = 1 << 17 };
 
+/* Calorimeter link down (bit 35) in the upper word of message beat 2 and record beat 7 */
+#define LINK_DOWN_HIGH (1u << 3)
+#define LINK_DOWN (1ull << 35)
+
 static int failures;
 
 static void check(int condition, const char *what)
@@ -61,6 +65,8 @@ static unsigned default_image_bytes(int small, uint8_t *out, uint32_t class0)
     words[count++] = class0;
     for (int i = 1; i < 4; i++)
         words[count++] = 0x001FF210u;
+    words[count++] = 0;
+    words[count++] = 0x01001000u;
     for (int t = 0; t < towers; t++)
         words[count++] = 0x00060000u;
     for (int e = 0; e < 16; e++)
@@ -97,7 +103,7 @@ static void test_crc(void)
         n = default_image_bytes(small, image, 0x001FF210u);
         snprintf(label, sizeof label, "%s build: %d image words, %d ECC words", small ? "small" : "large",
                  vt_model_image_words(), vt_model_ecc_words());
-        check(vt_model_image_words() == (small ? 186 : 319) && vt_model_ecc_words() == (small ? 132 : 176) &&
+        check(vt_model_image_words() == (small ? 188 : 321) && vt_model_ecc_words() == (small ? 132 : 176) &&
                   n == 4u * (unsigned)vt_model_image_words(),
               label);
         uint32_t ours = vt_model_image_crc(0), theirs = crc_by_table(image, n);
@@ -106,8 +112,8 @@ static void test_crc(void)
 
         /* zlib's crc32 of the default image's bytes */
         snprintf(label, sizeof label, "%s default image CRC is the zlib value 0x%08X", small ? "small" : "large",
-                 small ? 0xF0DCB3E2u : 0x710E47CFu);
-        check(ours == (small ? 0xF0DCB3E2u : 0x710E47CFu), label);
+                 small ? 0x0B0B2183u : 0x9B6C79ACu);
+        check(ours == (small ? 0x0B0B2183u : 0x9B6C79ACu), label);
     }
 }
 
@@ -180,6 +186,10 @@ static struct pulse pulses[128];
 static int pulse_count, pairs_per_tower = 12;
 static long long pps_tick = -1, now = -1;
 
+/* Calorimeter sample captured on each tick: the sum, bit 16 for a flipped parity, bit 17 when present */
+enum { CAPTURED = 1 << 17, FLIPPED = 1 << 16 };
+static uint32_t captures[TICKS];
+
 static void scenario(int small)
 {
     vt_model_init(small);
@@ -194,6 +204,13 @@ static void scenario(int small)
     memset(beat2_at, 0, sizeof beat2_at);
     memset(beat7_at, 0, sizeof beat7_at);
     memset(record_at, 0, sizeof record_at);
+    memset(captures, 0, sizeof captures);
+}
+
+/* A sample captured on tick k, with odd parity when good and even parity when bad */
+static void capture(long long k, unsigned sum, int bad)
+{
+    captures[k] = CAPTURED | (bad ? FLIPPED : 0) | (sum & 0xFFFF);
 }
 
 static void pulse(int channel, long long first, long long last)
@@ -254,6 +271,11 @@ static void advance(long long t)
         int msg_last = collect && msg_owed > 0, rec_last = collect && rec_owed > 0;
 
         now++;
+        if (captures[now]) {
+            unsigned sum = captures[now] & 0xFFFF;
+            int parity = !(__builtin_popcount(sum) & 1) ^ !!(captures[now] & FLIPPED);
+            vt_model_cal_capture((int)sum, parity);
+        }
         memset(lines, 0, sizeof lines);
         for (int i = 0; i < pulse_count; i++)
             if (now >= pulses[i].first && now <= pulses[i].last)
@@ -316,6 +338,8 @@ static unsigned image_bytes(int small, const struct change *changes, int count, 
         present[0x10 + i] = 1;
         words[0x10 + i] = 0x001FF210u;
     }
+    present[0x14] = present[0x15] = 1;
+    words[0x15] = 0x01001000u;
     for (int t = 0; t < towers; t++) {
         present[0x20 + t] = 1;
         words[0x20 + t] = 0x00060000u;
@@ -343,7 +367,7 @@ static unsigned image_bytes(int small, const struct change *changes, int count, 
 }
 
 /*
- * Write staging, arm on tick base + 86 and commit on base + 414, so the
+ * Write staging, arm on tick base + 84 and commit on base + 414, so the
  * decision tick is base + 415. Register reads show the value held on the
  * tick before.
  */
@@ -351,14 +375,14 @@ static long long commit_from(long long base, int small, const struct change *cha
 {
     uint8_t image[4 * 512];
     unsigned n = image_bytes(small, changes, count, image);
-    long long arm_access = base + 86, words = small ? 186 : 319;
+    long long arm_access = base + 84, words = small ? 188 : 321;
 
-    advance(base + 80 - 2 * count);
+    advance(base + 78 - 2 * count);
     for (int i = 0; i < count; i++) {
         vt_model_apb_write(0x1000 + 4 * changes[i].address, changes[i].value, 0xF);
         advance(now + 2);
     }
-    advance(base + 84);
+    advance(base + 82);
     vt_model_apb_write(0x018, crc_by_table(image, n), 0xF);
     advance(arm_access);
     vt_model_apb_write(0x010, 1, 0xF);
@@ -408,7 +432,8 @@ static void test_latency(void)
     check(vt_model_pop_msg(beat0, beat1, beat2) == 1, "message due on its accept tick");
     check(beat0[0] == 0 && beat0[1] == 0x11000000u && beat1[0] == 60 && beat1[1] == 0,
           "message: sequence 0, epoch 0, engine 0, word TKR and CNO, tick 60");
-    check(beat2[0] == (0xFFFFu | 960u << 16) && beat2[1] == 1, "beat 2: every tower, L(A) 960, single tower class");
+    check(beat2[0] == (0xFFFFu | 960u << 16) && beat2[1] == (1 | LINK_DOWN_HIGH),
+          "beat 2: every tower, L(A) 960, single tower class, link down");
     check(read_at[59] == 0 && read_at[60] == 0xFFFF && read_at[61] == 0,
           "tower_read_o reads every tower on tick 60 only");
     advance(1019);
@@ -419,8 +444,8 @@ static void test_latency(void)
     check(record[4] == (1u | 2u << 16 | 1u << 24) && record[5] == 0 && record[6] == 0,
           "record: tower 0, multiplicity 2, CNO, first pair 0");
     check(record[8] == 1u << 5 && record[9] == 0 && record[10] == 1u << 6, "prompt tiles 5 and 70");
-    check(record[14] == (0xFFFFu | 960u << 16) && record[15] == 1,
-          "beat 7: every tower, L(A) 960, single tower class, no sample flag, by default");
+    check(record[14] == (0xFFFFu | 960u << 16) && record[15] == (1 | LINK_DOWN_HIGH),
+          "beat 7: every tower, L(A) 960, single tower class, no sample flag, link down, no energy");
     check(reg(0x0E0) == 1, "EVT_SEQ is 1 after one accept");
     check(reg(0x040) == 1019, "TIME_LO reads the setup tick");
 }
@@ -1159,7 +1184,7 @@ static void test_filter_image(void)
 
         scenario(small);
         advance(2);
-        check(reg(0x008) == 0x00000103u, small ? "small build: VERSION reads release 1.3" : "VERSION reads release 1.3");
+        check(reg(0x008) == 0x00000104u, small ? "small build: VERSION reads release 1.4" : "VERSION reads release 1.4");
         for (unsigned window = 0x1000; window <= 0x2000; window += 0x800) {
             defaults_ok &= reg(window + 4 * 0x004) == 0;
             for (int k = 0; k < classes; k++)
@@ -1318,7 +1343,7 @@ static void test_span(void)
         check(first_accept(416, 600) == 540, "request on aligned tick 500 accepted on 540");
         snprintf(label, sizeof label, "C = 4, tower 5 rising on a + %d: class %d", late, late <= 4 ? 3 : 1);
         check(next_record(1500, record) == 1 && record[14] == (0xFFFFu | 960u << 16) &&
-                  record[15] == (late <= 4 ? 3u : 1u),
+                  record[15] == ((late <= 4 ? 3u : 1u) | LINK_DOWN_HIGH),
               label);
     }
 
@@ -1328,13 +1353,13 @@ static void test_span(void)
     tower_pairs(5, 2, 502, 502);
     tower_pairs(5, 0, 503, 503);
     commit(0, span4, 2, 0);
-    check(next_record(1500, record) == 1 && record[15] == 3, "tower 5 on pair 2 from a + 2, pair 0 from a + 3: crossed");
+    check(next_record(1500, record) == 1 && record[15] == (3 | LINK_DOWN_HIGH), "tower 5 on pair 2 from a + 2, pair 0 from a + 3: crossed");
 
     scenario(0);
     tower_pairs(0, 0, 500, 500);
     tower_pairs(5, 0, 502, 502);
     commit(0, span4, 2, 0);
-    check(next_record(1500, record) == 1 && record[15] == 2, "tower 5 on pair 0 from a + 2: aligned");
+    check(next_record(1500, record) == 1 && record[15] == (2 | LINK_DOWN_HIGH), "tower 5 on pair 0 from a + 2: aligned");
 
     /* a removed request opens no window, and the late tower's own set keeps the first tower while it triggers */
     struct change removal[] = { { 0x004, 4u << 16 }, { 0x007, 0x00000100u }, { 0x010, 0x001FF204u },
@@ -1349,7 +1374,7 @@ static void test_span(void)
     check(accepts_in(416, 700, list, 8) == 1 && list[0] == 544,
           "S = 4: crossed request of 500 removed, tower 5 alone on 504 accepted on 544");
     check(vt_model_counter(0, 10) == 1 && vt_model_counter(0, 7) == 0, "filtered 1, lost window 0");
-    check(next_record(544 + 960, record) == 1 && record[15] == 1, "its record carries class 1");
+    check(next_record(544 + 960, record) == 1 && record[15] == (1 | LINK_DOWN_HIGH), "its record carries class 1");
 
     scenario(0);
     tower_pairs(0, 0, 500, 500);
@@ -1365,7 +1390,7 @@ static void test_span(void)
     pulse(576, 500, 500);
     commit(0, cal, 3, 0);
     check(first_accept(416, 600) == 540, "CAL_LO request accepted on 540");
-    check(next_record(1500, record) == 1 && record[14] == (0xFFFFu | 960u << 16) && record[15] == 4,
+    check(next_record(1500, record) == 1 && record[14] == (0xFFFFu | 960u << 16) && record[15] == (4 | LINK_DOWN_HIGH),
           "class 0 with the sample flag");
 
     /* small build, limits in word 0x007 */
@@ -1374,12 +1399,12 @@ static void test_span(void)
     tower_pulse(0, 500, 500);
     tower_pulse(3, 500, 500);
     commit(1, &small_limit, 1, 0);
-    check(next_record(1500, record) == 1 && record[15] == 3, "small build: towers 0 and 3 crossed by min > max");
+    check(next_record(1500, record) == 1 && record[15] == (3 | LINK_DOWN_HIGH), "small build: towers 0 and 3 crossed by min > max");
     scenario(1);
     tower_pulse(0, 500, 500);
     tower_pulse(1, 500, 500);
     commit(1, &small_limit, 1, 0);
-    check(next_record(1500, record) == 1 && record[15] == 2, "small build: towers 0 and 1 aligned");
+    check(next_record(1500, record) == 1 && record[15] == (2 | LINK_DOWN_HIGH), "small build: towers 0 and 1 aligned");
 }
 
 /* Single tower 0 requests on the given capture ticks, L = 64, engine 0 gating class 1 with sample value M */
@@ -1409,7 +1434,7 @@ static void test_sample(void)
     check(vt_model_counter(0, 10) == 6 && vt_model_counter(0, 7) == 0, "filtered 6, lost 0 in the strobe of 1403");
     check(reg(0x060 + 4 * 10) == 6, "SNAP_LAST word 10 reads 6");
     for (int i = 0; i < 3; i++)
-        flags_ok &= next_record(list[i] + 64, record) == 1 && record[14] == (0xFFFFu | 64u << 16) && record[15] == 5;
+        flags_ok &= next_record(list[i] + 64, record) == 1 && record[14] == (0xFFFFu | 64u << 16) && record[15] == (5 | LINK_DOWN_HIGH);
     check(flags_ok, "each record: class 1 with the sample flag");
     pps_tick = 1500;
     advance(1510);
@@ -1421,7 +1446,7 @@ static void test_sample(void)
     count = accepts_in(416, 800, list, 16);
     flags_ok = count == 3;
     for (int i = 0; i < count; i++)
-        flags_ok &= next_record(list[i] + 64, record) == 1 && record[15] == 5;
+        flags_ok &= next_record(list[i] + 64, record) == 1 && record[15] == (5 | LINK_DOWN_HIGH);
     check(flags_ok && list[0] == 540 && list[2] == 740, "M = 1: every hit sampled");
 
     /* a class 2 request is no hit and leaves the count alone */
@@ -1435,8 +1460,8 @@ static void test_sample(void)
     commit(0, gate3, 3, 0);
     count = accepts_in(416, 900, list, 16);
     check(count == 2 && list[0] == 640 && list[1] == 840, "M = 3 with a two-tower request: it passes, third hit on 800");
-    check(next_record(640 + 64, record) == 1 && record[15] == 2 && next_record(840 + 64, record) == 1 &&
-              record[15] == 5,
+    check(next_record(640 + 64, record) == 1 && record[15] == (2 | LINK_DOWN_HIGH) && next_record(840 + 64, record) == 1 &&
+              record[15] == (5 | LINK_DOWN_HIGH),
           "records: class 2 without the flag, class 1 with it");
 
     /* the count restarts at a switch */
@@ -1467,7 +1492,7 @@ static void test_sample(void)
     check(next_record(540 + 64, record) == 1 && ((record[4] >> 27) & 1) && (record[5] >> 16) == 2 &&
               !((record[4] >> 26) & 1),
           "removed and lost hits in the window are both pile-up requests");
-    check(next_record(740 + 64, record) == 1 && ((record[4] >> 26) & 1) && record[15] == 5,
+    check(next_record(740 + 64, record) == 1 && ((record[4] >> 26) & 1) && record[15] == (5 | LINK_DOWN_HIGH),
           "P = 110: pre flag from the removed request on 600");
 }
 
@@ -1493,7 +1518,7 @@ static void readout_scenario(int small, unsigned towers, const struct change *ch
 /* Check the accept on 540: tower_read_o, beat 2, record beat 7 and the record on A + L(A) */
 static void check_readout(const char *what, unsigned towers, unsigned length, unsigned filter, int sampled)
 {
-    uint64_t beat2 = towers | (uint64_t)length << 16 | (uint64_t)filter << 32 | (uint64_t)sampled << 34;
+    uint64_t beat2 = towers | (uint64_t)length << 16 | (uint64_t)filter << 32 | (uint64_t)sampled << 34 | LINK_DOWN;
     long long accept = 540;
     char label[128];
     int ok;
@@ -1682,7 +1707,7 @@ static void test_window_edge(void)
     pulse(384 + 1, 583, 583);
     pulse(384 + 2, 584, 584);
     pps_tick = 700;
-    check(accepts_in(416, 710, list, 8) == 1 && list[0] == 540 && beat2_at[540] == (1u | 84u << 16 | 1ull << 32),
+    check(accepts_in(416, 710, list, 8) == 1 && list[0] == 540 && beat2_at[540] == (1u | 84u << 16 | 1ull << 32 | LINK_DOWN),
           "accept on 540 with L(A) 84, request on A + L(A) - 1 = 623 lost");
     check(vt_model_counter(0, 7) == 1 && vt_model_counter(0, 3) == 83, "lost window 1, dead window 83 (541 to 623)");
     check(record_at[540] == 624, "record on A + L(A) = 624");
@@ -1709,7 +1734,7 @@ static void test_readout_quiet(void)
     tower_pulse(0, 1360, 1360);
     commit(0, image, 2, 0);
     commit_from(1000, 0, image, 2, 0);
-    check(first_accept(1000, 1410) == 1400 && beat2_at[1400] == (1u | 114u << 16 | 1ull << 32),
+    check(first_accept(1000, 1410) == 1400 && beat2_at[1400] == (1u | 114u << 16 | 1ull << 32 | LINK_DOWN),
           "accept on 1400 with L(A) 114");
     advance(1514);
     check((reg(0x020) & 0x4) && (reg(0x020) >> 16) == 1, "commit still pending on 1513, the window's last tick");
@@ -1721,6 +1746,381 @@ static void test_readout_quiet(void)
     vt_model_reset();
     check(vt_model_tower_read() == 0, "tower_read_o zero after a reset");
     check(stray_reads == 0, "tower_read_o zero on every tick without an accept, in every scenario");
+}
+
+/* ---------------------------------------------------------------- calorimeter sum */
+
+enum { EXT_LINE0 = 576, CAL_STATUS = 0x054, CAL_ERRORS = 0x058, CAL_IRQ = 1u << 11 };
+
+/* Register value held on tick t, read by an access on t + 1 */
+static unsigned reg_on(long long t, unsigned address)
+{
+    advance(t + 1);
+    return reg(address);
+}
+
+static unsigned cal_ctrl(unsigned length, unsigned delay, unsigned stretch, unsigned timeout, unsigned span)
+{
+    return (length - 1) | delay << 4 | stretch << 8 | timeout << 16 | span << 26;
+}
+
+static unsigned menu_word(unsigned request_mask, unsigned low_source, unsigned high_source)
+{
+    return request_mask | 0xF00u | low_source << 12 | high_source << 14;
+}
+
+static void test_cal_image(void)
+{
+    int defaults_ok = 1;
+
+    printf("Calorimeter image words\n");
+    for (int small = 0; small < 2; small++) {
+        scenario(small);
+        advance(2);
+        for (unsigned window = 0x1000; window <= 0x2000; window += 0x800)
+            defaults_ok &= reg(window + 4 * 0x014) == 0 && reg(window + 4 * 0x015) == 0x01001000u &&
+                           reg(window + 4 * 0x003) == 0x00000F01u;
+    }
+    check(defaults_ok, "both builds: thresholds 0, sum word 0x01001000, menu 0x00000F01 in every image");
+
+    scenario(0);
+    advance(10);
+    vt_model_apb_write(0x1000 + 4 * 0x014, 0xFFFFFFFFu, 0xF);
+    vt_model_apb_write(0x1000 + 4 * 0x015, 0xFFFFFFFFu, 0xF);
+    vt_model_apb_write(0x1000 + 4 * 0x003, 0xFFFFFFFFu, 0xF);
+    advance(12);
+    check(reg(0x1000 + 4 * 0x014) == 0xFFFFFFFFu, "staging thresholds hold every bit");
+    check(reg(0x1000 + 4 * 0x015) == 0xFFFF7FF3u, "staging sum word keeps K - 1, d, S, W and X only");
+    check(reg(0x1000 + 4 * 0x003) == 0x0000FFFFu, "staging menu word holds both source fields");
+
+    /* one-copy injection into the active sum word on x = 50: copies differ on d = x + 7 */
+    scenario(0);
+    advance(50);
+    inject(1, 0x015, 1, 0x1);
+    advance(59);
+    check(reg(0x00C) == 0, "sum unit flag low on d + 1");
+    advance(60);
+    check(reg(0x00C) == 1u << 30 && reg(0x03C) == 0, "active flag of the sum unit in bit 30 on d + 2");
+    advance(61);
+    check(reg(0x00C) == 0 && reg(0x03C) == 1 && reg(0x1800 + 4 * 0x015) == 0x01001000u,
+          "count 1 on d + 3, the word kept by the vote");
+    scenario(0);
+    advance(50);
+    inject(2, 0x014, 4, 0x1);
+    advance(56);
+    check(reg(0x00C) == 1u << 31, "last-good threshold word flags bit 31");
+    scenario(0);
+    advance(50);
+    inject(0, 0x014, 2, 0x1);
+    advance(56);
+    check(reg(0x00C) == 1u << 29, "staging threshold word flags bit 29");
+}
+
+/* Link, bad samples and the register and interrupt ticks under the default sum word */
+static void test_cal_link(void)
+{
+    printf("Calorimeter link and registers\n");
+    scenario(0);
+    advance(10);
+    vt_model_apb_write(0x0F4, CAL_IRQ, 0xF);
+    capture(20, 100, 0);
+    check(reg_on(29, CAL_STATUS) == 0, "CAL_STATUS 0 on tick 29, aligned tick 19");
+    check(reg_on(30, CAL_STATUS) == (100u << 16 | 1), "sample on 20: link up, sum 100 on tick 30");
+    check(reg_on(283, CAL_ERRORS) == 0, "loss on aligned tick 277 not counted on 283");
+    check(reg_on(284, CAL_ERRORS) == 1u << 16, "link loss counted from 284");
+    check((reg(0x0F0) & CAL_IRQ) == 0 && vt_model_irq() == 0, "IRQ_STATUS[11] clear on 284, irq_o low on 285");
+    check((reg_on(285, 0x0F0) & CAL_IRQ) != 0, "IRQ_STATUS[11] set on 285");
+    check(vt_model_irq() == 3, "irq_o high on 286");
+    check(reg(CAL_STATUS) == (100u << 16 | 1), "still up on aligned tick 276, W = 256");
+    check(reg_on(287, CAL_STATUS) == 0, "down on aligned tick 277: CAL_STATUS 0 on 287");
+
+    /* the first sample after the loss is bad, and the last good sample went with the link */
+    capture(300, 800, 1);
+    check(reg_on(310, CAL_STATUS) == 1, "bad sample after a loss enters as 0, link up");
+    check(reg_on(307, CAL_ERRORS) == (1u << 16 | 1), "bad sample on aligned tick 300 counted from 307");
+
+    scenario(0);
+    capture(20, 100, 0);
+    capture(24, 500, 1);
+    capture(28, 40, 0);
+    check(reg_on(30, CAL_ERRORS) == 0 && reg_on(31, CAL_ERRORS) == 1, "bad sample on 24 counted from a + 7 = 31");
+    check((reg(0x0F0) & CAL_IRQ) == 0 && (reg_on(32, 0x0F0) & CAL_IRQ) != 0, "IRQ_STATUS[11] set on a + 8 = 32");
+    check(reg_on(34, CAL_STATUS) == (100u << 16 | 1), "bad sample on 24 replaced by the last good sample, 100");
+    check(reg_on(38, CAL_STATUS) == (40u << 16 | 1), "next good sample 40 on 28");
+
+    scenario(0);
+    capture(20, 700, 1);
+    capture(24, 300, 0);
+    capture(28, 0, 0);
+    capture(32, 900, 1);
+    check(reg_on(30, CAL_STATUS) == 1, "bad first sample: link up with sum 0");
+    check(reg_on(34, CAL_STATUS) == (300u << 16 | 1), "good sample 300");
+    check(reg_on(38, CAL_STATUS) == 1 && reg(CAL_ERRORS) == 1, "a sum of 0 with its parity bit set is good");
+    check(reg_on(42, CAL_STATUS) == 1 && reg(CAL_ERRORS) == 2, "bad sample 900 replaced by the last good sample, 0");
+}
+
+/* Moving sum of K = 1 to 4 under a committed sum word, with saturation */
+static void test_cal_sum(void)
+{
+    static const unsigned small_sums[4] = { 4, 34, 234, 1234 };
+
+    printf("Calorimeter moving sum\n");
+    for (unsigned length = 1; length <= 4; length++) {
+        struct change sum_word = { 0x015, cal_ctrl(length, 0, 16, 256, 0) };
+        char label[96];
+
+        scenario(0);
+        commit(0, &sum_word, 1, 0);
+        capture(440, 1000, 0);
+        capture(444, 200, 0);
+        capture(448, 30, 0);
+        capture(452, 4, 0);
+        capture(480, 40000, 0);
+        capture(484, 30000, 0);
+        snprintf(label, sizeof label, "K = %u: 1000, 200, 30 and 4 sum to %u", length, small_sums[length - 1]);
+        check(reg_on(462, CAL_STATUS) == (small_sums[length - 1] << 16 | 1), label);
+        snprintf(label, sizeof label, "K = %u: the sum holds between samples", length);
+        check(reg_on(489, CAL_STATUS) == (small_sums[length - 1] << 16 | 1), label);
+        snprintf(label, sizeof label, "K = %u: 40000 then 30000 reads %u", length, length == 1 ? 30000u : 65535u);
+        check(reg_on(494, CAL_STATUS) == ((length == 1 ? 30000u : 65535u) << 16 | 1), label);
+    }
+}
+
+/* Timeout W: a link loss clears the history, so the sum restarts */
+static void test_cal_timeout(void)
+{
+    struct change short_timeout = { 0x015, cal_ctrl(2, 0, 16, 8, 0) };
+    struct change long_timeout = { 0x015, cal_ctrl(2, 0, 16, 256, 0) };
+    struct change no_timeout = { 0x015, cal_ctrl(1, 0, 16, 0, 0) };
+
+    printf("Calorimeter timeout\n");
+    scenario(0);
+    commit(0, &short_timeout, 1, 0);
+    capture(500, 1000, 0);
+    capture(520, 1000, 0);
+    check(reg_on(515, CAL_ERRORS) == 0 && reg_on(516, CAL_ERRORS) == 1u << 16, "loss on 509 counted from 516");
+    check(reg_on(518, CAL_STATUS) == (1000u << 16 | 1), "W = 8: up on aligned tick 508");
+    check(reg_on(519, CAL_STATUS) == 0, "down on 509");
+    check(reg_on(530, CAL_STATUS) == (1000u << 16 | 1), "K = 2 after the loss: history cleared, sum 1000");
+
+    scenario(0);
+    commit(0, &long_timeout, 1, 0);
+    capture(500, 1000, 0);
+    capture(520, 1000, 0);
+    check(reg_on(530, CAL_STATUS) == (2000u << 16 | 1) && reg(CAL_ERRORS) == 0, "W = 256: sum 2000, no loss");
+
+    scenario(0);
+    commit(0, &no_timeout, 1, 0);
+    capture(500, 1000, 0);
+    capture(503, 1000, 0);
+    check(reg_on(510, CAL_STATUS) == (1000u << 16 | 1) && reg_on(511, CAL_STATUS) == 0,
+          "W = 0: up on the sample's aligned tick only");
+    check(reg_on(515, CAL_ERRORS) == 2u << 16, "two losses, on 501 and 504");
+}
+
+/* Accept tick of a single CAL request under a committed image, or -1 */
+static long long cal_request(const struct change *changes, int count, long long ext_tick, long long sum_tick,
+                             unsigned sum)
+{
+    scenario(0);
+    if (ext_tick >= 0)
+        pulse(EXT_LINE0, ext_tick, ext_tick);
+    if (sum_tick >= 0)
+        capture(sum_tick, sum, 0);
+    commit(0, changes, count, 0);
+    return first_accept(416, 900);
+}
+
+static void test_cal_primitives(void)
+{
+    struct change low_only[] = { { 0x003, menu_word(0x0C, 1, 1) }, { 0x014, 1000 } };
+    struct change exact[] = { { 0x003, menu_word(0x04, 1, 0) }, { 0x014, 2000 } };
+    struct change above[] = { { 0x003, menu_word(0x04, 1, 0) }, { 0x014, 2001 } };
+    struct change both[] = { { 0x003, menu_word(0x08, 1, 1) }, { 0x014, 1000u | 3000u << 16 } };
+    svBitVecVal record[16];
+    long long accept;
+
+    printf("Calorimeter sum primitives\n");
+    accept = cal_request(low_only, 2, -1, 500, 2000);
+    check(accept == 540, "T_lo 1000, T_hi 0, sum 2000 on aligned tick 500: accepted on 540");
+    check(next_record(1500, record) == 1 && (record[3] >> 24) == 0x04,
+          "condition word CAL_LO only, a threshold of 0 keeps CAL_HI off");
+    check(record[15] == 2000u << 4, "class 0, link up, energy 2000 with X = 0");
+
+    check(cal_request(exact, 2, -1, 500, 2000) == 540, "sum equal to the threshold sets the level");
+    check(cal_request(above, 2, -1, 500, 2000) < 0, "one below it does not");
+    check(cal_request(both, 2, -1, 500, 2000) < 0, "sum 2000 under T_hi 3000: no CAL_HI request");
+    accept = cal_request(both, 2, -1, 500, 4000);
+    check(accept == 540 && next_record(1500, record) == 1 && (record[3] >> 24) == 0x0C,
+          "sum 4000: CAL_HI request, both bits in the word");
+}
+
+/* Stretch S of the sum primitive against a one-tick external line 0, CAL_LO as their AND */
+static void test_cal_stretch(void)
+{
+    static const struct {
+        unsigned stretch;
+        long long ext_tick, accept;
+        const char *what;
+    } cases[] = {
+        { 16, 515, 555, "S = 16: line on a + 15 meets the stretch" },
+        { 16, 516, -1, "S = 16: line on a + 16 misses it" },
+        { 16, 485, 540, "line stretched from a - 15 meets the edge" },
+        { 16, 484, -1, "line from a - 16 has ended" },
+        { 4, 503, 543, "S = 4: line on a + 3 meets the stretch" },
+        { 4, 504, -1, "S = 4: line on a + 4 misses it" },
+    };
+    struct change ctrl_s0[] = { { 0x003, menu_word(0x04, 1, 0) }, { 0x014, 1000 }, { 0x015, cal_ctrl(1, 0, 0, 256, 0) } };
+    struct change ctrl_s127[] = { { 0x003, menu_word(0x04, 1, 0) }, { 0x014, 1 }, { 0x015, cal_ctrl(1, 0, 127, 256, 0) } };
+
+    printf("Calorimeter edge, age and stretch\n");
+    for (unsigned i = 0; i < sizeof cases / sizeof cases[0]; i++) {
+        struct change image[] = { { 0x003, menu_word(0x04, 3, 0) }, { 0x014, 1000 },
+                                  { 0x015, cal_ctrl(1, 0, cases[i].stretch, 256, 0) } };
+        check(cal_request(image, 3, cases[i].ext_tick, 500, 2000) == cases[i].accept, cases[i].what);
+    }
+    check(cal_request(ctrl_s0, 3, -1, 500, 2000) < 0, "S = 0 keeps the primitive low");
+    check(cal_request(ctrl_s127, 3, -1, -1, 0) < 0, "S = 127 and T_lo = 1 without a sample: age 511 from reset, no request");
+    check(cal_request(ctrl_s127, 3, -1, 600, 1) == 640, "and a sample of 1 rises on its aligned tick");
+
+    /* a level held high gives one edge: no second request after the stretch */
+    scenario(0);
+    capture(500, 2000, 0);
+    capture(560, 2000, 0);
+    {
+        struct change image[] = { { 0x000, 0x000F0040u }, { 0x003, menu_word(0x04, 1, 0) }, { 0x014, 1000 } };
+        commit(0, image, 3, 0);
+    }
+    check(first_accept(416, 900) == 540 && first_accept(541, 900) < 0, "level held high: one edge, one request");
+}
+
+/* Sources 0 to 3 of CAL_LO: external line 0 on 450, sum edge on 600, window of 64 */
+static void test_cal_sources(void)
+{
+    static const char *names[4] = { "line", "primitive", "OR", "AND" };
+
+    printf("Calorimeter sources\n");
+    for (unsigned source = 0; source < 4; source++) {
+        struct change image[] = { { 0x000, 0x000F0040u }, { 0x003, menu_word(0x04, source, 0) }, { 0x014, 1000 } };
+        long long list[4];
+        int count;
+        char label[96];
+
+        scenario(0);
+        pulse(EXT_LINE0, 450, 450);
+        capture(600, 2000, 0);
+        commit(0, image, 3, 0);
+        count = accepts_in(416, 900, list, 4);
+        snprintf(label, sizeof label, "source %u (%s): %s", source, names[source],
+                 source == 0 ? "accept on 490 only" : source == 1 ? "accept on 640 only"
+                 : source == 2 ? "accepts on 490 and 640" : "no accept");
+        check(source == 0   ? count == 1 && list[0] == 490
+              : source == 1 ? count == 1 && list[0] == 640
+              : source == 2 ? count == 2 && list[0] == 490 && list[1] == 640
+                            : count == 0,
+              label);
+    }
+}
+
+/* A switch on D = 415 that changes d from 0 to 5 drops the samples captured up to 414 that are not yet out */
+static void test_cal_delay(void)
+{
+    struct change delayed = { 0x015, cal_ctrl(4, 5, 16, 256, 0) };
+    struct change undelayed = { 0x015, cal_ctrl(4, 0, 16, 256, 0) };
+    struct change length2 = { 0x015, cal_ctrl(2, 0, 16, 256, 0) };
+
+    printf("Calorimeter delay\n");
+    scenario(0);
+    capture(410, 1, 0);
+    capture(413, 10, 0);
+    capture(416, 1000, 0);
+    commit(0, &delayed, 1, 0);
+    check(reg_on(423, CAL_STATUS) == (11u << 16 | 1), "k + d = D - 2 = 413 passes under the old delay, K = 4: 11");
+    check(reg_on(431, CAL_STATUS) == (1011u << 16 | 1), "sample of 416 on aligned tick 421, K = 4: 1011");
+
+    scenario(0);
+    capture(411, 1, 0);
+    capture(414, 10, 0);
+    capture(417, 1000, 0);
+    commit(0, &delayed, 1, 0);
+    check(reg_on(431, CAL_STATUS) == (1u << 16 | 1), "sample captured on D - 1 dropped, aligned ticks 414 to 421 empty");
+    check(reg_on(432, CAL_STATUS) == (1001u << 16 | 1), "sample of 417 on aligned tick 422: 1001");
+
+    scenario(0);
+    capture(411, 1, 0);
+    capture(414, 10, 0);
+    capture(417, 1000, 0);
+    commit(0, &undelayed, 1, 0);
+    check(reg_on(427, CAL_STATUS) == (1011u << 16 | 1), "same samples, d unchanged: nothing dropped, 1011");
+
+    /* an injection from d = 0 to 4 on w = 606 gives the sample of 603 a second time on 607 */
+    scenario(0);
+    commit(0, &length2, 1, 0);
+    capture(603, 100, 0);
+    advance(600);
+    inject(1, 0x015, 0, 1u << 6);
+    check(reg_on(613, CAL_STATUS) == (100u << 16 | 1), "injected delay: sample of 603 on aligned tick 603");
+    check(reg_on(616, CAL_STATUS) == (100u << 16 | 1), "aligned tick 606 reads sample 602, none");
+    check(reg_on(617, CAL_STATUS) == (200u << 16 | 1), "aligned tick 607 reads it again, K = 2: 200");
+    check(reg_on(620, CAL_ERRORS) == 0 && vt_model_error()[0] == 0, "no error, no model message");
+}
+
+/* Energy over the peak span X: the request of aligned tick 500, a sum of 100 from 496 and a peak of 5000 */
+static void test_cal_energy(void)
+{
+    static const unsigned spans[3] = { 0, 7, 63 };
+
+    printf("Calorimeter energy\n");
+    for (int i = 0; i < 3; i++)
+        for (int late = 0; late < 2; late++) {
+            struct change sum_word = { 0x015, cal_ctrl(1, 0, 16, 256, spans[i]) };
+            svBitVecVal record[16];
+            unsigned expected = late ? 100 : 5000;
+            char label[96];
+
+            scenario(0);
+            tower_pulse(0, 500, 500);
+            capture(496, 100, 0);
+            capture(500 + spans[i] + late, 5000, 0);
+            commit(0, &sum_word, 1, 0);
+            snprintf(label, sizeof label, "X = %u, peak on a + %u: E = %u, link up", spans[i], spans[i] + late,
+                     expected);
+            check(first_accept(416, 600) == 540 && next_record(1500, record) == 1 &&
+                      record[15] == (1u | expected << 4),
+                  label);
+        }
+}
+
+/* Leading edges of the sum primitives in the monitor: an edge on a counts in the first strobe s >= a + 10 */
+static void test_cal_monitor(void)
+{
+    struct change image[] = { { 0x014, 1000u | 3000u << 16 } };
+
+    printf("Calorimeter monitor counts\n");
+    for (int early = 0; early < 2; early++) {
+        scenario(0);
+        capture(500, early ? 4000 : 2000, 0);
+        pps_tick = early ? 506 : 507;
+        commit(0, image, 1, 0);
+        advance(530);
+        if (early)
+            check(reg(0x4000 + 4 * (584 + 32)) == 0 && reg(0x4000 + 4 * (584 + 33)) == 0,
+                  "strobe on a + 9: both edges wait for the next interval");
+        else
+            check(reg(0x4000 + 4 * (584 + 32)) == 1 && reg(0x4000 + 4 * (584 + 33)) == 0,
+                  "strobe on a + 10: low edge counted, no high edge under 3000");
+        check(reg(0x4000 + 4 * (584 + 34)) == 0, "the word after the sum edges reads zero");
+    }
+}
+
+/* Bad samples on every tick of the small build saturate the count */
+static void test_cal_saturation(void)
+{
+    printf("Calorimeter count saturation\n");
+    scenario(1);
+    for (long long k = 10; k < 65560; k++)
+        capture(k, 0x1234, 1);
+    check(reg_on(65570, CAL_ERRORS) == 0xFFFF, "65550 bad samples read 65535");
 }
 
 static void test_speed(void)
@@ -1781,6 +2181,17 @@ int main(void)
     test_window_length();
     test_window_edge();
     test_readout_quiet();
+    test_cal_image();
+    test_cal_link();
+    test_cal_sum();
+    test_cal_timeout();
+    test_cal_primitives();
+    test_cal_stretch();
+    test_cal_sources();
+    test_cal_delay();
+    test_cal_energy();
+    test_cal_monitor();
+    test_cal_saturation();
     test_speed();
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;

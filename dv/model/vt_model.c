@@ -52,6 +52,21 @@ enum {
     WINDOW_READ = 22
 };
 
+/* Ticks on which the sum chain reads the active image, from the aligned tick a */
+enum {
+    CAL_DELAY_READ = 2,
+    CAL_LINK_READ = 5,
+    CAL_SUM_READ = 6,
+    CAL_LEVEL_READ = 8,
+    CAL_STRETCH_READ = 9,
+    CAL_SOURCE_READ = 11
+};
+
+/* Ticks from the aligned tick a to the sum's events, counts, status and monitor edges */
+enum { CAL_EVENT_LAG = 6, CAL_COUNT_LAG = 7, CAL_STATUS_LAG = 10, CAL_EDGE_COUNT_LAG = 10 };
+
+enum { CAL_HISTORY = 4, CAL_SUM_MAX = 0xFFFF, CAL_COUNT_MAX = 0xFFFF, CAL_AGE_MAX = 511, CAL_PRIMS = 2 };
+
 /* An injection into an active plain word writes on its access tick + 6, so the word holds the new value from + 7 */
 enum { INJECT_ACTIVE_TICKS = 7 };
 
@@ -76,7 +91,7 @@ enum {
     REQUEST_DEPTH = 64,
     PILEUP_DEPTH = 2048,
     QUEUE_DEPTH = 1024,
-    MON_WORDS = MAX_LINES + 2 * ENGINES,
+    MON_WORDS = MAX_LINES + 2 * ENGINES + CAL_PRIMS,
     MON_BANKS = 4
 };
 
@@ -134,6 +149,8 @@ struct build {
 struct config {
     unsigned window, tower_step, tower_enable, busy_enable, pre_window, cno_threshold, request_mask, spare_enable;
     unsigned sample_value, settle;
+    unsigned cal_threshold[CAL_PRIMS], cal_source[CAL_PRIMS];
+    unsigned cal_length, cal_delay, cal_stretch, cal_timeout, cal_span;
     uint8_t limit_min[MAX_DISTANCE_CLASSES], limit_max[MAX_DISTANCE_CLASSES];
     unsigned stretch[4], filter[4], stale[4];
     uint16_t layer_mask[MAX_TOWERS];
@@ -152,7 +169,7 @@ struct aligned {
     uint8_t word;
     uint16_t towers, shadows;
     uint64_t first_pairs;
-    uint8_t multiplicity, high_count, cno, map_error, spares;
+    uint8_t multiplicity, high_count, cno, map_error, spares, cal_lines;
     uint16_t stale_layers;
     uint64_t prompt[2], tile_edges[2];
 };
@@ -166,6 +183,14 @@ struct request {
 };
 
 struct message { uint64_t beat[3]; long long due; };
+
+/* One aligned tick of the sum chain, filled in stage by stage */
+struct cal_tick {
+    uint8_t sample, bad, link_up, loss;
+    uint8_t edge[CAL_PRIMS], active[CAL_PRIMS];
+    uint16_t value, sum, age[CAL_PRIMS];
+    uint16_t history[CAL_HISTORY];
+};
 
 /* One register field whose change is bounded in time */
 struct span {
@@ -231,6 +256,19 @@ static struct model {
     uint16_t age[MAX_LINES];
     uint8_t line[MAX_LINES], edge[MAX_LINES], stale[MAX_LINES];
     struct aligned aligned[ALIGNED_DEPTH];
+
+    /* calorimeter sum: captures by tick, the chain by aligned tick and its running state */
+    int cal_pending, cal_pending_sum, cal_pending_parity;
+    uint8_t cal_captured[RAW_DEPTH], cal_capture_bad[RAW_DEPTH];
+    uint16_t cal_capture_sum[RAW_DEPTH];
+    long long cal_capture_tick[RAW_DEPTH];
+    struct cal_tick cal[ALIGNED_DEPTH];
+    long long cal_arrival, cal_drop_until, cal_drop_from;
+    uint16_t cal_history[CAL_HISTORY], cal_last_good, cal_age[CAL_PRIMS];
+    uint8_t cal_link_prev, cal_level[CAL_PRIMS];
+    uint32_t cal_bad_count, cal_loss_count;
+    int energy_open, energy_record;
+    long long energy_last;
 
     /* requests and accept stage */
     struct request request[REQUEST_DEPTH];
@@ -435,7 +473,10 @@ static void layout_init(void)
                  VT_DEFAULT_RO_CTRL);
     layout_plain(VT_IMG_PU_CTRL, VT_PU_PRE_WINDOW_MASK, VT_DEFAULT_PU_CTRL);
     layout_plain(VT_IMG_ACD_CTRL, VT_ACD_CNO_MIN_MASK, VT_DEFAULT_ACD_CTRL);
-    layout_plain(VT_IMG_MENU_CTRL, VT_MENU_REQUEST_MASK_MASK | VT_MENU_SPARE_ENABLE_MASK, VT_DEFAULT_MENU_CTRL);
+    layout_plain(VT_IMG_MENU_CTRL,
+                 VT_MENU_REQUEST_MASK_MASK | VT_MENU_SPARE_ENABLE_MASK | VT_MENU_CAL_LO_SOURCE_MASK |
+                     VT_MENU_CAL_HI_SOURCE_MASK,
+                 VT_DEFAULT_MENU_CTRL);
     layout_plain(VT_IMG_L2_CTRL, VT_L2_SAMPLE_MASK | VT_L2_SETTLE_MASK, VT_DEFAULT_L2_CTRL);
     layout_plain(VT_IMG_RO_TOWERS, (1u << b->towers) - 1, (1u << b->towers) - 1);
     for (int k = 0; k < b->distance_classes; k++)
@@ -445,6 +486,12 @@ static void layout_init(void)
     for (unsigned k = 0; k < VT_NUM_IN_CLASSES; k++)
         layout_plain((int)(VT_IMG_IN_CLASS_BASE + k), VT_IN_STRETCH_MASK | VT_IN_FILTER_MASK | VT_IN_STALE_MASK,
                      VT_DEFAULT_IN_CLASS);
+
+    /* lay out the sum words */
+    layout_plain(VT_IMG_CAL_THRESHOLD, VT_CAL_LOW_MASK | VT_CAL_HIGH_MASK, VT_DEFAULT_CAL_THRESHOLD);
+    layout_plain(VT_IMG_CAL_CTRL,
+                 VT_CAL_SAMPLES_MASK | VT_CAL_DELAY_MASK | VT_CAL_STRETCH_MASK | VT_CAL_TIMEOUT_MASK | VT_CAL_PEAK_SPAN_MASK,
+                 VT_DEFAULT_CAL_CTRL);
 
     for (int t = 0; t < b->towers; t++)
         layout_plain(VT_IMG_TRK_BASE + t, VT_TRK_LAYER_MASK_MASK | VT_TRK_OR_MODE | VT_TRK_RUN_LEN_MASK,
@@ -539,6 +586,8 @@ static int upset_unit(int address)
         return VT_UPSET_RO;
     if (address == VT_IMG_PU_CTRL)
         return VT_UPSET_PU;
+    if (address == VT_IMG_CAL_THRESHOLD || address == VT_IMG_CAL_CTRL)
+        return VT_UPSET_CAL;
     if (address == VT_IMG_ACD_CTRL)
         return VT_UPSET_ACD;
     if (address == VT_IMG_MENU_CTRL || (address >= (int)VT_IMG_ENGINE_BASE && address < (int)VT_IMG_MASK_BASE))
@@ -609,6 +658,18 @@ static void config_decode(void)
     w = image_read(ACTIVE, VT_IMG_MENU_CTRL, &status);
     c->request_mask = (w & VT_MENU_REQUEST_MASK_MASK) >> VT_MENU_REQUEST_MASK_SHIFT;
     c->spare_enable = (w & VT_MENU_SPARE_ENABLE_MASK) >> VT_MENU_SPARE_ENABLE_SHIFT;
+    c->cal_source[0] = (w & VT_MENU_CAL_LO_SOURCE_MASK) >> VT_MENU_CAL_LO_SOURCE_SHIFT;
+    c->cal_source[1] = (w & VT_MENU_CAL_HI_SOURCE_MASK) >> VT_MENU_CAL_HI_SOURCE_SHIFT;
+
+    w = image_read(ACTIVE, VT_IMG_CAL_THRESHOLD, &status);
+    c->cal_threshold[0] = (w & VT_CAL_LOW_MASK) >> VT_CAL_LOW_SHIFT;
+    c->cal_threshold[1] = (w & VT_CAL_HIGH_MASK) >> VT_CAL_HIGH_SHIFT;
+    w = image_read(ACTIVE, VT_IMG_CAL_CTRL, &status);
+    c->cal_length = ((w & VT_CAL_SAMPLES_MASK) >> VT_CAL_SAMPLES_SHIFT) + 1;
+    c->cal_delay = (w & VT_CAL_DELAY_MASK) >> VT_CAL_DELAY_SHIFT;
+    c->cal_stretch = (w & VT_CAL_STRETCH_MASK) >> VT_CAL_STRETCH_SHIFT;
+    c->cal_timeout = (w & VT_CAL_TIMEOUT_MASK) >> VT_CAL_TIMEOUT_SHIFT;
+    c->cal_span = (w & VT_CAL_PEAK_SPAN_MASK) >> VT_CAL_PEAK_SPAN_SHIFT;
 
     w = image_read(ACTIVE, VT_IMG_L2_CTRL, &status);
     c->sample_value = (w & VT_L2_SAMPLE_MASK) >> VT_L2_SAMPLE_SHIFT;
@@ -1757,6 +1818,7 @@ static void walk_advance(long long previous)
 static void switch_apply(long long t)
 {
     uint8_t old_delay[MAX_LINES];
+    unsigned old_cal_delay = m.cfg.cal_delay;
     int kind = m.pending;
 
     trace("switch %d applied, epoch %u", kind, (m.epoch + 1) & 0xFFFF);
@@ -1789,6 +1851,12 @@ static void switch_apply(long long t)
             m.force_until[c] = t - 2;
             m.level_prev[c] = 1;
         }
+
+    /* keep every sample captured up to D - 1 out of the aligned ticks read under a changed delay */
+    if (m.cfg.cal_delay != old_cal_delay) {
+        m.cal_drop_until = t - 2;
+        m.cal_drop_from = t - 2;
+    }
 }
 
 /* Note copies that disagree on this tick, in the unit and image of the word */
@@ -2369,12 +2437,9 @@ static void channel_chain(long long t)
             if (c->map[tower][j] & hit_low[j])
                 out->shadows |= (uint16_t)(1u << tower);
 
-    /* assemble the bits of the lines */
+    /* assemble the bits of the lines, CAL_LO and CAL_HI wait for their sources */
     int ext = b->tracker_lines + 2 * b->tiles;
-    if (m.line[ext + 0])
-        word |= VT_COND_CAL_LO;
-    if (m.line[ext + 1])
-        word |= VT_COND_CAL_HI;
+    out->cal_lines = (uint8_t)(m.line[ext + 0] | m.line[ext + 1] << 1);
     if (m.line[ext + 2])
         word |= VT_COND_PERIODIC;
     if (m.line[ext + 3])
@@ -2386,6 +2451,214 @@ static void channel_chain(long long t)
 
     if (c->map_error)
         active_error(t);
+}
+
+/* Calorimeter sum */
+
+static struct cal_tick *cal_at(long long a)
+{
+    return &m.cal[a & (ALIGNED_DEPTH - 1)];
+}
+
+/* Take the sample captured on tick t, if the testbench gave one before this step */
+static void cal_capture_take(long long t)
+{
+    int slot = (int)(t & (RAW_DEPTH - 1));
+    uint32_t bits = ((uint32_t)m.cal_pending_sum & 0xFFFFu) | ((uint32_t)m.cal_pending_parity & 1u) << 16;
+
+    m.cal_capture_tick[slot] = t;
+    m.cal_captured[slot] = (uint8_t)m.cal_pending;
+    m.cal_capture_sum[slot] = (uint16_t)(m.cal_pending_sum & 0xFFFF);
+    m.cal_capture_bad[slot] = (uint8_t)(m.cal_pending && __builtin_popcount(bits) % 2 == 0);
+    if (m.cal_pending)
+        trace("calorimeter sample 0x%04x%s captured", m.cal_capture_sum[slot], m.cal_capture_bad[slot] ? ", bad" : "");
+    m.cal_pending = 0;
+}
+
+/*
+ * Delayed stream of aligned tick t - 2 under the delay read now. After a
+ * switch on D that changed the delay, the aligned ticks from D - 1 on see
+ * no sample captured up to D - 1. Those that had not passed the old delay
+ * are dropped, and those that had are never read a second time.
+ */
+static void cal_stream(long long t)
+{
+    long long a = t - CAL_DELAY_READ, k = a - (long long)m.cfg.cal_delay;
+    struct cal_tick *e;
+    int slot = (int)(k & (RAW_DEPTH - 1));
+
+    if (a < 0)
+        return;
+    e = cal_at(a);
+    memset(e, 0, sizeof *e);
+    if (k < 0 || m.cal_capture_tick[slot] != k || !m.cal_captured[slot])
+        return;
+    if (a >= m.cal_drop_from && k <= m.cal_drop_until) {
+        trace("calorimeter sample of tick %lld dropped by the delay switch", k);
+        return;
+    }
+    e->sample = 1;
+    e->bad = m.cal_capture_bad[slot];
+    e->value = m.cal_capture_sum[slot];
+}
+
+/* Link state, last good sample and history of aligned tick t - 5, and its error events */
+static void cal_link(long long t)
+{
+    long long a = t - CAL_LINK_READ;
+    struct cal_tick *e;
+    int up;
+
+    if (a < 0)
+        return;
+    e = cal_at(a);
+    if (e->sample)
+        m.cal_arrival = a;
+    up = m.cal_arrival >= 0 && a - m.cal_arrival <= (long long)m.cfg.cal_timeout;
+    e->link_up = (uint8_t)up;
+    e->loss = (uint8_t)(!up && m.cal_link_prev);
+    m.cal_link_prev = (uint8_t)up;
+
+    /* clear while down, else push the sample or the last good one in its place */
+    if (!up) {
+        memset(m.cal_history, 0, sizeof m.cal_history);
+        m.cal_last_good = 0;
+    } else if (e->sample) {
+        memmove(&m.cal_history[1], &m.cal_history[0], sizeof m.cal_history[0] * (CAL_HISTORY - 1));
+        m.cal_history[0] = e->bad ? m.cal_last_good : e->value;
+        if (!e->bad)
+            m.cal_last_good = e->value;
+    }
+    memcpy(e->history, m.cal_history, sizeof e->history);
+
+    if ((e->sample && e->bad) || e->loss) {
+        trace("calorimeter %s on aligned tick %lld", e->loss ? "link loss" : "bad sample", a);
+        raise(VT_IRQ_CAL, a + CAL_EVENT_LAG);
+    }
+}
+
+/* Moving sum of aligned tick t - 6 */
+static void cal_sum(long long t)
+{
+    long long a = t - CAL_SUM_READ;
+    struct cal_tick *e;
+    uint32_t sum = 0;
+
+    if (a < 0)
+        return;
+    e = cal_at(a);
+    for (unsigned i = 0; e->link_up && i < m.cfg.cal_length; i++)
+        sum += e->history[i];
+    e->sum = (uint16_t)(sum > CAL_SUM_MAX ? CAL_SUM_MAX : sum);
+}
+
+/* Levels, leading edges and ages of aligned tick t - 8 */
+static void cal_level(long long t)
+{
+    long long a = t - CAL_LEVEL_READ;
+    struct cal_tick *e;
+
+    if (a < 0)
+        return;
+    e = cal_at(a);
+    for (int p = 0; p < CAL_PRIMS; p++) {
+        unsigned threshold = m.cfg.cal_threshold[p];
+        int level = threshold != 0 && e->sum >= threshold;
+
+        e->edge[p] = (uint8_t)(level && !m.cal_level[p]);
+        m.cal_level[p] = (uint8_t)level;
+        if (e->edge[p])
+            m.cal_age[p] = 0;
+        else if (m.cal_age[p] < CAL_AGE_MAX)
+            m.cal_age[p]++;
+        e->age[p] = m.cal_age[p];
+    }
+}
+
+/* Stretch of aligned tick t - 9 */
+static void cal_stretch(long long t)
+{
+    long long a = t - CAL_STRETCH_READ;
+    struct cal_tick *e;
+
+    if (a < 0)
+        return;
+    e = cal_at(a);
+    for (int p = 0; p < CAL_PRIMS; p++)
+        e->active[p] = (uint8_t)(e->age[p] < m.cfg.cal_stretch);
+}
+
+/* Count the leading edges of aligned tick t - 10 in the monitor's live interval */
+static void cal_monitor(long long t)
+{
+    long long a = t - CAL_EDGE_COUNT_LAG;
+
+    if (a < 0)
+        return;
+    for (int p = 0; p < CAL_PRIMS; p++)
+        if (cal_at(a)->edge[p]) {
+            uint32_t *count = &m.mon_live[m.b.lines + 2 * ENGINES + p];
+            *count = saturate_add32(*count);
+        }
+}
+
+/* CAL_LO and CAL_HI of the condition word of aligned tick t - 11, from the line, the primitive or both */
+static void cal_source(long long t)
+{
+    static const unsigned bits[CAL_PRIMS] = { VT_COND_CAL_LO, VT_COND_CAL_HI };
+    long long a = t - CAL_SOURCE_READ;
+    struct aligned *out;
+
+    if (a < 0)
+        return;
+    out = &m.aligned[a & (ALIGNED_DEPTH - 1)];
+    for (int p = 0; p < CAL_PRIMS; p++) {
+        int line = (out->cal_lines >> p) & 1, prim = cal_at(a)->active[p], bit;
+
+        switch (m.cfg.cal_source[p]) {
+        case VT_CAL_SRC_LINE: bit = line; break;
+        case VT_CAL_SRC_SUM: bit = prim; break;
+        case VT_CAL_SRC_OR: bit = line | prim; break;
+        default: bit = line & prim; break;
+        }
+        if (bit)
+            out->word |= (uint8_t)bits[p];
+    }
+}
+
+static void cal_chain(long long t)
+{
+    cal_stream(t);
+    cal_link(t);
+    cal_sum(t);
+    cal_level(t);
+    cal_stretch(t);
+    cal_monitor(t);
+    cal_source(t);
+}
+
+/* Add the bad samples and link losses of aligned tick t - 7 to CAL_ERRORS */
+static void cal_count(long long t)
+{
+    long long a = t - CAL_COUNT_LAG;
+    const struct cal_tick *e;
+
+    if (a < 0)
+        return;
+    e = cal_at(a);
+    if (e->sample && e->bad && m.cal_bad_count < CAL_COUNT_MAX)
+        m.cal_bad_count++;
+    if (e->loss && m.cal_loss_count < CAL_COUNT_MAX)
+        m.cal_loss_count++;
+}
+
+void vt_model_cal_capture(int sum, int parity)
+{
+    if (m.cal_pending)
+        model_error("two calorimeter samples captured on tick %lld", m.tick + 1);
+    m.cal_pending = 1;
+    m.cal_pending_sum = sum & 0xFFFF;
+    m.cal_pending_parity = parity & 1;
 }
 
 /* Requests, table and prescalers */
@@ -2676,7 +2949,8 @@ static void event_accept(long long t, const struct request *r)
                    (uint64_t)(r->mode & 0xF) << 52 | (uint64_t)r->word << 56;
     msg->beat[1] = (uint64_t)t;
     msg->beat[2] = (uint64_t)towers << VT_READOUT_TOWERS_SHIFT | (uint64_t)length << VT_READOUT_WINDOW_SHIFT |
-                   (uint64_t)(r->filter & 3) << VT_READOUT_CLASS_SHIFT | (r->sampled ? VT_READOUT_SAMPLE : 0);
+                   (uint64_t)(r->filter & 3) << VT_READOUT_CLASS_SHIFT | (r->sampled ? VT_READOUT_SAMPLE : 0) |
+                   (cal_at(t - ACCEPT_LAG)->link_up ? 0 : VT_READOUT_CAL_DOWN);
     msg->due = t;
 
     m.window_record = (int)(m.rec_tail % QUEUE_DEPTH);
@@ -2698,6 +2972,27 @@ static void event_accept(long long t, const struct request *r)
     m.window_valid = 1;
     m.window_accept = t;
     m.window_last = t + length - 1;
+
+    /* gather the energy over the peak span read now */
+    m.energy_open = 1;
+    m.energy_record = m.window_record;
+    m.energy_last = t + (long long)c->cal_span;
+}
+
+/* Peak moving sum of aligned tick t - 40 into the record of the accept whose span holds t */
+static void energy_collect(long long t)
+{
+    struct record *rec = &m.rec[m.energy_record];
+    uint64_t energy = (rec->beat[7] & VT_READOUT_ENERGY_MASK) >> VT_READOUT_ENERGY_SHIFT;
+    uint16_t sum;
+
+    if (!m.energy_open)
+        return;
+    sum = cal_at(t - ACCEPT_LAG)->sum;
+    if (sum > energy)
+        rec->beat[7] = (rec->beat[7] & ~VT_READOUT_ENERGY_MASK) | (uint64_t)sum << VT_READOUT_ENERGY_SHIFT;
+    if (t >= m.energy_last)
+        m.energy_open = 0;
 }
 
 /* Add pile-up and late tiles of accept time t to the open window */
@@ -2750,6 +3045,7 @@ static int accept_stage(long long t)
 
     if (window_open_at(t))
         window_collect(t);
+    energy_collect(t);
 
     if (r && r->pass) {
         if (r->removed) {
@@ -2760,6 +3056,7 @@ static int accept_stage(long long t)
             trace("accept, word 0x%02x engine %d class %d%s, towers 0x%04x, window %u", r->word, r->engine, r->filter,
                   r->sampled ? " sampled" : "", m.tower_read, r->length);
             event_accept(t, r);
+            energy_collect(t);
             m.accept_now = 1;
         } else if (tick_class == CLASS_WINDOW)
             m.lost_prev = COUNT_LOST_WINDOW;
@@ -2837,6 +3134,7 @@ static void edge_update(long long t)
             strobe_capture(previous);
     }
     m.evt_seq = m.seq_next;
+    cal_count(t);
 
     m.msg_handshakes_prev2 = m.msg_handshakes_prev;
     m.msg_handshakes_prev = m.msg_handshakes;
@@ -2895,11 +3193,13 @@ int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_h
     for (int c = 0; c < m.b.lines; c++)
         raw[c] = (uint8_t)((lines[c >> 5] >> (c & 31)) & 1);
     m.busy[t & 7] = (uint8_t)(fe_busy & 0xF);
+    cal_capture_take(t);
 
     strobe_decide(t, pps & 1);
     switch_decide(t);
     spans_quiet(t, quiet_at(t));
     channel_chain(t);
+    cal_chain(t);
     request_form(t);
     request_stages(t);
 
@@ -2957,6 +3257,16 @@ static unsigned window_base(int image)
     return image == STAGING ? VT_IMG_STAGING : image == ACTIVE ? VT_IMG_ACTIVE : VT_IMG_LASTGOOD;
 }
 
+/* Link state and moving sum of aligned tick t - 10 on tick t */
+static uint32_t cal_status(void)
+{
+    const struct cal_tick *e = cal_at(m.tick - CAL_STATUS_LAG);
+
+    if (m.tick < CAL_STATUS_LAG)
+        return 0;
+    return (e->link_up ? VT_CAL_STATUS_LINK_UP : 0) | (uint32_t)e->sum << VT_CAL_STATUS_SUM_SHIFT;
+}
+
 /* Local register value as the register holds it now, without side effects */
 static int local_value(unsigned addr, uint32_t *data)
 {
@@ -2996,6 +3306,8 @@ static int local_value(unsigned addr, uint32_t *data)
     case VT_REG_FLY_PERIOD: *data = m.fly_period; break;
     case VT_REG_TIME_STATUS: *data = (uint32_t)m.time_flywheel; break;
     case VT_REG_SNAP_COUNT: *data = m.snap_count; break;
+    case VT_REG_CAL_STATUS: *data = cal_status(); break;
+    case VT_REG_CAL_ERRORS: *data = m.cal_bad_count << VT_CAL_ERRORS_BAD_SHIFT | m.cal_loss_count << VT_CAL_ERRORS_LOSS_SHIFT; break;
     case VT_REG_EVT_SEQ: *data = m.evt_seq; break;
     case VT_REG_EVT_LEVEL: *data = ((m.level_msg << VT_EVT_MSG_LEVEL_SHIFT) & VT_EVT_MSG_LEVEL_MASK) |
                                     ((m.level_rec << VT_EVT_REC_LEVEL_SHIFT) & VT_EVT_REC_LEVEL_MASK); break;
@@ -3022,7 +3334,7 @@ static uint32_t monitor_value(int previous_set, unsigned word)
     long long setup = m.tick - MON_READ_SETUP;
     int newer = 0;
 
-    if (word >= (unsigned)m.b.lines + 2 * ENGINES)
+    if (word >= (unsigned)m.b.lines + 2 * ENGINES + CAL_PRIMS)
         return 0;
     for (int k = 0; k < MON_BANKS; k++)
         if (m.mon_strobe[k] >= 0 && m.mon_strobe[k] >= setup)
@@ -3377,6 +3689,11 @@ void vt_model_reset(void)
     m.scrub_ctrl = VT_SCRUB_CTRL_RESET;
     m.fly_period = VT_FLY_PERIOD_RESET;
     m.inject_access = -1;
+    m.cal_arrival = -1;
+    m.cal_drop_until = -1;
+    m.cal_drop_from = NEVER;
+    for (int p = 0; p < CAL_PRIMS; p++)
+        m.cal_age[p] = CAL_AGE_MAX;
     config_decode();
 
     /* fill the history, so every earlier tick reads the reset image */

@@ -26,6 +26,9 @@ void vt_model_reset(void);
 /* One call per tick, tick 0 first */
 int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_hs, int rec_last_hs);
 
+/* Calorimeter sample captured on the next tick, given before that tick's step */
+void vt_model_cal_capture(int sum, int parity);
+
 /* APB transfers on their access tick, after the step of that tick */
 int vt_model_apb_write(int addr, unsigned data, int strb);
 int vt_model_apb_read(int addr, unsigned *data);

@@ -6,25 +6,25 @@ The block is checked by a top-level testbench against a transaction-level refere
 Reference model
 ---------------
 
-The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` and ``irq_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. It holds three copies of every plain word of every image, applies one- and two-copy injections to the copies they name and reads the vote, and predicts the upset flags, ``CFG_UPSETS`` and the copy-disagreement interrupt. For injections into the active image it keeps the active images of its last eight changes with the tick each came into use, so each stage of a request in flight reads its word on its own read tick. ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the bound of an injection and an injection restarted by a switch) and the track-direction filter (distance classes of chosen tower pairs in both builds, the class of hand-made tower sets and settle spans, the sample sequence for sample values of 0 to 3 and its restart at a switch, and the new image words with the CRC of the default image). It also covers the vote of the three copies, the ticks of the upset flags, count and interrupt, masks 0 to 7 on an active word, the count's saturation after 65,537 one-copy injections, the proposal rule T4, and the read tick of several fields of the active image for injections with requests in flight. ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
+The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` and ``irq_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. It holds three copies of every plain word of every image, applies one- and two-copy injections to the copies they name and reads the vote, and predicts the upset flags, ``CFG_UPSETS`` and the copy-disagreement interrupt. For injections into the active image it keeps the active images of its last eight changes with the tick each came into use, so each stage of a request in flight reads its word on its own read tick. ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the tick of an injection and an injection restarted by a switch) and the track-direction filter (distance classes of chosen tower pairs in both builds, the class of hand-made tower sets and settle spans, the sample sequence for sample values of 0 to 3 and its restart at a switch, and the new image words with the CRC of the default image). It also covers the vote of the three copies, the ticks of the upset flags, count and interrupt, masks 0 to 7 on an active word, the count's saturation after 65,537 one-copy injections, the proposal rule T4, and the read tick of several fields of the active image for injections with requests in flight. ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
 
 Where the specification gives a bound instead of a tick, the model keeps its own pick inside the bound, and for every register field that the event changes it keeps a span of ticks. Before the span the field must hold its old value, from the end of the span its new value, and inside the span either. A read inside a span must return one of the values that the open spans allow, and ``irq_o`` must lie between the level of the bits that are certainly set and the level of those that may be set. A read or an ``irq_o`` level that shows on which side of its span an event is pins the span, so a field that goes back to its old value, or reaches its new value after its bound, fails. The spans, and the readings that the testbench takes where the specification's words are loose, are listed below. ``w`` is the access tick of the injection and ``E`` the number of ECC words.
 
 ================================================  ==============================================================================================
 Event                                             Span
 ================================================  ==============================================================================================
-End of an injection                               Into an active plain word exactly on ``w + 6``. Into any other word ``INJ_CTRL[31]`` and the injected word change together on one tick from ``w + 1`` to ``w + 8``, which holds the specification's ``w + 6``
-Copy disagreement of such an injection            The flag is high on one tick from ``w + 3`` to ``w + 10``, the count steps on one tick from ``w + 4`` to ``w + 11``, and ``IRQ_STATUS[10]`` is set from a tick between ``w + 5`` and ``w + 12``, each following the injection's own span
+End of an injection                               No span in any image or word. The injection writes on ``w + 6``, so ``INJ_CTRL[31]`` reads 0 and the injected word holds its new value from ``w + 7``. Only an injection restarted by a switch has a span (see below)
+Copy disagreement of such an injection            No span, with ``d = w + 7``. The flag is high on ``w + 9`` only, the count shows the step from ``w + 10``, and ``IRQ_STATUS[10]`` is set from ``w + 11``. After a restart each follows the injection's own span
 Active map word made uncorrectable                The active double-error flag is set 0 to 16 ticks after the injection ends, and its interrupt bit 2 to 18 ticks after
 Fallback that follows                             Verifying shows with the flag, and the walk ends (verifying clear, pending set) ``E + 4`` to ``E + 5`` ticks after the flag. The switch comes between the first quiet tick after the earliest end of the walk and the first quiet tick after the latest
 Error found by the scrubber                       From the tick after the injection ends until the scrubber has had ``2E + 16`` ticks on which it may read (the fields of ``SCRUB_STATUS``, ``CFG_STATUS``, the corrected word, and the interrupt bit one tick later)
 Uncorrectable words counted by the scrubber       After ``n`` such ticks each word has been counted at least ``(n - 8) / 2E`` times, less one for each switch that may have dropped a read, and at most ``n / 2E + 1`` times
 Rollback over an uncorrectable last-good word     Error code 8, verifying clear and last-good invalid from 2 ticks after the walk reads the word until the tick a clean walk would end, and the interrupt bit one tick later
-Switch inside an injection                        A switch whose copy comes after ``w`` and by ``w + 8`` may meet the write before the copy or restart the injection on the new image, so ``INJ_CTRL[31]`` may read 1 until ``w + 15``. The injected word reads in each image as either outcome leaves it. ``INJ_CTRL[31]`` still 1 on the tick before the copy shows a restart, 0 by then shows a write before it, and otherwise the first window read that tells them apart decides
+Switch inside an injection                        A switch whose decision tick is from ``w`` to ``w + 6`` restarts the injection on the new image, which ends from the tick after the decision tick up to ``w + 16``, so ``INJ_CTRL[31]`` may read 1 until ``w + 15``. A later switch finds the word written
 Noisy-channel detector run                        A staging mask word reads as its old value with a prefix of the run's proposals in ascending channel order, never a shorter prefix than a read before. ``MON_PROPOSALS`` lies between its old value and the old value plus every proposal, and never falls. A run from tick ``s`` that proposes ``P`` of the ``N`` channels is complete from tick ``s + 9 + 6P + (N - P) / 8``, and a staging read counts from its setup tick. Each tick the run waits on the lock adds one
 ================================================  ==============================================================================================
 
-The scrubber's bound rests on the reading that it reads one ECC word on every tick on which the bus is idle, the two images in turn, so that every word is read once in every ``2E`` such ticks, and that a read shows in the registers within 8 ticks, which covers the result lag of the arm walk. The detector's bound is the specification's latest tick of the last mask write, with the lock read as delaying a run by one tick for every tick it is held. The specification gives no figure for the delay that an APB image access, a monitor window read, a rollback or fallback walk or an injection adds to a run, so after one of them the model checks only the order of the run's writes and no longer its end. The ``detect_storm`` test makes none of these accesses while its run writes. Each test reports how many of its reads fell inside an open span. The model refuses to judge what the specification does not bound, and the testbench counts each refusal as an error: a request formed while a fallback's switch tick is still open, an image access during an injection, an interrupt bit cleared inside its own span, a detector run that starts while the one before may still be writing, a switch that meets an injection into an ECC word of active or last-good, a request formed while the active image's injected word may still be either outcome, and a switch or injection made while any such outcome is open.
+The scrubber's bound rests on the reading that it reads one ECC word on every tick on which the bus is idle, the two images in turn, so that every word is read once in every ``2E`` such ticks, and that a read shows in the registers within 8 ticks, which covers the result lag of the arm walk. The detector's bound is the specification's latest tick of the last mask write, with the lock read as delaying a run by one tick for every tick it is held. The specification gives no figure for the delay that an APB image access, a monitor window read, a rollback or fallback walk or an injection adds to a run, so after one of them the model checks only the order of the run's writes and no longer its end. The ``detect_storm`` test makes none of these accesses while its run writes. Each test reports how many of its reads fell inside an open span. The model refuses to judge what the specification does not bound, and the testbench counts each refusal as an error: a request formed while a fallback's switch tick is still open, an image access during an injection, an interrupt bit cleared inside its own span, a detector run that starts while the one before may still be writing, and a switch that meets an injection into an ECC word of active or last-good.
 
 Top-level testbench
 -------------------

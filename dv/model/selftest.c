@@ -698,26 +698,18 @@ static void test_interrupts(void)
     advance(46);
     check(vt_model_irq() == 3 && (reg(0x0F0) & 0x08), "a set on the tick of the clear wins");
 
+    /* injection into an active table word, written on w + 6 */
     scenario(0);
     advance(w);
     vt_model_apb_write(0x038, 0x80000000u | 1u << 12 | 0x101, 0xF);
-    advance(w + 2);
+    advance(w + 7);
     vt_model_apb_read(0x038, &value);
-    check(vt_model_read_check(0x038, 0x00001101) == 1, "INJ_CTRL[31] may read 0 on w + 1");
-    advance(w + 4);
-    vt_model_apb_read(0x038, &value);
-    check(vt_model_read_check(0x038, 0x80001101) == 0, "but never 1 again once it read 0");
-
-    scenario(0);
-    advance(w);
-    vt_model_apb_write(0x038, 0x80000000u | 1u << 12 | 0x101, 0xF);
+    check(vt_model_read_check(0x038, 0x80001101) == 1 && vt_model_read_check(0x038, 0x00001101) == 0,
+          "INJ_CTRL[31] reads 1 on w + 6, the write tick");
     advance(w + 8);
     vt_model_apb_read(0x038, &value);
-    check(vt_model_read_check(0x038, 0x80001101) == 1, "INJ_CTRL[31] may read 1 on w + 7");
-    advance(w + 9);
-    vt_model_apb_read(0x038, &value);
     check(vt_model_read_check(0x038, 0x80001101) == 0 && vt_model_read_check(0x038, 0x00001101) == 1,
-          "and reads 0 from w + 8");
+          "and reads 0 from w + 7");
 
     /* single-bit error in an active table word, found by the scrubber */
     scenario(0);
@@ -726,9 +718,9 @@ static void test_interrupts(void)
     vt_model_apb_write(0x030, 1u << 16, 0xF);
     advance(w);
     vt_model_apb_write(0x038, 0x80000000u | 1u << 12 | 0x101, 0xF);
-    advance(w + 3);
-    check(vt_model_irq() == 0, "scrub-fix interrupt not before the injection can be done");
-    advance(w + 4);
+    advance(w + 9);
+    check(vt_model_irq() == 0, "scrub-fix interrupt not before two ticks after the write");
+    advance(w + 10);
     check(vt_model_irq() == 2, "then irq_o may rise");
     advance(w + 2 * 176 + 40);
     check(vt_model_irq() == 3, "and must have risen once the scrubber passed both images");
@@ -813,8 +805,9 @@ static int may_read(unsigned address, unsigned seen)
 
 static void test_copy_vote(void)
 {
-    long long w = 50, u = w + 3;
+    long long w = 50, d = w + 7;
     unsigned flag = 1u << (4 * 3 + 0);
+    int exact = 1;
 
     printf("Copies: vote, flag, count and interrupt\n");
     scenario(0);
@@ -824,51 +817,33 @@ static void test_copy_vote(void)
     check(inject(0, 0x001, 1, 0x3) == 0, "one-copy start into staging word 0x001 accepted");
     advance(w + 1);
     check(reg(0x038) == 0x80010001u, "INJ_CTRL reads back the copy mask in [18:16]");
-    advance(u + 1);
+    advance(d);
+    check(reg(0x038) == 0x80010001u, "INJ_CTRL[31] still 1 on w + 6, the write tick");
+    advance(d + 1);
     check(reg(0x1000 + 4 * 0x001) == 0 && vt_model_image_word(0, 0x001) == 0, "one copy outvoted: the word keeps 0");
-    check(reg(0x038) == 0x00010001u, "INJ_CTRL[31] clear once the injection is done");
-    advance(u + 2);
-    check(reg(0x00C) == 0, "flag low on u + 1");
-    advance(u + 3);
-    check(reg(0x00C) == flag && reg(0x03C) == 0, "pile-up unit flag of staging high on u + 2, count still 0");
-    check(vt_model_irq() == 2, "irq_o may be high while the injection tick is bounded");
-    advance(u + 4);
-    check(reg(0x00C) == 0 && reg(0x03C) == 1, "flag low again on u + 3, count 1 from u + 3");
-    advance(u + 5);
-    check((reg(0x0F0) & 0x400) != 0, "IRQ_STATUS[10] set on u + 4");
-    advance(w + 13);
-    check(vt_model_irq() == 3, "irq_o high by w + 13, one tick after the last possible set");
+    check(reg(0x038) == 0x00010001u, "INJ_CTRL[31] clear from d = w + 7");
+    advance(d + 2);
+    check(reg(0x00C) == 0, "flag low on d + 1");
+    advance(d + 3);
+    check(reg(0x00C) == flag && reg(0x03C) == 0, "pile-up unit flag of staging high on d + 2, count still 0");
+    advance(d + 4);
+    check(reg(0x00C) == 0 && reg(0x03C) == 1, "flag low again on d + 3, count 1 from d + 3");
+    check((reg(0x0F0) & 0x400) == 0 && vt_model_irq() == 0, "IRQ_STATUS[10] clear on d + 3, irq_o low on d + 4");
+    advance(d + 5);
+    check((reg(0x0F0) & 0x400) != 0 && vt_model_irq() == 3, "IRQ_STATUS[10] set on d + 4, irq_o high on d + 5");
+    advance(w + 20);
     check(reg(0x03C) == 1 && reg(0x00C) == 0, "one rise counts once");
 
+    /* read both values on every tick, so a span left open would allow both */
     scenario(0);
     advance(w);
     inject(0, 0x001, 1, 0x3);
-    advance(w + 3);
-    check(may_read(0x00C, flag) == 0, "flag never high before w + 3");
-    advance(w + 4);
-    check(may_read(0x00C, flag) == 1, "flag may be high on w + 3, the injection being done on w + 1");
-    advance(w + 5);
-    check(may_read(0x00C, flag) == 0 && may_read(0x00C, 0) == 1, "and then it is low on w + 4");
-    advance(w + 12);
-    check(may_read(0x00C, flag) == 0, "flag never high after w + 10");
-
-    scenario(0);
-    advance(w);
-    inject(0, 0x001, 1, 0x3);
-    advance(w + 4);
-    check(may_read(0x03C, 1) == 0, "count never 1 before w + 4");
-    advance(w + 5);
-    check(may_read(0x03C, 1) == 1, "count may read 1 on w + 4");
-    advance(w + 6);
-    check(may_read(0x03C, 0) == 0, "and never 0 again once it read 1");
-
-    scenario(0);
-    advance(w);
-    inject(0, 0x001, 1, 0x3);
-    advance(w + 11);
-    check(may_read(0x03C, 0) == 1, "count may still read 0 on w + 10");
-    advance(w + 12);
-    check(may_read(0x03C, 0) == 0 && may_read(0x03C, 1) == 1, "and reads 1 from w + 11");
+    for (long long t = w + 2; t <= w + 14; t++) {
+        advance(t + 1);
+        exact &= may_read(0x00C, flag) == (t == d + 2) && may_read(0x00C, 0) == (t != d + 2);
+        exact &= may_read(0x03C, 1) == (t >= d + 3) && may_read(0x03C, 0) == (t < d + 3);
+    }
+    check(exact, "from w + 2 to w + 14 the flag reads high on d + 2 only, and the count 1 from d + 3");
     check(vt_model_error()[0] == 0, "no model message");
 }
 
@@ -992,17 +967,17 @@ static void test_copy_saturation(void)
     idle(10);
     vt_model_apb_write(0x030, 0x1, 0xF);
     for (unsigned i = 0; i < 65534; i++) {
-        idle(4);
+        idle(8);
         vt_model_apb_write(0x038, 0x80000000u | 1u << 16 | 0x002, 0xF);
         if (i == 1000) {
-            idle(8);
+            idle(12);
             counted = reg(0x03C) == 1001;
         }
     }
-    idle(8);
+    idle(12);
     check(counted && reg(0x03C) == 65534, "one count for each of 65,534 one-copy injections");
     vt_model_apb_write(0x038, 0x80000000u | 1u << 16 | 0x002, 0xF);
-    idle(4);
+    idle(8);
     vt_model_apb_write(0x038, 0x80000000u | 2u << 16 | 0x002, 0xF);
     idle(12);
     check(reg(0x03C) == 65535, "count saturates at 65,535");
@@ -1010,10 +985,10 @@ static void test_copy_saturation(void)
     idle(2);
     check((reg(0x0F0) & 0x400) == 0, "interrupt cleared");
     vt_model_apb_write(0x038, 0x80000000u | 4u << 16 | 0x002, 0xF);
-    idle(7);
-    check((reg(0x0F0) & 0x400) == 0, "not set before u + 4");
+    idle(11);
+    check((reg(0x0F0) & 0x400) == 0, "not set before d + 4");
     idle(1);
-    check((reg(0x0F0) & 0x400) != 0 && reg(0x03C) == 65535, "a rise while saturated still interrupts on u + 4");
+    check((reg(0x0F0) & 0x400) != 0 && reg(0x03C) == 65535, "a rise while saturated still interrupts on d + 4");
     check(vt_model_error()[0] == 0, "no model message over 65,537 injections");
 }
 
@@ -1807,12 +1782,12 @@ static void test_cal_image(void)
     scenario(0);
     advance(50);
     inject(2, 0x014, 4, 0x1);
-    advance(56);
+    advance(60);
     check(reg(0x00C) == 1u << 31, "last-good threshold word flags bit 31");
     scenario(0);
     advance(50);
     inject(0, 0x014, 2, 0x1);
-    advance(56);
+    advance(60);
     check(reg(0x00C) == 1u << 29, "staging threshold word flags bit 29");
 }
 

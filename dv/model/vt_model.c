@@ -26,7 +26,6 @@ enum {
     BLOCK_TICKS = 9,
     BUSY_LAG = 3,
     PPS_LAG = 3,
-    INJECT_TICKS = 3,
     IRQ_LAG = 2,
     ARM_RESULT_LAG = 7,
     CHECK_RESULT_LAG = 5,
@@ -37,8 +36,8 @@ enum {
 
 /*
  * Ticks on which the datapath reads the active image, from the aligned
- * tick a or the request tick T. An injection into an active plain word
- * reaches each read from the tick after it writes.
+ * tick a or the request tick T. An injection into an active word reaches
+ * each read from the tick after it writes.
  */
 enum {
     DELAY_READ = 2,
@@ -67,8 +66,13 @@ enum { CAL_EVENT_LAG = 6, CAL_COUNT_LAG = 7, CAL_STATUS_LAG = 10, CAL_EDGE_COUNT
 
 enum { CAL_HISTORY = 4, CAL_SUM_MAX = 0xFFFF, CAL_COUNT_MAX = 0xFFFF, CAL_AGE_MAX = 511, CAL_PRIMS = 2 };
 
-/* An injection into an active plain word writes on its access tick + 6, so the word holds the new value from + 7 */
-enum { INJECT_ACTIVE_TICKS = 7 };
+/*
+ * An injection writes its word on its access tick + 6 in every image, so
+ * the word holds the new value and INJ_CTRL[31] reads 0 from + 7. One
+ * restarted by a switch lands at the model's own pick, 2 ticks after the
+ * copy, inside the restart bound.
+ */
+enum { INJECT_TICKS = 7, RESTART_TICKS = 2 };
 
 /*
  * Decoded active images kept, at most one per tick. Keep 32 so that an
@@ -77,9 +81,13 @@ enum { INJECT_ACTIVE_TICKS = 7 };
  */
 enum { CONFIG_HISTORY = 32, PLAIN_WORDS = 0x100 };
 
-/* Bounds where the specification gives no exact tick */
+/*
+ * Bounds where the specification gives no exact tick. The scrubber spans
+ * of an injected word count SCRUB_START idle ticks from the injection's
+ * access before the scrubber's own period.
+ */
 enum {
-    INJECT_BOUND = 8,
+    SCRUB_START = 8,
     RESTART_BOUND = 16,
     FALLBACK_BOUND = 16,
     SCRUB_LAG = 8,
@@ -110,9 +118,6 @@ enum { COMMAND_NONE, COMMAND_CMD, COMMAND_KEY };
 enum { SPAN_MAX = 256, IRQ_SPANS = 10, ERROR_QUEUE = 16, SLOTS = 8, MASK_WORDS_MAX = 19 };
 enum { SPAN_SET, SPAN_XOR, SPAN_ADD, SPAN_PULSE };
 enum { CLOSE_FIXED, CLOSE_PARENT, CLOSE_IDLE, CLOSE_NOMINAL, CLOSE_QUIET };
-
-/* Outcomes of an injection that a switch meets: written before the copy, or restarted on the new image */
-enum { OUTCOME_BEFORE, OUTCOME_RESTARTED };
 
 /* Model events that name the tick of a span, as key = event * 4096 + image * 512 + address, or + injection number */
 enum { EVENT_LAND = 1, EVENT_SCRUB_FIX, EVENT_ACTIVE_FLAG, EVENT_LASTGOOD_LOST, EVENT_WALK_END, EVENT_SWITCH,
@@ -217,13 +222,6 @@ struct slot {
     long long delay, ticks_min, ticks_max;
 };
 struct record { uint64_t beat[8]; long long due; };
-
-/* Word of an injection met by a switch, with its final value in each image under either outcome */
-struct restart {
-    int open, fix, image, address, possible, nominal;
-    long long copy;
-    uint64_t value[2][3];
-};
 
 static struct model {
     int small;
@@ -347,7 +345,6 @@ static struct model {
     int spans;
     struct detect_run run;
     struct slot slot[SLOTS];
-    struct restart restart;
     char allowed[512];
     uint32_t last_read;
     int allowed_range, bounded_reads;
@@ -605,15 +602,6 @@ static unsigned injection_copies(int address)
     unsigned copies = (m.inj_ctrl & VT_INJ_COPIES_MASK) >> VT_INJ_COPIES_SHIFT;
 
     return copies == 0 || m.kind[address] != PLAIN ? 7u : copies;
-}
-
-/* An injection into a plain word of the active image writes on a fixed tick, unless a switch restarts it */
-static int injection_exact(void)
-{
-    int image = (int)((m.inj_ctrl & VT_INJ_IMAGE_MASK) >> VT_INJ_IMAGE_SHIFT);
-    int address = (int)((m.inj_ctrl & VT_INJ_ADDR_MASK) >> VT_INJ_ADDR_SHIFT);
-
-    return image == ACTIVE && m.kind[address] == PLAIN;
 }
 
 /* Data bits that an injection flips in the vote of a word */
@@ -978,8 +966,9 @@ static int spans_check(unsigned addr, long long t, uint32_t nominal, uint32_t se
         }
         list[count] = i;
         choices[count] = t < span_lo(i) ? 1 : t >= span_hi(i) ? 2 : 3;
+        /* a pulse is low outside its span, and high on a span of one tick */
         if (m.span[i].kind == SPAN_PULSE)
-            choices[count] = choices[count] == 3 ? 3 : 1;
+            choices[count] = choices[count] != 3 ? 1 : span_hi(i) - span_lo(i) == 1 ? 2 : 3;
         agree_new[count] = agree_old[count] = 0;
         count++;
     }
@@ -1432,7 +1421,7 @@ static int span_scrubbed(int i, int offset)
 {
     m.span[i].close = CLOSE_IDLE;
     m.span[i].dhi = NEVER;
-    m.span[i].idle_left = 2LL * m.b.ecc_words + INJECT_BOUND + SCRUB_LAG;
+    m.span[i].idle_left = 2LL * m.b.ecc_words + SCRUB_START + SCRUB_LAG;
     m.span[i].offset = offset;
     return i;
 }
@@ -1495,9 +1484,9 @@ static void upset_spans(int done, uint32_t flag)
 
 /*
  * Spans of an injection started on access tick w: the injection is done
- * within INJECT_BOUND ticks, or exactly on w + 7 for an active plain word,
- * an active map word it spoils is found within FALLBACK_BOUND ticks of
- * that, and any other error waits for the scrubber.
+ * exactly on w + 7 unless a switch restarts it, an active map word it
+ * spoils is found within FALLBACK_BOUND ticks of that, and any other error
+ * waits for the scrubber.
  */
 static void inject_spans(long long w)
 {
@@ -1508,11 +1497,7 @@ static void inject_spans(long long w)
     uint32_t mask, data, check, corrected;
     unsigned window;
 
-    if (injection_exact())
-        done = span_new("injection", VT_REG_INJ_CTRL, VT_INJ_START, VT_INJ_START, 0, w + INJECT_ACTIVE_TICKS,
-                        w + INJECT_ACTIVE_TICKS);
-    else
-        done = span_new("injection", VT_REG_INJ_CTRL, VT_INJ_START, VT_INJ_START, 0, w + 1, w + INJECT_BOUND);
+    done = span_new("injection", VT_REG_INJ_CTRL, VT_INJ_START, VT_INJ_START, 0, w + INJECT_TICKS, w + INJECT_TICKS);
     if (image > LASTGOOD || m.kind[address] == HOLE)
         return;
     mask = m.field_mask[address];
@@ -1545,7 +1530,7 @@ static void inject_spans(long long w)
         return;
     }
 
-    slot_add(image, address, INJECT_BOUND);
+    slot_add(image, address, SCRUB_START);
     if (image == LASTGOOD) {
         if (!m.lastgood_valid || !scrubbing)
             return;
@@ -1782,8 +1767,8 @@ static void walk_finish(long long t)
 }
 
 /*
- * The injection holds the configuration bus on the two ticks after its
- * write (read, then write back) and lands INJECT_TICKS after the access.
+ * The injection holds the configuration bus on its last two ticks (read,
+ * then write back) and lands INJECT_TICKS after the access.
  */
 static int bus_injecting(long long tick)
 {
@@ -1921,179 +1906,62 @@ static uint64_t stored_word(int image, int address)
     return (uint64_t)m.check[image][address] << 32 | m.data[image][address];
 }
 
-static void restart_write(int outcome)
-{
-    struct restart *r = &m.restart;
-
-    for (int image = 0; image < 3; image++) {
-        uint64_t value = r->value[outcome][image];
-        if (value == r->value[!outcome][image])
-            continue;
-        m.data[image][r->address] = (uint32_t)value;
-        m.check[image][r->address] = (uint8_t)(value >> 32);
-    }
-    m.cfg_dirty = 1;
-}
-
-/* Follow the outcome that a read has shown, and drop the model's own write if it was the other */
-static void restart_choose(int outcome)
-{
-    struct restart *r = &m.restart;
-
-    r->open = 0;
-    r->possible = 1 << outcome;
-    if (outcome == r->nominal)
-        return;
-    trace("injection %s the switch, as read", outcome == OUTCOME_BEFORE ? "landed before" : "restarted after");
-    restart_write(outcome);
-    r->nominal = outcome;
-    if (m.inject_due >= 0) {
-        m.inject_due = -1;
-        m.inj_ctrl &= ~VT_INJ_START;
-        spans_key(EVENT_LAND * 4096 + r->image * 512 + r->address, m.tick);
-        if (injection_splits(r->address))
-            upset_record(r->image, r->address);
-    }
-}
-
 /*
  * A switch whose copy is on edge t meets an injection started on access
- * tick w. The write may land before the copy anywhere in its span, and a
- * copy that falls between the read and the write, or on the write's own
- * tick, restarts it on the new image, so it then ends by w + 16. An active
- * plain word is written exactly on w + 6, so a copy on D = w to w + 6
- * restarts it and a later one finds it written. The model restarts when
- * its own write is not yet in. Where the two outcomes leave different
- * words, the word reads as either until a read shows which one. Returns 1
- * when the model's write must land before the copy.
+ * tick w and due on w + 7. A copy on D = w to w + 6 falls between the
+ * injection's read and its write, or on the write's own tick, so it
+ * restarts the injection on the new image, which then ends by w + 16.
+ * Where the restart leaves a word other than a write before the copy
+ * would, the injected word's own span is dropped, and for an ECC word of
+ * active or last-good the model refuses to judge what follows.
  */
-static int inject_switch(long long t, int kind)
+static void inject_switch(long long t, int kind)
 {
-    struct restart *r = &m.restart;
-    int i = injection_span(), landed = m.inject_due < 0, possible = 0, differ = 0;
+    int i = injection_span(), differ = 0;
     int image = (int)((m.inj_ctrl & VT_INJ_IMAGE_MASK) >> VT_INJ_IMAGE_SHIFT);
     int address = (int)((m.inj_ctrl & VT_INJ_ADDR_MASK) >> VT_INJ_ADDR_SHIFT);
-    uint64_t before[3], flip;
-    long long w;
+    uint64_t before[3], after[2][3], flip;
+    long long w = m.inject_access;
 
-    if (r->open) {
-        model_error("switch on tick %lld while the outcome of a restarted injection is not known", t - 1);
-        r->open = 0;
-    }
-    if (i < 0 || t <= m.inject_access)
-        return 0;
-    w = m.inject_access;
-
-    /* decide which outcomes the span still allows, nothing to follow once the write is certainly in */
-    if (span_lo(i) <= t - 1)
-        possible |= 1 << OUTCOME_BEFORE;
-    if (span_hi(i) < t)
-        return !landed;
-    possible |= 1 << OUTCOME_RESTARTED;
-    if (m.span[i].hi < w + RESTART_BOUND)
-        m.span[i].hi = w + RESTART_BOUND;
-    if (m.span[i].lo > t)
-        m.span[i].lo = t;
-    memset(r, 0, sizeof *r);
-    r->image = image;
-    r->address = address;
-    r->copy = t;
-    r->possible = possible;
-    r->nominal = landed ? OUTCOME_BEFORE : OUTCOME_RESTARTED;
-    if (!landed) {
-        trace("injection restarted by the switch");
-        m.inject_due = t + INJECT_TICKS - 1;
-    }
+    if (i < 0 || m.inject_due < 0 || t <= w)
+        return;
+    trace("injection restarted by the switch");
+    m.inject_due = t + RESTART_TICKS;
+    m.span[i].lo = t;
+    m.span[i].hi = w + RESTART_BOUND;
     if (image > LASTGOOD || m.kind[address] == HOLE)
-        return 0;
+        return;
 
-    /* final words under each outcome, from the words before the injection */
+    /* final words with the write before the copy and with the restart */
     flip = injection_vote_flip(address);
     if (m.kind[address] == ECC)
         flip |= (uint64_t)(m.inj_check & VT_INJ_CHECK_MASK) << 32;
     for (int k = 0; k < 3; k++)
         before[k] = stored_word(k, address);
-    if (landed)
-        before[image] ^= flip;
-    for (int outcome = 0; outcome < 2; outcome++) {
-        uint64_t *after = r->value[outcome];
-        memcpy(after, before, sizeof before);
-        if (outcome == OUTCOME_BEFORE)
-            after[image] ^= flip;
+    for (int restarted = 0; restarted < 2; restarted++) {
+        uint64_t *words = after[restarted];
+        memcpy(words, before, sizeof before);
+        if (!restarted)
+            words[image] ^= flip;
         if (kind == SWITCH_COMMIT) {
-            after[LASTGOOD] = after[ACTIVE];
-            after[ACTIVE] = after[STAGING];
+            words[LASTGOOD] = words[ACTIVE];
+            words[ACTIVE] = words[STAGING];
         } else
-            after[ACTIVE] = after[LASTGOOD];
-        if (outcome == OUTCOME_RESTARTED)
-            after[image] ^= flip;
+            words[ACTIVE] = words[LASTGOOD];
+        if (restarted)
+            words[image] ^= flip;
     }
     for (int k = 0; k < 3; k++)
-        differ |= r->value[0][k] != r->value[1][k];
+        differ |= after[0][k] != after[1][k];
     if (!differ)
-        return 0;
+        return;
 
-    /* the injected word's own span no longer applies across the copy */
     for (int k = 0; k < m.spans; k++)
         if (m.span[k].key == EVENT_LAND * 4096 + image * 512 + address)
             m.span[k].done = 1;
     if (m.kind[address] == ECC)
         model_error("switch on tick %lld meets an injection into an ECC word, whose effects are then not bounded",
                     t - 1);
-    else if (possible == 3)
-        r->open = 1;
-    else if (!(possible & 1 << r->nominal))
-        r->fix = 1;
-    return 0;
-}
-
-/* Put the words of the only allowed outcome in place after the copy */
-static void restart_fix(void)
-{
-    struct restart *r = &m.restart;
-
-    if (!r->fix)
-        return;
-    r->fix = 0;
-    r->nominal = r->possible & 1 << OUTCOME_BEFORE ? OUTCOME_BEFORE : OUTCOME_RESTARTED;
-    restart_write(r->nominal);
-}
-
-/* A window read of the injected word after the injection: either outcome's word */
-static int restart_check_word(int image, uint32_t seen)
-{
-    struct restart *r = &m.restart;
-    size_t used = 0;
-
-    m.allowed[0] = 0;
-    for (int k = 0; k < 2; k++)
-        if (r->possible & 1 << k)
-            used += (size_t)snprintf(m.allowed + used, sizeof m.allowed - used, "%s%08x", used ? " " : "",
-                                     (uint32_t)r->value[k][image]);
-    for (int k = 0; k < 2; k++)
-        if ((r->possible & 1 << k) && (uint32_t)r->value[k][image] == seen) {
-            restart_choose(k);
-            return 1;
-        }
-    return 0;
-}
-
-/* INJ_CTRL[31] held on tick t: still 1 on the tick before the copy shows a restart, 0 by then shows none */
-static int restart_check_done(long long t, uint32_t seen)
-{
-    struct restart *r = &m.restart;
-    int outcome;
-
-    if ((seen & VT_INJ_START) && t >= r->copy - 1)
-        outcome = OUTCOME_RESTARTED;
-    else if (!(seen & VT_INJ_START) && t <= r->copy - 1)
-        outcome = OUTCOME_BEFORE;
-    else
-        return 1;
-    if (!(r->possible & 1 << outcome))
-        return 0;
-    restart_choose(outcome);
-    return 1;
 }
 
 /*
@@ -2696,8 +2564,6 @@ static void request_form(long long t)
         return;
 
     m.pileup[t & (PILEUP_DEPTH - 1)] = 1;
-    if (m.restart.open && m.restart.value[0][ACTIVE] != m.restart.value[1][ACTIVE])
-        model_error("request formed on tick %lld while the injected active word is not known", t);
     if (m.hold)
         return;
     m.last_formed = t;
@@ -3146,18 +3012,18 @@ static void edge_update(long long t)
         scrub_advance(previous);
     }
 
-    /* settle an injection that the switch meets, then land the model's own write before the copy */
+    /* restart an injection that the switch meets, and land one that is due */
     switching = m.decision >= 0 && m.decision == previous && m.pending != SWITCH_NONE;
-    if ((switching && inject_switch(t, m.pending)) || m.inject_due == t) {
+    if (switching)
+        inject_switch(t, m.pending);
+    if (m.inject_due == t) {
         trace("injection lands");
         inject_apply();
     }
 
     if (m.decision >= 0 && m.decision == previous) {
-        if (switching) {
+        if (switching)
             switch_apply(t);
-            restart_fix();
-        }
         m.decision = -1;
     }
 
@@ -3427,14 +3293,12 @@ static int apb_write(int address, unsigned data, int strb)
                 return 1;
             if ((data & VT_INJ_COPIES_MASK) && m.kind[word] == ECC)
                 return 1;
-            if (m.restart.open)
-                model_error("injection started while the outcome of a restarted injection is not known");
         }
         m.inj_ctrl = (data & (VT_INJ_ADDR_MASK | VT_INJ_IMAGE_MASK | VT_INJ_COPIES_MASK)) | (m.inj_ctrl & VT_INJ_START);
         if (data & VT_INJ_START) {
             m.inject_serial++;
             m.inj_ctrl |= VT_INJ_START;
-            m.inject_due = m.tick + (injection_exact() ? INJECT_ACTIVE_TICKS : INJECT_TICKS);
+            m.inject_due = m.tick + INJECT_TICKS;
             m.inject_access = m.tick;
             inject_spans(m.tick);
         }
@@ -3578,11 +3442,6 @@ static int read_check(int address, unsigned seen)
     }
     if (addr == VT_REG_MON_PROPOSALS && detect_open(t))
         return detect_check_proposals(seen);
-    if (m.restart.open && image >= 0 && (int)((addr - window_base(image)) >> 2) == m.restart.address &&
-        m.restart.value[0][image] != m.restart.value[1][image])
-        return restart_check_word(image, seen);
-    if (m.restart.open && addr == VT_REG_INJ_CTRL)
-        return spans_check(addr, t, m.last_read, seen, 0) && restart_check_done(t, seen);
     if (addr == VT_REG_SCRUB_STATUS && m.slot[0].used) {
         long long low, high, failed = (m.last_read & VT_SCRUB_FAILED_MASK) >> VT_SCRUB_FAILED_SHIFT;
         long long got = (seen & VT_SCRUB_FAILED_MASK) >> VT_SCRUB_FAILED_SHIFT;

@@ -30,6 +30,21 @@ for model in rtl/asap7/*.sv; do
   macro_libs+=("$lib_dir/$(basename "$model" .sv).lib")
 done
 
+# Name the reset inputs and clocks of a block, with the calorimeter's own where it has them
+resets() {
+  case $1 in
+    vt_top) echo rst_ni cal_rst_ni ;;
+    vt_cal) echo rst_ni async_rst_ni cal_rst_ni ;;
+    *) echo rst_ni ;;
+  esac
+}
+clocks() {
+  case $1 in
+    vt_top | vt_cal) echo clk_i cal_clk_i ;;
+    *) echo clk_i ;;
+  esac
+}
+
 result() {
   if [[ $2 == pass ]]; then
     echo "pnr: $1: passed"
@@ -45,10 +60,11 @@ synthesize() {
   local dir=$1 top=$2 list=$3 sdc=$4
   mkdir -p "$dir"
   grep -v '^rtl/asap7/' "$list" > "$dir/sources.f"
-  local lib_args=()
+  local lib_args=() reset_args=()
   for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do lib_args+=(--lib "$lib"); done
+  for reset in $(resets "$top"); do reset_args+=(--reset "$reset"); done
   echo "pnr: synthesizing $top from $list"
-  gatesyn --top "$top" "${lib_args[@]}" --sdc "$sdc" --same-polarity --reset rst_ni \
+  gatesyn --top "$top" "${lib_args[@]}" --sdc "$sdc" --same-polarity "${reset_args[@]}" \
     --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
     --figures 'aim 0.952' --threads "$threads" --stages "$dir/stages" --stat "$dir/cells.txt" \
     -o "$dir/$top.v" -f "$dir/sources.f" > "$dir/synth.log" 2>&1 || return 1
@@ -81,8 +97,8 @@ layout() {
   sed 's/^/pnr: /' "$dir/reports/asap7/$name/base/signoff.txt"
 }
 
-# Judge the sign-off figures: all nets routed, no violation, no negative slack, and
-# every figure present
+# Judge the sign-off figures: all nets routed, no violation, no negative slack, every
+# crossing between the clocks under its delay limit, and every figure present
 judge() {
   local summary=$1
   awk -F': ' '
@@ -90,7 +106,9 @@ judge() {
     /nets without wires|router violations/ { counts++; if ($2 + 0 != 0) bad = 1 }
     /^routed nets/ { routed = $2 + 0 }
     /^cells|^cell area/ { sizes++ }
-    END { exit (bad || routed == 0 || slacks != 4 || counts != 2 || sizes != 2) }' "$summary"
+    /^crossing paths/ { crossings++; if ($2 !~ /^(limited|none) /) bad = 1 }
+    END { exit (bad || routed == 0 || slacks != 4 || counts != 2 || sizes != 2 || crossings != 1) }
+  ' "$summary"
 }
 
 # Prove the routed netlist equal to the RTL
@@ -103,8 +121,9 @@ equivalence() {
     --json "$dir/in/ref.json" -o "$dir/in/ref.v" -f "$(dirname "$stages")/sources.f" \
     > "$dir/ref.log" 2>&1 || return 1
   cp "$netlist" "$dir/in/net.v"
-  local libs
+  local libs clock_list
   libs=$(printf "'%s', " "${cell_libs[@]}" "${macro_libs[@]}")
+  clock_list=$(printf "'%s', " $(clocks "$top"))
   # An undriven net of the RTL reads as x, which the netlist may resolve either way
   {
     echo "input_paths:"
@@ -116,10 +135,12 @@ equivalence() {
     echo "mode: replace"
     echo "golden_x: dont_care"
     echo "coarse_cells: true"
-    echo "clock: ['clk_i']"
+    echo "clock: [${clock_list%, }]"
     # The reset synchronizer's flops drive the clears and find no partner in the
-    # reference, which stops the check, so the rule on pulses is left out at the top
-    [[ $top == vt_top ]] && echo "control_rule: off"
+    # reference, and free registers beside two clocks are refused, either of which stops
+    # the check. The rule on pulses is therefore left out at the top and in the
+    # calorimeter unit.
+    [[ $top == vt_top || $top == vt_cal ]] && echo "control_rule: off"
     echo "hints: ['$stages']"
     echo "threads: $threads"
     # The small build took over 20 minutes on a loaded machine
@@ -195,11 +216,15 @@ block() {
   fi
 
   # Check the copies and voters of every stored cell bit against the registers of the RTL
-  local lib_args=()
-  for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do lib_args+=(--lib "$lib"); done
   local copies=pass
-  python3 syn/check_copies.py --rtl "$dir/eq/in/ref.json" "${lib_args[@]}" \
-    "$dir/flow/results/asap7/$name/base/6_final.v" > "$dir/copies.log" 2>&1 || copies=fail
+  rm -f "$dir/drivers.txt"
+  if ! gatesyn "$(dirname "$0")/drivers.tcl" "$dir/flow/results/asap7/$name/base/6_final.v" "$top" \
+    "$dir/drivers.txt" "${cell_libs[@]}" "${macro_libs[@]}" > "$dir/drivers.log" 2>&1; then
+    echo "copies: FAILED, the routed netlist was not read (see $dir/drivers.log)" > "$dir/copies.log"
+    copies=fail
+  elif ! python3 syn/copy_check.py "$dir/drivers.txt" "$dir/eq/in/ref.json" > "$dir/copies.log" 2>&1; then
+    copies=fail
+  fi
   grep -v '^copies: reading' "$dir/copies.log" | sed 's/^/pnr: /' || true
   result "$name copy check" $copies "see $dir/copies.log"
 }

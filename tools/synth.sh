@@ -35,12 +35,21 @@ for model in $(grep '^rtl/asap7/' "$list"); do
 done
 copies_failed=0
 
+# Name the reset inputs of a block, with the calorimeter's own where it has them
+resets() {
+  case $1 in
+    vt_top) echo rst_ni cal_rst_ni ;;
+    vt_cal) echo rst_ni async_rst_ni cal_rst_ni ;;
+    *) echo rst_ni ;;
+  esac
+}
+
 # Synthesize one block, refusing constraints that were dropped
 synthesize() {
   local dir=$1 block=$2 constraints=$3
   mkdir -p "$dir"
-  gatesyn "$script" "$dir" "$block" "$out/sources.f" "$constraints" "$threads" "${libs[@]}" \
-    > "$dir/synth.log" 2>&1 || { tail -20 "$dir/synth.log"; return 1; }
+  gatesyn "$script" "$dir" "$block" "$out/sources.f" "$constraints" "$threads" "$(resets "$block")" \
+    "${libs[@]}" > "$dir/synth.log" 2>&1 || { tail -20 "$dir/synth.log"; return 1; }
   if grep -q 'SDC-002' "$dir/synth.log"; then
     echo "synth: a constraint was not applied (see $dir/synth.log)" >&2
     return 1
@@ -49,14 +58,17 @@ synthesize() {
 
 # Check the copies and voters of every stored cell bit against the registers of the RTL
 check_copies() {
-  local dir=$1 block=$2 status=passed lib_args=()
-  for lib in "${libs[@]}"; do lib_args+=(--lib "$lib"); done
+  local dir=$1 block=$2 status=passed
+  rm -f "$dir/drivers.txt"
   if ! gatesyn ref --top "$block" "${macro_args[@]}" --json "$dir/ref.json" -o "$dir/ref.v" \
     -f "$out/sources.f" > "$dir/ref.log" 2>&1; then
     echo "copies: FAILED, no reference of the RTL (see $dir/ref.log)" > "$dir/copies.log"
     status=FAILED
-  elif ! python3 syn/check_copies.py --rtl "$dir/ref.json" "${lib_args[@]}" "$dir/$block.v" \
-    > "$dir/copies.log" 2>&1; then
+  elif ! gatesyn "$(dirname "$0")/drivers.tcl" "$dir/$block.v" "$block" "$dir/drivers.txt" \
+    "${libs[@]}" > "$dir/drivers.log" 2>&1; then
+    echo "copies: FAILED, the netlist was not read (see $dir/drivers.log)" > "$dir/copies.log"
+    status=FAILED
+  elif ! python3 syn/copy_check.py "$dir/drivers.txt" "$dir/ref.json" > "$dir/copies.log" 2>&1; then
     status=FAILED
   fi
   grep -v '^copies: reading' "$dir/copies.log" | sed "s/^/synth: $block /" || true
@@ -65,13 +77,16 @@ check_copies() {
   [[ $status == passed ]] || copies_failed=1
 }
 
-# Worst estimated path of a block, as one line of unit, slack, start and end
+# Worst estimated path of a block, as one line of unit, slack, start and end. A path under
+# a delay limit between clocks ends with a note after its slack, so the slack is found by
+# name, and a line without one leaves the figure out.
 worst_path() {
   awk -v block="$1" '/^Path from / {
-      slack = $NF; sub(/:$/, "", $5)
+      if (!match($0, /slack -?[0-9.]+/)) { unread = 1; next }
+      slack = substr($0, RSTART + 6, RLENGTH - 6); sub(/:$/, "", $5)
       if (worst == "" || slack + 0 < worst + 0) { worst = slack; path = $3 " -> " $5 }
     }
-    END { if (worst != "") printf "%-8s %8.1f  %s\n", block, worst, path }' "$2"
+    END { if (worst != "" && !unread) printf "%-8s %8.1f  %s\n", block, worst, path }' "$2"
 }
 
 # Synthesize the whole build

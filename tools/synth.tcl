@@ -1,8 +1,8 @@
 # Synthesis of one block
-#   gatesyn tools/synth.tcl OUT_DIR TOP SOURCES SDC THREADS LIBERTY..
+#   gatesyn tools/synth.tcl OUT_DIR TOP SOURCES SDC THREADS RESETS LIBERTY..
 
-lassign $argv out top sources sdc threads
-set libraries [lrange $argv 5 end]
+lassign $argv out top sources sdc threads resets
+set libraries [lrange $argv 6 end]
 
 # Read the cells and macros, with the platform's unused cells barred
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libraries
@@ -28,7 +28,7 @@ foreach dir $includes {
 read_rtl -top $top {*}$include_args {*}$files
 
 set_design_rules -same_polarity
-set_reset_inputs rst_ni
+set_reset_inputs {*}$resets
 read_sdc $sdc
 
 # Aim at 1,983 ps, 100 ps inside the clock. Synthesis spends every spare ps on area, so

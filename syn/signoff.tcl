@@ -11,9 +11,10 @@ if {[info commands ord::get_db_block] eq ""} {
     hold {BC hold (ps)} "BC hold worst slack"
     open {Open nets} "nets without wires"
     drc {DRC} "router violations"
+    crossings {Crossings} "crossing paths"
     equivalence {Equivalence} "equivalence"
   }
-  set format "%-10s %8s %11s %14s %13s %10s %6s %12s"
+  set format "%-10s %8s %11s %14s %13s %10s %6s %10s %12s"
   set header [list Block]
   foreach {key title label} $columns {
     lappend header $title
@@ -61,6 +62,45 @@ foreach corner $::env(CORNERS) {
     puts $summary [format "%s %s worst slack: %.1f ps" $corner $check $worst]
     puts $summary [format "%s %s total negative slack: %.1f ps" $corner $check $total]
   }
+}
+
+# Check that every path between two clocks ends at a delay limit, and that each direction
+# has such paths. A crossing that the constraints miss would be timed as an ordinary path
+# between unrelated edges, or not at all under clock groups.
+set clocks [all_clocks]
+set crossings {}
+file delete -force $::env(REPORTS_DIR)/crossings.rpt
+set failed 0
+foreach from $clocks {
+  foreach to $clocks {
+    if {$from eq $to} {
+      continue
+    }
+    set limited 0
+    foreach end [find_timing_paths -from $from -to $to -path_delay max \
+      -group_path_count 100000 -endpoint_path_count 1] {
+      if {[$end is_path_delay] && abs([$end data_required_time]) < 1e-6} {
+        incr limited
+      } else {
+        puts "signoff: crossing to [get_full_name [[$end vertex] pin]] has no delay limit"
+        incr failed
+      }
+    }
+    if {$limited == 0} {
+      puts "signoff: no limited crossing from [get_name $from] to [get_name $to]"
+      incr failed
+    }
+    lappend crossings "$limited from [get_name $from] to [get_name $to]"
+    report_checks -from $from -to $to -path_delay min_max -group_path_count 100000 \
+      -endpoint_path_count 1 -format end >> $::env(REPORTS_DIR)/crossings.rpt
+  }
+}
+if {[llength $clocks] < 2} {
+  puts $summary "crossing paths: none (one clock)"
+} elseif {$failed} {
+  puts $summary "crossing paths: FAILED ([join $crossings {, }])"
+} else {
+  puts $summary "crossing paths: limited ([join $crossings {, }])"
 }
 
 # Count the routed signal nets and those without wires

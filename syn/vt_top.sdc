@@ -10,13 +10,32 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 # extracted clock tree does not show.
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
+# Calorimeter clock, 125 MHz, the fastest that the digitizer may run
+set cal_period 8000
+create_clock -name cal_clk -period $cal_period [get_ports cal_clk_i]
+set_clock_uncertainty -setup 50 [get_clocks cal_clk]
+set_clock_uncertainty -hold 10 [get_clocks cal_clk]
+
 # Port environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 2.0 [all_outputs]
 
+# Sort the inputs by clock
+set trigger_inputs {}
+set cal_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[string match cal_* [get_full_name $port]]} {
+    lappend cal_inputs $port
+  } else {
+    lappend trigger_inputs $port
+  }
+}
+
 # Port delays, late and early
-set_input_delay -clock clk -max 600 [all_inputs -no_clocks]
-set_input_delay -clock clk -min 20 [all_inputs -no_clocks]
+set_input_delay -clock clk -max 600 $trigger_inputs
+set_input_delay -clock clk -min 20 $trigger_inputs
+set_input_delay -clock cal_clk -max 600 $cal_inputs
+set_input_delay -clock cal_clk -min 20 $cal_inputs
 set_output_delay -clock clk -max 600 [all_outputs]
 set_output_delay -clock clk -min 20 [all_outputs]
 
@@ -24,6 +43,30 @@ set_output_delay -clock clk -min 20 [all_outputs]
 # two-flop synchronizers, so no arrival time can be required of them.
 set_false_path -from [get_ports {trk_i[*] acd_lo_i[*] acd_hi_i[*] ext_i[*] pps_i fe_busy_i[*]}]
 
-# rst_ni reaches only the reset synchronizer, which asserts at once and releases
-# on clk_i, so the release is timed at the synchronizer's output instead.
-set_false_path -from [get_ports rst_ni]
+# rst_ni and cal_rst_ni reach only the asynchronous inputs of reset synchronizers, which
+# assert at once and release on their own clock, so the release is timed at their outputs.
+set_false_path -from [get_ports {rst_ni cal_rst_ni}] \
+  -to [get_cells {u_rst_sync.release_q* u_cal.u_queue.u_*_rst_sync.release_q*}]
+
+# Calorimeter queue crossings
+# The two clocks are not put in asynchronous groups, because the timer would then drop
+# every delay limit between them. Each crossing gets a limit of its own instead.
+set queue u_cal.u_queue
+
+# Limit each Gray pointer bit to one clk_i period from its flop to the first flop of the
+# other side's synchronizer, without clock tree latency, so that the bits of one pointer
+# step are never seen more than one capture edge apart. Hold has no meaning between
+# unrelated edges, so the minimum delay is 0.
+set pointers [list \
+  [get_cells $queue.wr_gray_q*] [get_cells $queue.u_wr_gray_sync.capture_q*] \
+  [get_cells $queue.rd_gray_q*] [get_cells $queue.u_rd_gray_sync.capture_q*]]
+foreach {from to} $pointers {
+  set_max_delay $clock_period -ignore_clock_latency -from $from -to $to
+  set_min_delay 0 -ignore_clock_latency -from $from -to $to
+}
+
+# Limit the paths from the queue slots to the read-side registers in the same way. A slot
+# is written on the edge that moves the write pointer and is taken two clk_i edges or more
+# after the pointer is captured, so one period keeps it ahead of the edge that reads it.
+set_max_delay $clock_period -ignore_clock_latency -from [get_cells $queue.mem_q*]
+set_min_delay 0 -ignore_clock_latency -from [get_cells $queue.mem_q*]

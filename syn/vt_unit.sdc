@@ -10,13 +10,33 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 # extracted clock tree does not show.
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
+# Calorimeter clock of the calorimeter unit, 125 MHz as at the top level
+set cal_unit [expr {[llength [get_ports -quiet cal_clk_i]] > 0}]
+if {$cal_unit} {
+  set cal_period 8000
+  create_clock -name cal_clk -period $cal_period [get_ports cal_clk_i]
+  set_clock_uncertainty -setup 50 [get_clocks cal_clk]
+  set_clock_uncertainty -hold 10 [get_clocks cal_clk]
+}
+
 # Port environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 2.0 [all_outputs]
 
+# Sort the inputs by clock
+set trigger_inputs {}
+set cal_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[string match cal_* [get_full_name $port]]} {
+    lappend cal_inputs $port
+  } else {
+    lappend trigger_inputs $port
+  }
+}
+
 # Port delays, late and early, as at the top level
-set_input_delay -clock clk -max 600 [all_inputs -no_clocks]
-set_input_delay -clock clk -min 20 [all_inputs -no_clocks]
+set_input_delay -clock clk -max 600 $trigger_inputs
+set_input_delay -clock clk -min 20 $trigger_inputs
 set_output_delay -clock clk -max 600 [all_outputs]
 set_output_delay -clock clk -min 20 [all_outputs]
 
@@ -25,4 +45,28 @@ set_output_delay -clock clk -min 20 [all_outputs]
 set raw_lines [get_ports -quiet {line_i[*]}]
 if {[llength $raw_lines] > 0} {
   set_false_path -from $raw_lines
+}
+
+# Calorimeter ports and queue crossings, as at the top level
+if {$cal_unit} {
+  set_input_delay -clock cal_clk -max 600 $cal_inputs
+  set_input_delay -clock cal_clk -min 20 $cal_inputs
+
+  # async_rst_ni and cal_rst_ni reach only the asynchronous inputs of the queue's reset
+  # synchronizers, whose release is timed at their outputs.
+  set_false_path -from [get_ports {async_rst_ni cal_rst_ni}] \
+    -to [get_cells u_queue.u_*_rst_sync.release_q*]
+
+  # Limit the Gray pointer and slot crossings to one clk_i period without clock tree
+  # latency, with a minimum delay of 0 in place of a hold check, as at the top level.
+  # Asynchronous clock groups would drop these limits.
+  set pointers [list \
+    [get_cells u_queue.wr_gray_q*] [get_cells u_queue.u_wr_gray_sync.capture_q*] \
+    [get_cells u_queue.rd_gray_q*] [get_cells u_queue.u_rd_gray_sync.capture_q*]]
+  foreach {from to} $pointers {
+    set_max_delay $clock_period -ignore_clock_latency -from $from -to $to
+    set_min_delay 0 -ignore_clock_latency -from $from -to $to
+  }
+  set_max_delay $clock_period -ignore_clock_latency -from [get_cells u_queue.mem_q*]
+  set_min_delay 0 -ignore_clock_latency -from [get_cells u_queue.mem_q*]
 }

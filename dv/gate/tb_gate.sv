@@ -10,6 +10,10 @@ module tb_gate;
   localparam int SettleTicks = 8;
   localparam int CheckTicks = 400;
 
+  // Run the calorimeter clock at 125 MHz, with its edges kept clear of those of clk
+  localparam int CalPeriod = 8000;
+  localparam int CalPhase = 333;
+
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b1;
   logic [NumTrkLines-1:0] trk = '0;
@@ -30,6 +34,13 @@ module tb_gate;
   logic [           31:0] prdata;
   logic                   pslverr;
   logic                   irq;
+  logic                   cal_clk = 1'b0;
+  logic                   cal_rst_n = 1'b1;
+  cal_sum_t               cal_sum = '0;
+  logic                   cal_par = 1'b1;
+  logic                   cal_valid = 1'b0;
+  logic                   cal_run = 1'b0;
+  int                     cal_samples = 0;
 
   vt_top dut (
       .clk_i        (clk),
@@ -60,10 +71,30 @@ module tb_gate;
       .pready_o     (pready),
       .prdata_o     (prdata),
       .pslverr_o    (pslverr),
-      .irq_o        (irq)
+      .irq_o        (irq),
+      .cal_clk_i    (cal_clk),
+      .cal_rst_ni   (cal_rst_n),
+      .cal_sum_i    (cal_sum),
+      .cal_par_i    (cal_par),
+      .cal_valid_i  (cal_valid)
   );
 
   always #(Period / 2) clk = ~clk;
+
+  initial begin
+    #(CalPhase);
+    forever #(CalPeriod / 2) cal_clk = ~cal_clk;
+  end
+
+  // Present a sample with odd parity on every calorimeter edge once both resets are released
+  always @(negedge cal_clk) begin
+    cal_valid <= cal_run;
+    if (cal_run) begin
+      cal_sum <= cal_sum + cal_sum_t'(16'h1357);
+      cal_par <= ~^(cal_sum + cal_sum_t'(16'h1357));
+      cal_samples <= cal_samples + 1;
+    end
+  end
 
   initial begin
     int unknown_ticks;
@@ -74,12 +105,15 @@ module tb_gate;
     $display("gate: control outputs before reset: %b, towers read %b",
              {trig_accept, acc_tvalid, rec_tvalid, pready, pslverr, irq}, tower_read);
     rst_n = 1'b0;
+    cal_rst_n = 1'b0;
     $display("gate: reset asserted");
     repeat (ResetTicks) @(posedge clk);
 
     // Release away from the clock edge
     #(Period / 4);
     rst_n = 1'b1;
+    cal_rst_n = 1'b1;
+    cal_run = 1'b1;
     $display("gate: reset released");
     repeat (SettleTicks) @(posedge clk);
 
@@ -102,6 +136,7 @@ module tb_gate;
       $error("gate: control outputs unknown on %0d of %0d ticks", unknown_ticks, CheckTicks);
     end else begin
       $display("gate: control outputs known on all %0d ticks", CheckTicks);
+      $display("gate: %0d calorimeter samples presented", cal_samples);
     end
     $finish;
   end

@@ -9,3 +9,5 @@ dv/unit/wrappers/tb_vt_sync.sv
 dv/unit/wrappers/tb_vt_img_bank_bench.sv
 dv/unit/wrappers/tb_vt_img_bank.sv
 dv/unit/wrappers/tb_vt_tmr_cell.sv
+formal/vt_cdc_check.sv
+dv/unit/wrappers/tb_vt_cdc_fifo.sv

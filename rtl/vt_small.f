@@ -12,6 +12,7 @@ rtl/vt_rst_sync.sv
 rtl/vt_ram_1r1w.sv
 rtl/vt_ram_1rw.sv
 rtl/vt_fifo.sv
+rtl/vt_cdc_fifo.sv
 rtl/vt_secded_enc.sv
 rtl/vt_secded_dec.sv
 rtl/vt_tmr_copy.sv
@@ -24,6 +25,8 @@ rtl/vt_in.sv
 rtl/vt_trk.sv
 rtl/vt_acd_map.sv
 rtl/vt_acd.sv
+rtl/vt_cal_port.sv
+rtl/vt_cal.sv
 rtl/vt_pu.sv
 rtl/vt_time.sv
 rtl/vt_l2.sv

@@ -29,17 +29,18 @@ module vt_evt_check
   localparam logic [BeatCountWidth-1:0] RecLastBeat = BeatCountWidth'(RecBeats - 1);
   localparam logic [BeatCountWidth-1:0] RecSeqBeat = BeatCountWidth'(1);
 
-  // Bits of the readout beat that may be set: sample flag, filter class, window length and
-  // the build's towers
-  localparam beat_t ReadoutBits = beat_t'({3'b111, 16'hFFFF, 16'((32'd1 << NumTowers) - 1)});
+  // Bits of the readout beat that may be set: link down, sample flag, filter class, window
+  // length and the build's towers, and in the record the energy too
+  localparam beat_t MsgReadoutBits = beat_t'({4'b1111, 16'hFFFF, 16'((32'd1 << NumTowers) - 1)});
+  localparam beat_t RecReadoutBits = MsgReadoutBits | {12'd0, 16'hFFFF, 36'd0};
 
   seq_t acc_seq, rec_seq;
   logic msg_readout_clean, rec_readout_clean;
 
   assign acc_seq = acc_tdata_o[SeqWidth-1:0];
   assign rec_seq = rec_tdata_o[SeqWidth-1:0];
-  assign msg_readout_clean = (acc_tdata_o & ~ReadoutBits) == '0;
-  assign rec_readout_clean = (rec_tdata_o & ~ReadoutBits) == '0;
+  assign msg_readout_clean = (acc_tdata_o & ~MsgReadoutBits) == '0;
+  assign rec_readout_clean = (rec_tdata_o & ~RecReadoutBits) == '0;
 
   logic msg_take, msg_done, rec_take, rec_done;
   logic window_open_q;

@@ -71,19 +71,27 @@ module vt_evt_formal
   );
 
   // Follow one accept, chosen freely, through both streams
-  // Its readout fields are captured at the accept, and the last beat of its message and of its
-  // record must carry them in bits 34 to 0.
-  localparam int unsigned ReadoutWidth = 1 + 2 + WindowWidth + NumTowers;
+  // Its readout fields are captured at the accept and its energy at the window's end. The last
+  // beat of its message must carry the fields in bits 35 to 0, and that of its record the
+  // energy in bits 51 to 36 as well.
+  localparam int unsigned ReadoutWidth = 1 + 1 + 2 + WindowWidth + NumTowers;
+  localparam int unsigned EnergyLsb = $bits(pile_info_t) - CalSumWidth;
 
   seq_t watch_q;
   logic [ReadoutWidth-1:0] watch_fields_q;
+  cal_sum_t watch_energy_q;
   beat_t watch_beat;
+  beat_t watch_rec_beat;
 
   always_ff @(posedge clk_i) begin
     watch_q <= watch_i;
     if (accept_i && seq == watch_i) begin
-      watch_fields_q <= {accept_info_i.sample, accept_info_i.filter_class,
-                         accept_info_i.window_len, accept_info_i.tower_read};
+      watch_fields_q <= {accept_info_i.ctx.cal_down, accept_info_i.sample,
+                         accept_info_i.filter_class, accept_info_i.window_len,
+                         accept_info_i.tower_read};
+    end
+    if (pile_done_i && u_evt.pending_q.head.seq == watch_i) begin
+      watch_energy_q <= pile_info_i.energy;
     end
   end
 
@@ -93,10 +101,13 @@ module vt_evt_formal
 
   always_comb begin
     watch_beat                = '0;
-    watch_beat[34]            = watch_fields_q[ReadoutWidth-1];
-    watch_beat[33:32]         = watch_fields_q[ReadoutWidth-2-:2];
+    watch_beat[35]            = watch_fields_q[ReadoutWidth-1];
+    watch_beat[34]            = watch_fields_q[ReadoutWidth-2];
+    watch_beat[33:32]         = watch_fields_q[ReadoutWidth-3-:2];
     watch_beat[31:16]         = watch_fields_q[NumTowers+:WindowWidth];
     watch_beat[NumTowers-1:0] = watch_fields_q[NumTowers-1:0];
+    watch_rec_beat            = watch_beat;
+    watch_rec_beat[51:36]     = watch_energy_q;
   end
 
   always_comb begin
@@ -107,7 +118,7 @@ module vt_evt_formal
       end
       if (rec_tvalid && rec_tready_i && u_check.rec_beat_q == RecBeats - 1 &&
           u_check.rec_done_count_q == watch_q) begin
-        assert (rec_tdata == watch_beat);
+        assert (rec_tdata == watch_rec_beat);
       end
     end
   end
@@ -183,7 +194,7 @@ module vt_evt_formal
       assert (!(u_evt.u_msg.tvalid_q && u_evt.u_msg.beat_q == 0) ||
               u_check.msg_done_count_q != watch_q || u_evt.u_msg.tdata_q == watch_beat);
       assert (!(u_evt.u_rec.tvalid_q && u_evt.u_rec.beat_q == 0) ||
-              u_check.rec_done_count_q != watch_q || u_evt.u_rec.tdata_q == watch_beat);
+              u_check.rec_done_count_q != watch_q || u_evt.u_rec.tdata_q == watch_rec_beat);
       assert (!u_evt.pending_valid_q || u_evt.pending_q.head.seq != watch_q ||
               u_evt.pending_q.readout == watch_fields_q);
     end
@@ -213,6 +224,8 @@ module vt_evt_formal
         assert (u_evt.u_rec.u_queue.mem_q[index][RecSeqLsb+:SeqWidth] == rec_next + slot);
         assert (rec_next + slot != watch_q ||
                 u_evt.u_rec.u_queue.mem_q[index][RecReadoutLsb+:ReadoutWidth] == watch_fields_q);
+        assert (rec_next + slot != watch_q ||
+                u_evt.u_rec.u_queue.mem_q[index][EnergyLsb+:CalSumWidth] == watch_energy_q);
       end
     end
   end

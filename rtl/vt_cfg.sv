@@ -20,6 +20,7 @@ module vt_cfg
     input  code_t                              ro_rdata_i,
     input  code_t                              pu_rdata_i,
     input  code_t                              l2_rdata_i,
+    input  code_t                              cal_rdata_i,
     // Quiet flags and datapath errors
     input  logic                               menu_busy_i,
     input  logic                               ro_window_i,
@@ -174,7 +175,7 @@ module vt_cfg
   code_t fixed_code;
 
   assign rsp_d = in_rdata_i | trk_rdata_i | acd_rdata_i | menu_rdata_i | ro_rdata_i | pu_rdata_i |
-      l2_rdata_i;
+      l2_rdata_i | cal_rdata_i;
 
   vt_secded_dec u_rsp_dec (
       .code_i  (rsp_q),

@@ -61,7 +61,9 @@ module vt_evt
 
   // Third beat of a message, eighth beat of a record
   typedef struct packed {
-    logic [28:0]            zero_63_35;
+    logic [11:0]            zero_63_52;
+    cal_sum_t               energy;
+    logic                   cal_down;
     logic sample;
     filter_class_e          filter_class;
     logic [WindowWidth-1:0] window_len;
@@ -72,6 +74,7 @@ module vt_evt
   // They sit above the head in both queue entries, so that the sequence number keeps its
   // place there.
   typedef struct packed {
+    logic                   cal_down;
     logic sample;
     filter_class_e          filter_class;
     logic [WindowWidth-1:0] window_len;
@@ -120,10 +123,12 @@ module vt_evt
     pile_info_t pile;
   } rec_entry_t;
 
-  // Widen the readout fields to their beat
-  function automatic readout_beat_t readout_beat(readout_t readout);
+  // Widen the readout fields to their beat, the message's with no energy
+  function automatic readout_beat_t readout_beat(readout_t readout, cal_sum_t energy);
     readout_beat_t beat;
     beat                           = '0;
+    beat.energy                    = energy;
+    beat.cal_down                  = readout.cal_down;
     beat.sample                    = readout.sample;
     beat.filter_class              = readout.filter_class;
     beat.window_len                = readout.window_len;
@@ -181,6 +186,7 @@ module vt_evt
   end
 
   always_comb begin
+    accept_readout.cal_down     = accept_info_i.ctx.cal_down;
     accept_readout.sample       = accept_info_i.sample;
     accept_readout.filter_class = accept_info_i.filter_class;
     accept_readout.window_len   = accept_info_i.window_len;
@@ -216,7 +222,7 @@ module vt_evt
   );
 
   // Format the message beats
-  assign msg_readout = readout_beat(msg_head.readout);
+  assign msg_readout = readout_beat(msg_head.readout, '0);
 
   always_comb begin
     case (msg_beat_e'(msg_beat))
@@ -304,7 +310,7 @@ module vt_evt
     summary.tower[NumTowers-1:0]       = rec_head.event_fields.tower;
   end
 
-  assign rec_readout = readout_beat(rec_head.event_fields.readout);
+  assign rec_readout = readout_beat(rec_head.event_fields.readout, rec_head.pile.energy);
 
   // Format the record beats
   always_comb begin

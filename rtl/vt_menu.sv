@@ -11,6 +11,7 @@ module vt_menu
     output code_t                      cfg_rdata_o,
     input  trk_prim_t                  trk_prim_i,
     input  acd_prim_t                  acd_prim_i,
+    input  cal_prim_t                  cal_prim_i,
     input  logic          [NumExt-1:0] ext_line_i,
     input  logic                       block_i,
     input  logic                       hold_i,
@@ -31,6 +32,19 @@ module vt_menu
 
   typedef logic [NumExt-1:0] ext_t;
   typedef logic [NumTowers-1:0] tower_t;
+
+  // Combine a calorimeter line with its sum primitive
+  function automatic logic cal_condition(logic line, logic prim, cal_src_e source);
+    logic value;
+    unique case (source)
+      CalSrcLine: value = line;
+      CalSrcSum: value = prim;
+      CalSrcOr: value = line || prim;
+      CalSrcAnd: value = line && prim;
+      default: value = line;
+    endcase
+    return value;
+  endfunction
 
   // Settings images
   // The reserved bits of the menu word are never stored
@@ -92,8 +106,8 @@ module vt_menu
     cond = '0;
     cond[CondTkr] = tower != '0;
     cond[CondRoi] = (tower & acd_prim_i.shadow) != '0;
-    cond[CondCalLo] = ext_line[ExtCalLo];
-    cond[CondCalHi] = ext_line[ExtCalHi];
+    cond[CondCalLo] = cal_condition(ext_line[ExtCalLo], cal_prim_i.low, ctrl.cal_lo_source);
+    cond[CondCalHi] = cal_condition(ext_line[ExtCalHi], cal_prim_i.high, ctrl.cal_hi_source);
     cond[CondCno] = acd_prim_i.cno;
     cond[CondPeriodic] = ext_line[ExtPeriodic];
     cond[CondSolicited] = ext_line[ExtSolicited];
@@ -166,6 +180,7 @@ module vt_menu
 
   always_comb begin
     ctx = '0;
+    ctx.cal_down = cal_prim_i.link_down;
     ctx.cond = cond;
     ctx.tower = tower;
     ctx.first_pair = trk_prim_i.first_pair;
@@ -188,12 +203,23 @@ module vt_menu
   `VT_ASSERT_INIT(ExtDelayed, ExtDelay >= 2)
   `VT_ASSERT(FormNeedsRise, form |-> rise_q)
   `VT_ASSERT(DeadBlocksForm, cfg_dead |-> !form)
-  `VT_ASSERT(PrimitivesKnown, !$isunknown({trk_prim_i.tower, acd_prim_i.shadow, acd_prim_i.cno}))
+  `VT_ASSERT(PrimitivesKnown, !$isunknown({trk_prim_i.tower, acd_prim_i.shadow, acd_prim_i.cno,
+                                           cal_prim_i}))
   `VT_ASSERT(ExternalKnown, !$isunknown(ext_line_i))
   `VT_ASSERT(GatesKnown, !$isunknown({block_i, hold_i}))
   `VT_ASSERT(ContextWithSlot, slot_o.req == $past(ring_read))
   `VT_COVER(HeldRise, rise_q && hold_i && !block_i)
   `VT_COVER(BlockedRise, rise_q && block_i)
   `VT_COVER(TowerRiseUnderTkr, rise && cond[CondTkr] && cond_q[CondTkr])
+
+  // Cover every source of both CAL bits as its sum primitive rises
+  `VT_COVER(CalLoLineSumRise, ctrl.cal_lo_source == CalSrcLine && $rose(cal_prim_i.low))
+  `VT_COVER(CalLoSumRise, ctrl.cal_lo_source == CalSrcSum && $rose(cal_prim_i.low))
+  `VT_COVER(CalLoOrSumRise, ctrl.cal_lo_source == CalSrcOr && $rose(cal_prim_i.low))
+  `VT_COVER(CalLoAndSumRise, ctrl.cal_lo_source == CalSrcAnd && $rose(cal_prim_i.low))
+  `VT_COVER(CalHiLineSumRise, ctrl.cal_hi_source == CalSrcLine && $rose(cal_prim_i.high))
+  `VT_COVER(CalHiSumRise, ctrl.cal_hi_source == CalSrcSum && $rose(cal_prim_i.high))
+  `VT_COVER(CalHiOrSumRise, ctrl.cal_hi_source == CalSrcOr && $rose(cal_prim_i.high))
+  `VT_COVER(CalHiAndSumRise, ctrl.cal_hi_source == CalSrcAnd && $rose(cal_prim_i.high))
 
 endmodule

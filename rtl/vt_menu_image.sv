@@ -15,7 +15,7 @@ module vt_menu_image
     output img_flags_t                       disagree_o
 );
 
-  localparam int unsigned CtrlBits = CondWidth + NumSpare;
+  localparam int unsigned CtrlBits = CondWidth + NumSpare + 2 * $bits(cal_src_e);
   localparam int unsigned ScopeBits = $bits(readout_scope_e);
   localparam int unsigned EngineBits = PrescaleWidth + ModeWidth + 1 + FilterMaskWidth + ScopeBits;
   localparam int unsigned EngineIndexWidth = $clog2(NumEngines);

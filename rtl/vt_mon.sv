@@ -17,6 +17,7 @@ module vt_mon
     input  engine_t                                      select_engine_i,
     input  logic                                         accept_i,
     input  engine_t                                      accept_engine_i,
+    input  logic    [ NumCalPrims-1:0]                   cal_edge_i,
     input  logic                                         strobe_i,
     input  logic                                         rd_req_i,
     input  logic    [   AddrWidth-1:0]                   rd_addr_i,
@@ -46,6 +47,7 @@ module vt_mon
   // Window words after the channels
   localparam int unsigned EngineBase = NumLines;
   localparam int unsigned NumEngineWords = 2 * NumEngines;
+  localparam int unsigned NumCounterWords = NumEngineWords + NumCalPrims;
 
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [LocalWidth-1:0] local_t;
@@ -326,8 +328,10 @@ module vt_mon
       .select_engine_i(select_engine_i),
       .accept_i       (accept_i),
       .accept_engine_i(accept_engine_i),
+      .cal_edge_i     (cal_edge_i),
       .strobe_i       (strobe_i),
       .read_prev_i    (rd_prev),
+      .read_cal_i     (engine_offset[EngineWidth+1]),
       .read_accept_i  (engine_offset[EngineWidth]),
       .read_engine_i  (engine_offset[EngineWidth-1:0]),
       .read_count_o   (engine_count)
@@ -346,7 +350,7 @@ module vt_mon
         read0.kind = ReadChannel;
         read0.word = word_t'(rd_index[IndexWidth-1:LaneWidth]);
         read0.lane = rd_index[LaneWidth-1:0];
-      end else if (32'(engine_offset) < NumEngineWords) begin
+      end else if (32'(engine_offset) < NumCounterWords) begin
         read0.kind = ReadEngine;
         read0.engine_count = engine_count;
       end
@@ -476,7 +480,8 @@ module vt_mon
   // Check the pipelines against the sweep period and each other
   `VT_ASSERT_INIT(SweepLongerThanWriteBack, NumWords > 4)
   `VT_ASSERT_INIT(CountFitsData, CountWidth <= DataWidth && LocalWidth <= CountWidth)
-  `VT_ASSERT_INIT(WindowHoldsBank, NumLines + NumEngineWords <= (1 << IndexWidth))
+  `VT_ASSERT_INIT(WindowHoldsBank, NumLines + NumCounterWords <= (1 << IndexWidth))
+  `VT_ASSERT_INIT(SumWordsAfterEngines, NumEngineWords == 1 << (EngineWidth + 1))
   `VT_ASSERT(RolesDistinct, live_q != last_q && live_q != prev_q && last_q != prev_q)
   `VT_ASSERT(RolesInRange,
              32'(live_q) < NumBanks && 32'(last_q) < NumBanks && 32'(prev_q) < NumBanks)

@@ -5,17 +5,19 @@
 module vt_pu
   import vt_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  cfg_bus_t                     cfg_i,
-    output code_t                        cfg_rdata_o,
-    input  logic                         accept_i,
-    input  logic       [WindowWidth-1:0] window_len_i,
-    input  logic                         pile_req_i,
-    input  logic       [   NumTiles-1:0] tile_edge_i,
-    output logic                         pile_done_o,
-    output pile_info_t                   pile_info_o,
-    output img_flags_t                   upset_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  cfg_bus_t                      cfg_i,
+    output code_t                         cfg_rdata_o,
+    input  logic                          accept_i,
+    input  logic       [ WindowWidth-1:0] window_len_i,
+    input  logic                          pile_req_i,
+    input  logic       [    NumTiles-1:0] tile_edge_i,
+    input  cal_sum_t                      accept_sum_i,
+    input  logic       [CalSpanWidth-1:0] peak_span_i,
+    output logic                          pile_done_o,
+    output pile_info_t                    pile_info_o,
+    output img_flags_t                    upset_o
 );
 
   localparam int unsigned GapWidth = PreWindowWidth + 1;
@@ -49,6 +51,11 @@ module vt_pu
   logic in_flag_d, in_flag_q;
   logic [PileCountWidth-1:0] in_count_d, in_count_q;
   logic [NumTiles-1:0] late_tiles_d, late_tiles_q;
+
+  // Energy peak
+  logic [CalSpanWidth-1:0] span_left_d, span_left_q;
+  cal_sum_t energy_d, energy_q;
+  logic energy_higher;
 
   // Hold the control images
   vt_img_bank #(
@@ -173,8 +180,36 @@ module vt_pu
     end
   end
 
+  // Track the peak moving sum over the span that starts on the accept
+  assign energy_higher = accept_sum_i > energy_q;
+
+  always_comb begin
+    span_left_d = span_left_q;
+    energy_d    = energy_q;
+    if (accept_i) begin
+      span_left_d = peak_span_i;
+      energy_d    = accept_sum_i;
+    end else if (span_left_q != '0) begin
+      span_left_d = span_left_q - 1'b1;
+      if (energy_higher) begin
+        energy_d = accept_sum_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_left_q <= '0;
+      energy_q    <= '0;
+    end else begin
+      span_left_q <= span_left_d;
+      energy_q    <= energy_d;
+    end
+  end
+
   // Hold the result from the done strobe until the next accept
   assign pile_done_o = done_q;
+  assign pile_info_o.energy = energy_q;
   assign pile_info_o.pre_flag = pre_flag_q;
   assign pile_info_o.in_flag = in_flag_q;
   assign pile_info_o.in_count = in_count_q;
@@ -185,6 +220,7 @@ module vt_pu
   assign unused_ctrl = ^ctrl_active.reserved;
 
   `VT_ASSERT_INIT(EdgeRegStagesLegal, EdgeToAccept > EdgeRingDepth)
+  `VT_ASSERT_INIT(SpanInsideWindow, (1 << CalSpanWidth) <= MinWindow)
 
   // Check the accepts against the window
   `VT_ASSERT(AcceptOutsideWindow, accept_i |-> !open_q)
@@ -197,8 +233,13 @@ module vt_pu
   // A window holds at most 65,534 request ticks, so the count cannot reach its ceiling
   `VT_ASSERT(CountNoWrap, open_q |-> in_count_q != '1)
 
+  // The span ends before the window closes, so the record sees the whole peak
+  `VT_ASSERT(SpanEndsInWindow, span_left_q != '0 |-> open_q)
+  `VT_ASSERT(SpanDoneAtRecord, pile_done_o |-> span_left_q == '0)
+
   `VT_COVER(AcceptOnDone, accept_i && pile_done_o)
   `VT_COVER(PreFlagSet, pile_done_o && pile_info_o.pre_flag)
   `VT_COVER(LateTileSeen, pile_done_o && pile_info_o.late_tiles != '0)
+  `VT_COVER(PeakOnLastSpanTick, span_left_q == CalSpanWidth'(1) && energy_higher)
 
 endmodule

@@ -63,6 +63,12 @@ module vt_regs
     input  logic         [      NumCfgIrq-1:0]                   cfg_irq_i,
     input  upset_flags_t                                         upset_flags_i,
     input  logic         [UpsetCountWidth-1:0]                   upset_count_i,
+    // Calorimeter sum
+    input  logic                                                 cal_link_up_i,
+    input  cal_sum_t                                             cal_sum_i,
+    input  logic         [  CalErrorWidth-1:0]                   cal_bad_count_i,
+    input  logic         [  CalErrorWidth-1:0]                   cal_loss_count_i,
+    input  logic                                                 cal_event_i,
     // Rate monitor
     output logic                                                 mon_detect_enable_o,
     output logic         [   NumInClasses-1:0][CounterWidth-1:0] mon_threshold_o,
@@ -112,6 +118,8 @@ module vt_regs
     RegFlyPeriod     = 7'h12,
     RegTimeStatus    = 7'h13,
     RegSnapCount     = 7'h14,
+    RegCalStatus     = 7'h15,
+    RegCalErrors     = 7'h16,
     RegEvtSeq        = 7'h38,
     RegEvtLevel      = 7'h39,
     RegIrqStatus     = 7'h3C,
@@ -310,6 +318,14 @@ module vt_regs
           read_only  = 1'b1;
           read_value = snap_count_i;
         end
+        RegCalStatus: begin
+          read_only  = 1'b1;
+          read_value = {cal_sum_i, 15'd0, cal_link_up_i};
+        end
+        RegCalErrors: begin
+          read_only  = 1'b1;
+          read_value = {cal_loss_count_i, cal_bad_count_i};
+        end
         RegEvtSeq: begin
           read_only  = 1'b1;
           read_value = seq_i;
@@ -475,18 +491,20 @@ module vt_regs
     end
   end
 
-  // Delay the strobe events
-  // The configuration unit's events arrive one tick after their own tick, so the strobes are
-  // held one tick too and every source sets its status bit two ticks after its event.
-  logic strobe_event_q, flywheel_event_q;
+  // Delay the strobe and calorimeter events
+  // The configuration unit's events arrive one tick after their own tick, so these are held
+  // one tick too and every source sets its status bit two ticks after its event.
+  logic strobe_event_q, flywheel_event_q, cal_event_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       strobe_event_q   <= 1'b0;
       flywheel_event_q <= 1'b0;
+      cal_event_q      <= 1'b0;
     end else begin
       strobe_event_q   <= strobe_i;
       flywheel_event_q <= flywheel_strobe_i;
+      cal_event_q      <= cal_event_i;
     end
   end
 
@@ -499,6 +517,7 @@ module vt_regs
     irq_set[NumCfgIrq-1:0] = cfg_irq_i;
     irq_set[IrqStrobe] = strobe_event_q;
     irq_set[IrqFlywheel] = flywheel_event_q;
+    irq_set[IrqCal] = cal_event_q;
     irq_clear = (write_now && local_word_q == RegIrqStatus) ? pwdata_i[NumIrq-1:0] : '0;
     irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
   end
@@ -557,5 +576,6 @@ module vt_regs
              (img_req_q.req && img_req_q.write) |-> img_req_q.img == ImgStaging)
   `VT_ASSERT(OneCommandPerTick, !(cmd_valid_q && key_valid_q))
   `VT_ASSERT(KnownResponse, !$isunknown({pready_o, irq_o}))
+  `VT_ASSERT(CalIrqTwoTicksLate, $past(cal_event_i, 2) |-> irq_status_q[IrqCal])
 
 endmodule

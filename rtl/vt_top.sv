@@ -3,35 +3,40 @@
 module vt_top
   import vt_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic [NumTrkLines-1:0] trk_i,
-    input  logic [   NumTiles-1:0] acd_lo_i,
-    input  logic [   NumTiles-1:0] acd_hi_i,
-    input  logic [     NumExt-1:0] ext_i,
-    input  logic                   pps_i,
-    input  logic [    NumBusy-1:0] fe_busy_i,
-    output logic                   trig_accept_o,
-    output logic [  NumTowers-1:0] tower_read_o,
-    output logic [  BeatWidth-1:0] acc_tdata_o,
-    output logic                   acc_tvalid_o,
-    input  logic                   acc_tready_i,
-    output logic                   acc_tlast_o,
-    output logic [  BeatWidth-1:0] rec_tdata_o,
-    output logic                   rec_tvalid_o,
-    input  logic                   rec_tready_i,
-    output logic                   rec_tlast_o,
-    input  logic [           15:0] paddr_i,
-    input  logic                   psel_i,
-    input  logic                   penable_i,
-    input  logic                   pwrite_i,
-    input  logic [           31:0] pwdata_i,
-    input  logic [            3:0] pstrb_i,
-    input  logic [            2:0] pprot_i,
-    output logic                   pready_o,
-    output logic [           31:0] prdata_o,
-    output logic                   pslverr_o,
-    output logic                   irq_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic     [NumTrkLines-1:0] trk_i,
+    input  logic     [   NumTiles-1:0] acd_lo_i,
+    input  logic     [   NumTiles-1:0] acd_hi_i,
+    input  logic     [     NumExt-1:0] ext_i,
+    input  logic                       pps_i,
+    input  logic     [    NumBusy-1:0] fe_busy_i,
+    output logic                       trig_accept_o,
+    output logic     [  NumTowers-1:0] tower_read_o,
+    output logic     [  BeatWidth-1:0] acc_tdata_o,
+    output logic                       acc_tvalid_o,
+    input  logic                       acc_tready_i,
+    output logic                       acc_tlast_o,
+    output logic     [  BeatWidth-1:0] rec_tdata_o,
+    output logic                       rec_tvalid_o,
+    input  logic                       rec_tready_i,
+    output logic                       rec_tlast_o,
+    input  logic     [           15:0] paddr_i,
+    input  logic                       psel_i,
+    input  logic                       penable_i,
+    input  logic                       pwrite_i,
+    input  logic     [           31:0] pwdata_i,
+    input  logic     [            3:0] pstrb_i,
+    input  logic     [            2:0] pprot_i,
+    output logic                       pready_o,
+    output logic     [           31:0] prdata_o,
+    output logic                       pslverr_o,
+    output logic                       irq_o,
+    input  logic                       cal_clk_i,
+    input  logic                       cal_rst_ni,
+    input  cal_sum_t                   cal_sum_i,
+    input  logic                       cal_par_i,
+    input  logic                       cal_valid_i
 );
 
   `include "vt_assert.svh"
@@ -58,6 +63,7 @@ module vt_top
   code_t ro_rdata;
   code_t pu_rdata;
   code_t l2_rdata;
+  code_t cal_rdata;
   unit_upsets_t upsets;
 
   // Conditioned channels
@@ -70,6 +76,7 @@ module vt_top
   // Primitives and decisions
   trk_prim_t trk_prim;
   acd_prim_t acd_prim;
+  cal_prim_t cal_prim;
   logic map_derr;
   logic table_derr;
   logic request_block;
@@ -100,6 +107,16 @@ module vt_top
   logic [LevelWidth-1:0] msg_level;
   logic [LevelWidth-1:0] rec_level;
   epoch_t epoch;
+
+  // Calorimeter sum
+  logic [NumCalPrims-1:0] cal_mon_edge;
+  cal_sum_t accept_sum;
+  logic [CalSpanWidth-1:0] peak_span;
+  logic cal_link_up;
+  cal_sum_t cal_sum;
+  logic [CalErrorWidth-1:0] cal_bad_count;
+  logic [CalErrorWidth-1:0] cal_loss_count;
+  logic cal_event;
 
   // Time
   time_t tick_count;
@@ -194,6 +211,31 @@ module vt_top
       .upset_o    (upsets[UpsetAcd])
   );
 
+  // The queue takes the port reset before its synchronizer, so that either domain's reset
+  // empties it at once.
+  vt_cal u_cal (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .async_rst_ni(rst_ni),
+      .cal_clk_i   (cal_clk_i),
+      .cal_rst_ni  (cal_rst_ni),
+      .cal_sum_i   (cal_sum_i),
+      .cal_par_i   (cal_par_i),
+      .cal_valid_i (cal_valid_i),
+      .cfg_i       (cfg_bus),
+      .cfg_rdata_o (cal_rdata),
+      .upset_o     (upsets[UpsetCal]),
+      .cal_prim_o  (cal_prim),
+      .mon_edge_o  (cal_mon_edge),
+      .accept_sum_o(accept_sum),
+      .peak_span_o (peak_span),
+      .link_up_o   (cal_link_up),
+      .sum_o       (cal_sum),
+      .bad_count_o (cal_bad_count),
+      .loss_count_o(cal_loss_count),
+      .event_o     (cal_event)
+  );
+
   vt_l2 u_l2 (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -213,6 +255,7 @@ module vt_top
       .cfg_rdata_o    (menu_rdata),
       .trk_prim_i     (trk_prim),
       .acd_prim_i     (acd_prim),
+      .cal_prim_i     (cal_prim),
       .ext_line_i     (line[ExtBase+:NumExt]),
       .block_i        (request_block),
       .hold_i         (request_hold),
@@ -264,6 +307,8 @@ module vt_top
       .window_len_i(window_len),
       .pile_req_i  (pile_req),
       .tile_edge_i (line_edge[AcdLoBase+:NumTiles]),
+      .accept_sum_i(accept_sum),
+      .peak_span_i (peak_span),
       .pile_done_o (pile_done),
       .pile_info_o (pile_info),
       .upset_o     (upsets[UpsetPu])
@@ -315,6 +360,7 @@ module vt_top
       .ro_rdata_i    (ro_rdata),
       .pu_rdata_i    (pu_rdata),
       .l2_rdata_i    (l2_rdata),
+      .cal_rdata_i   (cal_rdata),
       .menu_busy_i   (menu_busy),
       .ro_window_i   (window_open),
       .map_derr_i    (map_derr),
@@ -402,6 +448,11 @@ module vt_top
       .cfg_irq_i          (cfg_irq),
       .upset_flags_i      (upset_flags),
       .upset_count_i      (upset_count),
+      .cal_link_up_i      (cal_link_up),
+      .cal_sum_i          (cal_sum),
+      .cal_bad_count_i    (cal_bad_count),
+      .cal_loss_count_i   (cal_loss_count),
+      .cal_event_i        (cal_event),
       .mon_detect_enable_o(mon_detect_enable),
       .mon_threshold_o    (mon_threshold),
       .mon_prop_count_i   (mon_prop_count),
@@ -419,6 +470,7 @@ module vt_top
       .select_engine_i(select_engine),
       .accept_i       (accept),
       .accept_engine_i(accept_info.engine),
+      .cal_edge_i     (cal_mon_edge),
       .strobe_i       (strobe),
       .rd_req_i       (mon_rd_req),
       .rd_addr_i      (mon_rd_addr),

@@ -52,6 +52,8 @@
 #define VT_REG_FLY_PERIOD 0x048u
 #define VT_REG_TIME_STATUS 0x04Cu
 #define VT_REG_SNAP_COUNT 0x050u
+#define VT_REG_CAL_STATUS 0x054u
+#define VT_REG_CAL_ERRORS 0x058u
 #define VT_REG_SNAP_LAST 0x060u
 #define VT_REG_SNAP_PREV 0x0A0u
 #define VT_REG_EVT_SEQ 0x0E0u
@@ -76,16 +78,18 @@
 #define VT_MON_SELECT_WORD(window, engine) ((window) + 4u * (VT_NUM_LINES + (engine)))
 #define VT_MON_ACCEPT_WORD(window, engine)                                                \
   ((window) + 4u * (VT_NUM_LINES + VT_NUM_ENGINES + (engine)))
+#define VT_MON_CAL_LO_WORD(window) ((window) + 4u * (VT_NUM_LINES + 2u * VT_NUM_ENGINES))
+#define VT_MON_CAL_HI_WORD(window) ((window) + 4u * (VT_NUM_LINES + 2u * VT_NUM_ENGINES + 1u))
 
 /* Reset values */
 #define VT_ID_VALUE 0x56544731u
-#define VT_VERSION_VALUE 0x00000103u
+#define VT_VERSION_VALUE 0x00000104u
 #define VT_CFG_BOUND_RESET 0x400u
 #define VT_CFG_STATUS_RESET 0x10u
 #define VT_SCRUB_CTRL_RESET 0x1u
 #define VT_FLY_PERIOD_RESET 480000480u
 
-/* VERSION, release 1.3 */
+/* VERSION, release 1.4 */
 #define VT_VERSION_MINOR_SHIFT 0u
 #define VT_VERSION_MAJOR_SHIFT 8u
 #define VT_VERSION_FIELD_MASK 0xFFu
@@ -151,7 +155,8 @@
 #define VT_INJ_COPIES_MASK (0x7u << VT_INJ_COPIES_SHIFT)
 #define VT_INJ_START (1u << 31)
 
-/* CFG_UPSET_FLAGS: unit u (VT_UPSET_*) in bits 4u + image, the configuration master in bit 28 */
+/* CFG_UPSET_FLAGS: unit u (VT_UPSET_*) in bits 4u + image up to the readout, the calorimeter
+   sum in bits 29 + image and the configuration master in bit 28 */
 #define VT_UPSET_IN 0u
 #define VT_UPSET_TRK 1u
 #define VT_UPSET_ACD 2u
@@ -159,10 +164,14 @@
 #define VT_UPSET_L2 4u
 #define VT_UPSET_MENU 5u
 #define VT_UPSET_RO 6u
-#define VT_NUM_UPSET_UNITS 7u
-#define VT_UPSET_FLAG(unit, image) (1u << (4u * (unit) + (image)))
+#define VT_UPSET_CAL 7u
+#define VT_NUM_UPSET_UNITS 8u
+#define VT_UPSET_CAL_SHIFT 29u
+#define VT_UPSET_FLAG(unit, image)                                                        \
+  ((unit) == VT_UPSET_CAL ? (1u << (VT_UPSET_CAL_SHIFT + (image)))                         \
+                          : (1u << (4u * (unit) + (image))))
 #define VT_UPSET_CFG (1u << 28)
-#define VT_UPSET_FLAGS_MASK 0x17777777u
+#define VT_UPSET_FLAGS_MASK 0xF7777777u
 
 /* CFG_UPSETS */
 #define VT_UPSETS_COUNT_MASK 0xFFFFu
@@ -189,6 +198,15 @@
 #define VT_SNAP_FILTERED 0x28u
 #define VT_NUM_SNAP_WORDS 11u
 
+/* CAL_STATUS and CAL_ERRORS */
+#define VT_CAL_STATUS_LINK_UP (1u << 0)
+#define VT_CAL_STATUS_SUM_SHIFT 16u
+#define VT_CAL_STATUS_SUM_MASK (0xFFFFu << VT_CAL_STATUS_SUM_SHIFT)
+#define VT_CAL_ERRORS_BAD_SHIFT 0u
+#define VT_CAL_ERRORS_BAD_MASK 0xFFFFu
+#define VT_CAL_ERRORS_LOSS_SHIFT 16u
+#define VT_CAL_ERRORS_LOSS_MASK (0xFFFFu << VT_CAL_ERRORS_LOSS_SHIFT)
+
 /* EVT_LEVEL */
 #define VT_EVT_MSG_LEVEL_SHIFT 0u
 #define VT_EVT_MSG_LEVEL_MASK 0xFu
@@ -211,7 +229,8 @@
 #define VT_IRQ_STROBE (1u << 8)
 #define VT_IRQ_FLYWHEEL (1u << 9)
 #define VT_IRQ_UPSET (1u << 10)
-#define VT_IRQ_ALL 0x7FFu
+#define VT_IRQ_CAL (1u << 11)
+#define VT_IRQ_ALL 0xFFFu
 
 /* Image word addresses */
 #define VT_IMG_WORDS 512u
@@ -223,6 +242,8 @@
 #define VT_IMG_RO_TOWERS 0x005u
 #define VT_IMG_L2_LIMIT_BASE 0x006u
 #define VT_IMG_IN_CLASS_BASE 0x010u
+#define VT_IMG_CAL_THRESHOLD 0x014u
+#define VT_IMG_CAL_CTRL 0x015u
 #define VT_IMG_TRK_BASE 0x020u
 #define VT_IMG_ENGINE_BASE 0x030u
 #define VT_IMG_MASK_BASE 0x040u
@@ -238,7 +259,7 @@
 #define VT_NUM_TABLE_WORDS 128u
 #define VT_NUM_ECC_WORDS (VT_NUM_TABLE_WORDS + VT_NUM_MAP_WORDS)
 #define VT_NUM_DEFINED_WORDS                                                               \
-  (10u + VT_NUM_DIST_CLASSES + VT_NUM_TOWERS + VT_NUM_ENGINES + VT_NUM_MASK_WORDS +          \
+  (12u + VT_NUM_DIST_CLASSES + VT_NUM_TOWERS + VT_NUM_ENGINES + VT_NUM_MASK_WORDS +          \
    VT_NUM_DELAY_WORDS + VT_NUM_ECC_WORDS)
 
 /* Channel settings words */
@@ -275,6 +296,16 @@
 #define VT_MENU_REQUEST_MASK_MASK 0xFFu
 #define VT_MENU_SPARE_ENABLE_SHIFT 8u
 #define VT_MENU_SPARE_ENABLE_MASK (0xFu << VT_MENU_SPARE_ENABLE_SHIFT)
+#define VT_MENU_CAL_LO_SOURCE_SHIFT 12u
+#define VT_MENU_CAL_LO_SOURCE_MASK (0x3u << VT_MENU_CAL_LO_SOURCE_SHIFT)
+#define VT_MENU_CAL_HI_SOURCE_SHIFT 14u
+#define VT_MENU_CAL_HI_SOURCE_MASK (0x3u << VT_MENU_CAL_HI_SOURCE_SHIFT)
+
+/* Sources of the CAL_LO and CAL_HI condition bits */
+#define VT_CAL_SRC_LINE 0u
+#define VT_CAL_SRC_SUM 1u
+#define VT_CAL_SRC_OR 2u
+#define VT_CAL_SRC_AND 3u
 
 /* L2_CTRL */
 #define VT_L2_SAMPLE_SHIFT 0u
@@ -299,6 +330,24 @@
 #define VT_IN_FILTER_MASK (0x3u << VT_IN_FILTER_SHIFT)
 #define VT_IN_STALE_SHIFT 12u
 #define VT_IN_STALE_MASK (0x1FFu << VT_IN_STALE_SHIFT)
+
+/* CAL_THRESHOLD */
+#define VT_CAL_LOW_SHIFT 0u
+#define VT_CAL_LOW_MASK 0xFFFFu
+#define VT_CAL_HIGH_SHIFT 16u
+#define VT_CAL_HIGH_MASK (0xFFFFu << VT_CAL_HIGH_SHIFT)
+
+/* CAL_CTRL, the sum length field holds K - 1 */
+#define VT_CAL_SAMPLES_SHIFT 0u
+#define VT_CAL_SAMPLES_MASK 0x3u
+#define VT_CAL_DELAY_SHIFT 4u
+#define VT_CAL_DELAY_MASK (0xFu << VT_CAL_DELAY_SHIFT)
+#define VT_CAL_STRETCH_SHIFT 8u
+#define VT_CAL_STRETCH_MASK (0x7Fu << VT_CAL_STRETCH_SHIFT)
+#define VT_CAL_TIMEOUT_SHIFT 16u
+#define VT_CAL_TIMEOUT_MASK (0x3FFu << VT_CAL_TIMEOUT_SHIFT)
+#define VT_CAL_PEAK_SPAN_SHIFT 26u
+#define VT_CAL_PEAK_SPAN_MASK (0x3Fu << VT_CAL_PEAK_SPAN_SHIFT)
 
 /* TRK_CTRL */
 #define VT_TRK_LAYER_MASK_SHIFT 0u
@@ -339,6 +388,8 @@
 #define VT_DEFAULT_RO_TOWERS VT_RO_TOWERS_MASK
 #define VT_DEFAULT_L2_LIMIT 0x00000F00u
 #define VT_DEFAULT_IN_CLASS 0x001FF210u
+#define VT_DEFAULT_CAL_THRESHOLD 0x00000000u
+#define VT_DEFAULT_CAL_CTRL 0x01001000u
 #define VT_DEFAULT_TRK_CTRL 0x00060000u
 #define VT_DEFAULT_ENGINE_CTRL 0x00000000u
 #define VT_DEFAULT_TABLE_WORD 0x00010001u
@@ -353,6 +404,11 @@
 #define VT_READOUT_CLASS_SHIFT 32u
 #define VT_READOUT_CLASS_MASK (0x3ull << VT_READOUT_CLASS_SHIFT)
 #define VT_READOUT_SAMPLE (1ull << 34)
+#define VT_READOUT_CAL_DOWN (1ull << 35)
+
+/* Energy, in record beat 7 only */
+#define VT_READOUT_ENERGY_SHIFT 36u
+#define VT_READOUT_ENERGY_MASK (0xFFFFull << VT_READOUT_ENERGY_SHIFT)
 
 /* Condition word bits */
 #define VT_COND_TKR (1u << 0)

@@ -22,7 +22,7 @@ module tb;
   endfunction
 `endif
 
-  localparam int unsigned NumUnits = 7;
+  localparam int unsigned NumUnits = 8;
   localparam int unsigned ChannelWidth = $clog2(NumLines);
   localparam int unsigned MonAnswerTicks = 5;
   localparam int unsigned WatchdogTicks = 400_000;
@@ -108,12 +108,12 @@ module tb;
 
   // Image size of each build and its tower enable mask, which is also the default word
 `ifdef VT_BUILD_SMALL
-  localparam int unsigned SpecImageWords = 186;
+  localparam int unsigned SpecImageWords = 188;
   localparam int unsigned SpecEccWords = 132;
   localparam int unsigned SpecDistClasses = 2;
   localparam logic [31:0] SpecRoTowers = 32'h0000_000F;
 `else
-  localparam int unsigned SpecImageWords = 319;
+  localparam int unsigned SpecImageWords = 321;
   localparam int unsigned SpecEccWords = 176;
   localparam int unsigned SpecDistClasses = 9;
   localparam logic [31:0] SpecRoTowers = 32'h0000_FFFF;
@@ -132,6 +132,7 @@ module tb;
       return 3;
     if (img_in_range(addr, ImgTrkBase, NumTowers)) return 1;
     if (addr == ImgL2Ctrl || img_in_range(addr, ImgL2LimitBase, NumDistClasses)) return 6;
+    if (addr == ImgCalThreshold || addr == ImgCalCtrl) return 7;
     if (img_is_defined(addr)) return 0;
     return -1;
   endfunction
@@ -144,10 +145,12 @@ module tb;
     if (addr == ImgRoTowers) return SpecRoTowers;
     if (addr == ImgPuCtrl) return 32'h0000_03FF;
     if (addr == ImgAcdCtrl) return 32'h0000_007F;
-    if (addr == ImgMenuCtrl) return 32'h0000_0FFF;
+    if (addr == ImgMenuCtrl) return 32'h0000_FFFF;
     if (addr == ImgL2Ctrl) return 32'h000F_FFFF;
     if (img_in_range(addr, ImgL2LimitBase, NumDistClasses)) return 32'h0000_0F0F;
     if (img_in_range(addr, ImgInClassBase, NumInClasses)) return 32'h001F_F7FF;
+    if (addr == ImgCalThreshold) return 32'hFFFF_FFFF;
+    if (addr == ImgCalCtrl) return 32'hFFFF_7FF3;
     if (img_in_range(addr, ImgTrkBase, NumTowers)) return 32'h000F_0000 | ((32'd1 << NumPairs) - 1);
     if (img_in_range(addr, ImgEngineBase, NumEngines)) return 32'h07FF_FFFF;
     if (img_in_range(addr, ImgMaskBase, NumMaskWords)) begin
@@ -167,6 +170,8 @@ module tb;
     if (addr == ImgRoTowers) return SpecRoTowers;
     if (img_in_range(addr, ImgL2LimitBase, NumDistClasses)) return DefaultL2Limit;
     if (img_in_range(addr, ImgInClassBase, NumInClasses)) return DefaultInClass;
+    if (addr == ImgCalThreshold) return 32'h0000_0000;
+    if (addr == ImgCalCtrl) return 32'h0100_1000;
     if (img_in_range(addr, ImgTrkBase, NumTowers)) return DefaultTrkCtrl;
     if (img_in_range(addr, ImgEngineBase, NumEngines)) return DefaultEngineCtrl;
     if (img_in_range(addr, ImgTableBase, NumTableWords)) return DefaultTableWord;
@@ -511,6 +516,11 @@ module tb;
       .cfg_irq_i(cfg_irq),
       .upset_flags_i(upset_flags),
       .upset_count_i(upset_count),
+      .cal_link_up_i(1'b0),
+      .cal_sum_i('0),
+      .cal_bad_count_i('0),
+      .cal_loss_count_i('0),
+      .cal_event_i(1'b0),
       .mon_detect_enable_o(mon_detect_enable),
       .mon_threshold_o(mon_threshold),
       .mon_prop_count_i(mon_prop_count),
@@ -531,6 +541,7 @@ module tb;
       .ro_rdata_i(answer_2[4]),
       .pu_rdata_i(answer_2[5]),
       .l2_rdata_i(answer_2[6]),
+      .cal_rdata_i(answer_2[7]),
       .menu_busy_i(menu_busy),
       .ro_window_i(ro_window),
       .map_derr_i(map_derr),

@@ -6,13 +6,13 @@ function automatic int unsigned flag_index(int unsigned unit, int unsigned img);
   return NumImages * unit + img;
 endfunction
 
-// Value of CFG_UPSET_FLAGS for a set of gathered flags: unit u in bits 4u + image, the master
-// in bit 28
+// Value of CFG_UPSET_FLAGS for a set of gathered flags: unit u in bits 4u + image up to the
+// readout, the calorimeter sum in bits 29 + image and the master in bit 28
 function automatic logic [31:0] flags_register(upset_flags_t flags);
   logic [31:0] word = '0;
   for (int unsigned unit = 0; unit < NumUpsetUnits; unit++) begin
     for (int unsigned img = 0; img < NumImages; img++) begin
-      word[4*unit+img] = flags[flag_index(unit, img)];
+      word[unit == UpsetCal ? 29 + img : 4 * unit + img] = flags[flag_index(unit, img)];
     end
   end
   word[28] = flags[NumUpsetFlags-1];
@@ -34,8 +34,9 @@ task automatic case_upset_flags();
   logic [31:0] data;
   $display("[%0d] upset flags and count", tick);
   check(hdr("VT_UPSET_FLAG(VT_UPSET_ACD, 1u)") == flags_register(upset_flags_t'(1) << 7) &&
-        hdr("VT_UPSET_CFG") == flags_register(upset_flags_t'(1) << 21) &&
-        hdr("VT_UPSET_FLAGS_MASK") == flags_register('1) && hdr("VT_NUM_UPSET_UNITS") == 7 &&
+        hdr("VT_UPSET_CFG") == flags_register(upset_flags_t'(1) << 24) &&
+        hdr("VT_UPSET_FLAG(VT_UPSET_CAL, 2u)") == flags_register(upset_flags_t'(1) << 23) &&
+        hdr("VT_UPSET_FLAGS_MASK") == flags_register('1) && hdr("VT_NUM_UPSET_UNITS") == 8 &&
         hdr("VT_IRQ_UPSET") == 32'h400 && hdr("VT_REG_CFG_UPSETS") == 32'h03C &&
         hdr("VT_REG_CFG_UPSET_FLAGS") == 32'h00C && hdr("VT_INJ_COPIES_SHIFT") == 16,
         "header upset flags, count and copy mask");
@@ -122,7 +123,7 @@ task automatic case_upset_saturation();
   do_reset();
   idle(2);
 
-  // Toggle every unit flag, so that 21 flags rise on every other tick
+  // Toggle every unit flag, so that all of them rise on every other tick
   ticks = 0;
   while (upset_count < UpsetCountMax) begin
     next_upsets(ticks % 2 == 0 ? all_flags : '0);

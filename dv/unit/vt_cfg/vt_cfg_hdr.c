@@ -82,6 +82,7 @@ static const struct vt_hdr_entry VT_HDR_TABLE_NAME[] = {
     VT_HDR_ENTRY(VT_INJ_COPIES_SHIFT), VT_HDR_ENTRY(VT_IRQ_UPSET),
     VT_HDR_ENTRY(VT_UPSET_CFG),        VT_HDR_ENTRY(VT_UPSET_FLAGS_MASK),
     VT_HDR_ENTRY(VT_UPSET_FLAG(VT_UPSET_ACD, 1u)), VT_HDR_ENTRY(VT_NUM_UPSET_UNITS),
+    VT_HDR_ENTRY(VT_UPSET_FLAG(VT_UPSET_CAL, 2u)),
     {0, 0}};
 
 /* Look a constant up by its name, with found set to 0 when it is missing */

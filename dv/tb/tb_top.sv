@@ -35,7 +35,12 @@ module tb_top;
     .pready_o     (bus.pready),
     .prdata_o     (bus.prdata),
     .pslverr_o    (bus.pslverr),
-    .irq_o        (bus.irq)
+    .irq_o        (bus.irq),
+    .cal_clk_i    (bus.cal_clk),
+    .cal_rst_ni   (bus.cal_rst_n),
+    .cal_sum_i    (bus.cal_sum),
+    .cal_par_i    (bus.cal_par),
+    .cal_valid_i  (bus.cal_valid)
   );
 
   // clock
@@ -55,22 +60,26 @@ module tb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     // start high and fall before the first clock edge, so asynchronous resets see an edge
     bus.rst_n = 1;
+    bus.cal_rst_n = 1;
     #(Period / 4);
     bus.rst_n = 0;
+    bus.cal_rst_n = 0;
     vt_model_init(int'(SmallBuild));
     env = new(bus, longint'(seed));
     if ($value$plusargs("MAX_TICKS=%d", max_ticks)) env.max_ticks = longint'(max_ticks);
     env.check_header();
-    test = make_test(env, name);
+    test = name.substr(0, 3) == "cal_" ? make_cal_test(env, name) : make_test(env, name);
     $display("test %s, %s build, seed %0d", name, SmallBuild ? "small" : "large", seed);
 
     fork
       env.run();
+      env.cal.run_clock();
     join_none
 
     // reset at start: asserted from time 0, released away from the clock edge
     repeat (4) @(env.tick_ev);
     bus.rst_n = 1;
+    bus.cal_rst_n = 1;
     env.wait_out_of_reset();
 
     // run the test in a process of its own, so its wait fork sees only its own threads

@@ -25,7 +25,7 @@ package vt_tb_build_pkg;
   localparam int GridRows = Towers / GridColumns;
   localparam int GridSpan = GridColumns > GridRows ? GridColumns : GridRows;
   localparam int DistClasses = GridSpan * (GridSpan + 1) / 2 - 1;
-  localparam int ImageWords = SmallBuild ? 186 : 319;
+  localparam int ImageWords = SmallBuild ? 188 : 321;
   localparam int EccWords = SmallBuild ? 132 : 176;
 
   // first channel of each group
@@ -67,4 +67,9 @@ interface vt_tb_if;
   logic [        31:0] prdata;
   logic                pslverr;
   logic                irq;
+  logic                cal_clk;
+  logic                cal_rst_n;
+  logic [        15:0] cal_sum;
+  logic                cal_par;
+  logic                cal_valid;
 endinterface

@@ -34,6 +34,7 @@ package vt_tb_pkg;
   import "DPI-C" function int vt_model_bounded_reads();
   import "DPI-C" function string vt_model_error();
   import "DPI-C" function int unsigned vt_model_active_word_at(input int address, input longint tick);
+  import "DPI-C" function void vt_model_cal_capture(input int sum, input int parity);
 
   // constants of the software register header
   import "DPI-C" function int vt_tb_const(input string name);
@@ -49,8 +50,9 @@ package vt_tb_pkg;
   localparam int CondSolicited = 6;
   localparam int CondExternal = 7;
 
-  // Clock period in time units
-  localparam int Period = 4;
+  // Clock period in time units. The units are fine enough to place the calorimeter clock's edges
+  // between the edges of clk_i.
+  localparam int Period = 2080;
 
   // Snapshot set
   localparam int SnapWords = 11;
@@ -181,10 +183,13 @@ package vt_tb_pkg;
       set_default();
     endfunction
 
+    // Draw calorimeter settings in randomize_legal, for runs with calorimeter traffic
+    static bit with_cal;
+
     static function bit listed(int a);
       if (a >= 0 && a <= 5) return 1;
       if (a >= 'h006 && a < 'h006 + DistClasses) return 1;
-      if (a >= 'h010 && a <= 'h013) return 1;
+      if (a >= 'h010 && a <= 'h015) return 1;
       if (a >= 'h020 && a < 'h020 + Towers) return 1;
       if (a >= 'h030 && a <= 'h03F) return 1;
       if (a >= 'h040 && a < 'h040 + MaskWords) return 1;
@@ -206,6 +211,7 @@ package vt_tb_pkg;
       word['h005] = 32'(AllTowers);
       for (int k = 0; k < DistClasses; k++) word['h006 + k] = 32'h0000_0F00;
       for (int c = 0; c < 4; c++) word['h010 + c] = 32'h001F_F210;
+      word['h015] = 32'h0100_1000;
       for (int t = 0; t < Towers; t++) word['h020 + t] = 32'h0006_0000;
       for (int w = 'h100; w < 'h180; w++) word[w] = 32'h0001_0001;
     endfunction
@@ -262,6 +268,59 @@ package vt_tb_pkg;
 
     function void set_menu(bit [7:0] request_mask, bit [3:0] spares);
       word['h003] = {20'h0, spares, request_mask};
+    endfunction
+
+    // Sources of CAL_LO and CAL_HI, after set_menu
+    function void set_cal_sources(int low, int high);
+      word['h003][13:12] = 2'(low);
+      word['h003][15:14] = 2'(high);
+    endfunction
+
+    function int cal_source(int which);
+      return which == 0 ? int'(word['h003][13:12]) : int'(word['h003][15:14]);
+    endfunction
+
+    // Sum thresholds and sum word
+    function void set_sum_thresholds(int low, int high);
+      word['h014] = {16'(high), 16'(low)};
+    endfunction
+
+    function void set_sum(int length, int delay, int stretch, int timeout, int span);
+      word['h015] = {6'(span), 10'(timeout), 1'b0, 7'(stretch), 4'(delay), 2'b0, 2'(length - 1)};
+    endfunction
+
+    function int sum_threshold(int which);
+      return which == 0 ? int'(word['h014][15:0]) : int'(word['h014][31:16]);
+    endfunction
+
+    function int sum_length();
+      return int'(word['h015][1:0]) + 1;
+    endfunction
+
+    function int sum_delay();
+      return int'(word['h015][7:4]);
+    endfunction
+
+    function int sum_stretch();
+      return int'(word['h015][14:8]);
+    endfunction
+
+    function int sum_timeout();
+      return int'(word['h015][25:16]);
+    endfunction
+
+    function int peak_span();
+      return int'(word['h015][31:26]);
+    endfunction
+
+    // Random calorimeter settings
+    function void randomize_cal(vt_rng rng);
+      int low = rng.chance(0.15) ? 0 : rng.range(200, 4000);
+      int high = rng.chance(0.15) ? 0 : low + rng.range(500, 20000);
+      set_sum_thresholds(low, high > 65535 ? 65535 : high);
+      set_sum(rng.range(1, 4), rng.below(16), rng.chance(0.1) ? 0 : rng.range(1, 127), rng.range(50, 1023),
+              rng.chance(0.2) ? 0 : rng.below(64));
+      set_cal_sources(rng.below(4), rng.below(4));
     endfunction
 
     function void set_filter(int sample, int settle);
@@ -405,6 +464,7 @@ package vt_tb_pkg;
         int n = rng.range(1, 3);
         for (int i = 0; i < n; i++) set_map(t, rng.below(Tiles), 1'b1);
       end
+      if (with_cal) randomize_cal(rng);
     endfunction
 
     // Random filter settings on top of the rest of the image, drawn only by the filter tests
@@ -561,6 +621,7 @@ package vt_tb_pkg;
   endclass
 
   typedef class vt_env;
+  typedef class vt_cal;
 
   // Test base
   class vt_test;
@@ -586,6 +647,7 @@ package vt_tb_pkg;
     vt_image staged;
     vt_image active;
     vt_image lastgood;
+    vt_cal cal;
 
     // time
     longint cyc;
@@ -773,6 +835,7 @@ package vt_tb_pkg;
       active = new();
       lastgood = new();
       max_errors = 10;
+      void'($value$plusargs("MAX_ERRORS=%d", max_errors));
       trace = $test$plusargs("TRACE");
       max_ticks = 2_000_000;
       in_reset = 1;
@@ -788,6 +851,7 @@ package vt_tb_pkg;
       cg_readout = new();
       cg_upset = new();
       cg_upset_flag = new();
+      cal = new(this);
     endfunction
 
     // Coverage of the injections and of the upset flags read
@@ -855,12 +919,12 @@ package vt_tb_pkg;
                           "NUM_ECC_WORDS"};
       longint values[$] = '{'h020, 'h030, 'h040, 'h080, 'h100, 'h180, 'h600, 'h1F_F000, 'hE_0000, 'h10_0000,
                             8, 12, 16, 20, 24, 28, 32, 36, 40, 'h004, 'h006, 'hF_0000, 'hF00, 'h1E0_0000,
-                            'h103, 'h000, 'h005, 'hFFFF, 'hF_0000, 20, 'hFFF0_0000, 'h000F_03C0, 0,
+                            'h104, 'h000, 'h005, 'hFFFF, 'hF_0000, 20, 'hFFF0_0000, 'h000F_03C0, 0,
                             25, 'h600_0000, ScopeEnabled, ScopeSet, ScopeNeighbours, ScopeNone, MsgBeats, 0, 'hFFFF,
                             16, 'hFFFF_0000, 32, 'h3_0000_0000, 'h4_0000_0000,
                             // the C side does not see the Verilog defines, so these follow its own BUILD_SMALL
                             header_small ? 4 : 16, header_small ? 'hF : 'hFFFF, header_small ? 'hF : 'hFFFF,
-                            header_small ? 186 : 319, header_small ? 132 : 176};
+                            header_small ? 188 : 321, header_small ? 132 : 176};
       foreach (names[i])
         if (c64(names[i]) != values[i])
           err($sformatf("register header gives %s = 0x%0h, expected 0x%0h", names[i], c64(names[i]), values[i]));
@@ -887,6 +951,7 @@ package vt_tb_pkg;
             tick0_edge = cyc;
           end else if (!in_reset) tick++;
         end
+        cal.on_clock();
         if (!in_reset && tick > max_ticks) begin
           $display("TEST FAILED (watchdog at tick %0d)", tick);
           $fatal(1, "watchdog");
@@ -1034,7 +1099,8 @@ package vt_tb_pkg;
       acc_hs = observe(acc, vif.acc_tvalid, vif.acc_tdata, vif.acc_tlast, acc_start);
       rec_hs = observe(rec, vif.rec_tvalid, vif.rec_tdata, vif.rec_tlast, rec_start);
 
-      // model tick
+      // model tick, after the calorimeter samples captured on it
+      cal.capture();
       exp_accept = vt_model_step(cap_lines, int'(cap_pps), int'(cap_busy), int'(acc_hs), int'(rec_hs));
       if (vt_model_tick() != longint'(tick)) err($sformatf("model tick %0d out of step", vt_model_tick()));
 
@@ -1100,6 +1166,7 @@ package vt_tb_pkg;
         exp_msg_due.push_back(tick);
         exp_msg_span.push_back(model_span(b0, b1, b2));
         window_of[longint'(b1)] = int'(b2[31:16]);
+        cal.cover_message(b0, b1);
       end
       while (vt_model_pop_rec(r)) begin
         exp_rec.push_back(r);
@@ -1237,7 +1304,8 @@ package vt_tb_pkg;
         if (got[64*b+:64] != want[64*b+:64])
           err($sformatf("record %0d beat %0d %h, model %h", got[95:64], b, got[64*b+:64], want[64*b+:64]));
       if (got[95:64] != next_rec_seq) err($sformatf("record sequence %0d, next is %0d", got[95:64], next_rec_seq));
-      match_copy(got[95:64], {got[RecTowersBit+:64], got[63:0], got[127:64]}, 1);
+      // beat 7 carries the energy above the copy of the message's beat 2
+      match_copy(got[95:64], {28'h0, got[RecTowersBit+:36], got[63:0], got[127:64]}, 1);
       next_rec_seq = got[95:64] + 1;
       last_rec = got;
       cov_filter_class = got[RecClassBit+:2];
@@ -1245,6 +1313,7 @@ package vt_tb_pkg;
       rec_class[cov_filter_class]++;
       if (cov_sample) rec_sampled[cov_filter_class]++;
       cg_filter.sample();
+      cal.cover_record(got);
     endfunction
 
     function void apb_complete();
@@ -1339,6 +1408,7 @@ package vt_tb_pkg;
       floor_before = 64;
       floor_from = -1;
       irq_prev = 0;
+      cal.trigger_reset();
       repeat (cycles) @(tick_ev);
       vif.rst_n = 1;
     endtask
@@ -1543,6 +1613,7 @@ package vt_tb_pkg;
     // Proton crossing a whole tower and the tiles that shadow it
     function void proton(int t, longint at);
       int len = rng.range(3, 6);
+      cal.deposit(at, cal.rng.range(250, 600));
       for (int p = 0; p < Pairs; p++)
         for (int q = 0; q < 2; q++) pulse_at(trk_chan(t, p, q), at + rng.below(2), len);
       for (int i = 0; i < Tiles; i++)
@@ -1553,6 +1624,7 @@ package vt_tb_pkg;
     function void gamma(int t, longint at);
       int start = rng.range(1, Pairs - 4);
       int len = rng.range(3, 6);
+      cal.deposit(at, cal.rng.range(2000, 20000));
       for (int p = start; p < Pairs; p++)
         for (int q = 0; q < 2; q++) pulse_at(trk_chan(t, p, q), at + rng.below(2), len);
     endfunction
@@ -1560,6 +1632,7 @@ package vt_tb_pkg;
     // Calorimeter backsplash: CAL lines first, shield tiles late inside the window
     function void backsplash(longint at);
       int late = rng.range(20, active.window() - 10);
+      cal.deposit(at, cal.rng.range(3000, 20000));
       pulse_at(ChanExt + 0, at, rng.range(3, 8));
       if (rng.chance(0.5)) pulse_at(ChanExt + 1, at + rng.below(3), rng.range(3, 8));
       if (rng.chance(0.5)) gamma(rng.below(Towers), at);
@@ -1569,6 +1642,7 @@ package vt_tb_pkg;
     // Heavy ion: a track and many high-threshold tiles
     function void heavy_ion(longint at);
       int t = rng.below(Towers);
+      cal.deposit(at, cal.rng.range(5000, 30000));
       proton(t, at);
       repeat (rng.range(8, Tiles / 2)) begin
         int i = rng.below(Tiles);
@@ -1637,6 +1711,7 @@ package vt_tb_pkg;
     function void inclined_proton(longint at);
       int t = rng.below(Towers);
       int len = rng.range(3, 6);
+      cal.deposit(at, cal.rng.range(250, 600));
       for (int i = 0; i < Tiles; i++)
         if (active.map_bit(t, i)) pulse_at(ChanLo + i, at + rng.below(3), len);
       lean_track(t, 0, at);
@@ -1646,6 +1721,7 @@ package vt_tb_pkg;
     function void gamma_pair(longint at);
       int t = rng.below(Towers);
       int entry = rng.range(1, Pairs - 4);
+      cal.deposit(at, cal.rng.range(2000, 20000));
       repeat (2) lean_track(t, entry, at);
     endfunction
 
@@ -1752,6 +1828,7 @@ package vt_tb_pkg;
   endclass
 
   `include "vt_tb_tests.svh"
+  `include "vt_tb_cal.svh"
 
 endpackage
 

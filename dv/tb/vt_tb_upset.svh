@@ -738,7 +738,7 @@ class vt_upset_test extends vt_base_test;
 
   // Copy masks on ECC words and holes, mask 0 on ECC words, and the new registers
   task ecc_words();
-    int hole[$] = '{'h00F, 'h014, 'h01F, 'h040 + MaskWords, 'h07F, 'h080 + DelayWords, 'h0FF,
+    int hole[$] = '{'h00F, 'h016, 'h01F, 'h040 + MaskWords, 'h07F, 'h080 + DelayWords, 'h0FF,
                     'h180 + Towers * TileWords, 'h1FF};
     bit [31:0] v;
     bit slverr;

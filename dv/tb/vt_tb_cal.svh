@@ -1,0 +1,1066 @@
+// Calorimeter sum
+
+// Register offsets and the interrupt bit of the calorimeter
+localparam int CalStatusAddr = 'h054;
+localparam int CalErrorsAddr = 'h058;
+localparam int IrqCalBit = 11;
+
+// Monitor window words of the sum primitives' edge counts
+localparam int MonCalLo = NumLines + 32;
+localparam int MonCalHi = NumLines + 33;
+
+// Cover events
+localparam int CalEventBad = 0;
+localparam int CalEventLoss = 1;
+localparam int CalEventCalReset = 2;
+localparam int CalEventTriggerReset = 3;
+localparam int CalEventPeakLast = 4;
+
+// Sample taken by the input register
+typedef struct {
+  int sum;
+  bit par;
+  longint edge_index;
+} cal_sample_t;
+
+// Digitizer pulse, one value per sample from the first edge at or after its start time
+class vt_cal_pulse;
+  longint start;
+  longint first_edge;
+  int shape[$];
+endclass
+
+// Digitizer clock and samples, and the capture tick of every sample
+class vt_cal;
+  localparam int Lookahead = 64;
+  localparam int Margin = Period / 8;
+  localparam int LatestPhase = Period / 2 + Period / 8;
+  localparam int DriftLow = 16_667;
+  localparam int DriftHigh = 25_000;
+
+  vt_env env;
+  virtual vt_tb_if vif;
+  vt_rng rng;
+
+  // clock
+  bit running;
+  int period;
+  bit drifting;
+  int drift_step;
+  int drift_sign;
+  longint nominal;
+  longint plan[$];
+  longint edges;
+  int both_high;
+
+  // digitizer
+  bit traffic;
+  bit stream;
+  bit hold;
+  int latency;
+  int pedestal;
+  int noise;
+  real bad_prob;
+  vt_cal_pulse pulses[$];
+  int planned_sum[longint];
+  bit planned_bad[longint];
+
+  // input register and queue
+  bit held_valid;
+  cal_sample_t held;
+  cal_sample_t written[$];
+  cal_sample_t captured[$];
+  longint capture_of[longint];
+  longint last_capture;
+
+  // history of captured samples by aligned tick, bad ones entered as the last good value
+  longint history_tick[$];
+  int history_sum[$];
+  int last_good;
+
+  // counts
+  longint samples;
+  longint bad_samples;
+  longint peaks_last;
+
+  // cover
+  int cov_source;
+  int cov_event;
+
+  covergroup cg_cal_source;
+    cp_source: coverpoint cov_source {
+      bins line = {0};
+      bins sum = {1};
+      bins either = {2};
+      bins both = {3};
+    }
+  endgroup
+
+  covergroup cg_cal_event;
+    cp_event: coverpoint cov_event {
+      bins bad_sample = {CalEventBad};
+      bins link_loss = {CalEventLoss};
+      bins cal_reset_alone = {CalEventCalReset};
+      bins trigger_reset_alone = {CalEventTriggerReset};
+      bins peak_on_last_tick = {CalEventPeakLast};
+    }
+  endgroup
+
+  function new(vt_env env);
+    int mhz;
+    int value;
+    this.env = env;
+    vif = env.vif;
+    rng = new(env.rng.state ^ 64'hC0FF_EE00_CA10_0001);
+    latency = 40_000;
+    pedestal = 12;
+    noise = 3;
+    drift_step = 6;
+    drift_sign = 1;
+    last_capture = -10;
+    cg_cal_source = new();
+    cg_cal_event = new();
+
+    // Traffic stays off unless a run asks for it, so other tests see no sample
+    if ($value$plusargs("CAL_MHZ=%d", mhz)) begin
+      set_mhz(mhz);
+      traffic = 1;
+      stream = 1;
+      running = 1;
+      vt_image::with_cal = 1;
+    end
+    if ($test$plusargs("CAL_DRIFT")) set_drift();
+    if ($value$plusargs("CAL_LATENCY_NS=%d", value)) latency = value * 1000;
+    if ($value$plusargs("CAL_BAD_PER_MILLE=%d", value)) bad_prob = real'(value) / 1000.0;
+  endfunction
+
+  function void cover_event(int kind);
+    cov_event = kind;
+    cg_cal_event.sample();
+  endfunction
+
+  // Clock settings. A tick of Period units stands for 2.08 ns, so a unit is a picosecond.
+  function void set_mhz(int mhz);
+    period = 1_000_000 / mhz;
+    drifting = 0;
+    replan();
+  endfunction
+
+  function void set_drift();
+    period = (DriftLow + DriftHigh) / 2;
+    drifting = 1;
+    replan();
+  endfunction
+
+  function void replan();
+    while (plan.size() > 1) void'(plan.pop_back());
+    if (plan.size() != 0) nominal = plan[0];
+  endfunction
+
+  function int next_period();
+    if (drifting) begin
+      period += drift_sign * drift_step;
+      if (period >= DriftHigh) drift_sign = -1;
+      if (period <= DriftLow) drift_sign = 1;
+    end
+    return period;
+  endfunction
+
+  // Move a rising edge out of the spans around a clk_i rising edge and around the tick's reset change
+  static function longint clear_of_clock(longint t);
+    longint phase = (t - Period / 2) % Period;
+    if (phase < Margin) return t + Margin - phase;
+    if (phase > LatestPhase) return t + Period - phase + Margin;
+    return t;
+  endfunction
+
+  function void fill_plan();
+    while (plan.size() < Lookahead) begin
+      if (plan.size() == 0) nominal = longint'($time) + period;
+      else nominal += next_period();
+      plan.push_back(clear_of_clock(nominal));
+    end
+  endfunction
+
+  function void start();
+    running = 1;
+  endfunction
+
+  // Stop after the next falling edge
+  function void stop();
+    running = 0;
+  endfunction
+
+  // Rising edge of clk_i number `cycle`, counted from 1 as the testbench counts them
+  static function longint clock_time(longint cycle);
+    return Period / 2 + (cycle - 1) * Period;
+  endfunction
+
+  // Time of a planned rising edge
+  function longint edge_time(longint n);
+    longint i = n - edges - 1;
+    if (i < 0 || i >= plan.size()) begin
+      env.err($sformatf("calorimeter edge %0d is not planned (%0d edges so far)", n, edges));
+      return 0;
+    end
+    return plan[i];
+  endfunction
+
+  // Capture tick of a sample presented on edge n: the first clk_i rising edge after edge n + 1
+  function longint capture_tick(longint n);
+    longint t = edge_time(n + 1);
+    return (t - Period / 2) / Period + 2 - env.tick0_edge;
+  endfunction
+
+  // First planned edge at or after a time
+  function longint edge_after(longint t);
+    foreach (plan[i]) if (plan[i] >= t) return edges + 1 + i;
+    env.err("calorimeter edge beyond the plan");
+    return edges + plan.size();
+  endfunction
+
+  // Clock process
+  task run_clock();
+    vif.cal_clk = 0;
+    vif.cal_valid = 0;
+    vif.cal_sum = 0;
+    vif.cal_par = 1;
+
+    // Clock the calorimeter side inside the first reset
+    // A flop whose reset is already low when the run starts sees no falling edge of it, so a
+    // few clock edges inside the reset load the reset values, as a part held in reset would.
+    repeat (3) begin
+      #(Period / 8);
+      vif.cal_clk = 1;
+      #(Period / 8);
+      vif.cal_clk = 0;
+    end
+
+    forever begin
+      longint rise;
+      if (!running) begin
+        plan.delete();
+        while (!running) @(env.tick_ev);
+      end
+      fill_plan();
+      rise = plan[0];
+      #(rise - longint'($time));
+      vif.cal_clk = 1;
+      void'(plan.pop_front());
+      on_rise();
+      fill_plan();
+      #((plan[0] - rise) / 2);
+      vif.cal_clk = 0;
+      drive();
+    end
+  endtask
+
+  // Input register: a sample is taken from the third edge at which both resets are high, and
+  // written into the queue on the next edge
+  function void on_rise();
+    bit both = vif.cal_rst_n === 1'b1 && vif.rst_n === 1'b1;
+    edges++;
+    both_high = both ? both_high + 1 : 0;
+    if (held_valid) begin
+      if (both_high >= 4) written.push_back(held);
+      else env.err($sformatf("calorimeter sample of edge %0d in flight at a reset", held.edge_index));
+      held_valid = 0;
+    end
+    if (vif.cal_valid === 1'b1 && both_high >= 3) begin
+      held.sum = int'(vif.cal_sum);
+      held.par = vif.cal_par;
+      held.edge_index = edges;
+      held_valid = 1;
+    end
+  endfunction
+
+  // Samples written since the last clk_i rising edge are captured on its tick
+  function void on_clock();
+    captured = written;
+    written.delete();
+    if (captured.size() != 0 && env.in_reset) env.err("calorimeter sample captured in reset");
+  endfunction
+
+  // Hand the captured samples to the model, ahead of the tick's step
+  function void capture();
+    if (captured.size() > 1) env.err($sformatf("%0d calorimeter samples captured on one tick", captured.size()));
+    foreach (captured[i]) begin
+      cal_sample_t s = captured[i];
+      bit bad = ^{s.par, 16'(s.sum)} == 1'b0;
+      vt_model_cal_capture(s.sum, int'(s.par));
+      capture_of[s.edge_index] = env.tick;
+      last_capture = env.tick;
+      samples++;
+      if (bad) begin
+        bad_samples++;
+        cover_event(CalEventBad);
+      end else last_good = s.sum;
+      history_tick.push_back(env.tick + env.active.sum_delay());
+      history_sum.push_back(last_good);
+      if (history_tick.size() > 256) begin
+        void'(history_tick.pop_front());
+        void'(history_sum.pop_front());
+      end
+    end
+    captured.delete();
+  endfunction
+
+  // Value presented on the next edge
+  function void drive();
+    longint n = edges + 1;
+    longint t = plan[0];
+    int value = pedestal + (noise > 0 ? rng.range(-noise, noise) : 0);
+    bit bad = bad_prob > 0.0 && rng.chance(bad_prob);
+    bit valid = stream;
+    vt_cal_pulse left[$];
+    foreach (pulses[i]) begin
+      vt_cal_pulse p = pulses[i];
+      if (p.first_edge < 0 && t >= p.start) p.first_edge = n;
+      if (p.first_edge < 0) left.push_back(p);
+      else begin
+        int k = int'(n - p.first_edge);
+        value += p.shape[k];
+        if (k + 1 < p.shape.size()) left.push_back(p);
+      end
+    end
+    pulses = left;
+    if (planned_sum.exists(n)) begin
+      value = planned_sum[n];
+      bad = planned_bad[n];
+      valid = 1;
+      planned_sum.delete(n);
+      planned_bad.delete(n);
+    end
+    if (value < 0) value = 0;
+    if (value > 65535) value = 65535;
+    vif.cal_sum = 16'(value);
+    vif.cal_par = bad ? ^16'(value) : ~^16'(value);
+    vif.cal_valid = valid && !hold;
+  endfunction
+
+  // Energy of a particle whose lines are captured on tick `at`, after the digitizer's latency.
+  // It rises over one or two samples and decays over two to four.
+  function void deposit(longint at, int energy);
+    vt_cal_pulse p;
+    int rise;
+    int decay;
+    if (!traffic) return;
+    p = new();
+    p.start = clock_time(env.edge_of(at)) + latency;
+    p.first_edge = -1;
+    rise = rng.range(1, 2);
+    decay = rng.range(2, 4);
+    for (int i = 1; i <= rise; i++) p.shape.push_back(energy * i / (rise + 1));
+    p.shape.push_back(energy);
+    for (int i = decay; i >= 1; i--) p.shape.push_back(energy * i / (decay + 1));
+    pulses.push_back(p);
+  endfunction
+
+  // Planned sample on edge n, in counts above the pedestal
+  function void plan_sample(longint n, int value, bit bad = 0);
+    planned_sum[n] = pedestal + value;
+    planned_bad[n] = bad;
+  endfunction
+
+  // Nothing is in flight from the edge that takes a sample to the end of tick k + 1
+  function bit in_flight();
+    return held_valid || written.size() != 0 || captured.size() != 0 || vif.cal_valid === 1'b1 ||
+        (!env.in_reset && env.tick <= last_capture + 1);
+  endfunction
+
+  // Keep cal_valid_i low until no sample is in flight, because a reset asserted while one is
+  // may lose it. The caller releases the hold.
+  task quiesce();
+    hold = 1;
+    while (running && in_flight()) @(env.tick_ev);
+  endtask
+
+  // Distinct samples on the edges around the one that a reset released after the given number of
+  // ticks sees first, so the moving sum tells which of them were taken
+  function void mark_release(int ticks);
+    longint first = edge_after(longint'($time) + longint'(ticks) * Period);
+    hold = 0;
+    for (longint n = first - 2; n <= first + 6; n++)
+      if (n >= edges + 2) plan_sample(n, 40 * int'(n - first + 3));
+  endfunction
+
+  // cal_rst_ni alone for the given number of ticks
+  task cal_reset(int ticks, bit with_traffic);
+    quiesce();
+    vif.cal_rst_n = 0;
+    both_high = 0;
+    if (with_traffic) cover_event(CalEventCalReset);
+    mark_release(ticks);
+    repeat (ticks) @(env.tick_ev);
+    vif.cal_rst_n = 1;
+  endtask
+
+  // rst_ni is asserted: the trigger side forgets its samples
+  function void trigger_reset();
+    if (held_valid || written.size() != 0 || env.tick <= last_capture + 1)
+      env.err("calorimeter sample in flight at a reset");
+    both_high = 0;
+    held_valid = 0;
+    written.delete();
+    captured.delete();
+    capture_of.delete();
+    history_tick.delete();
+    history_sum.delete();
+    last_good = 0;
+    last_capture = -10;
+    samples = 0;
+    bad_samples = 0;
+  endfunction
+
+  // Source select of each CAL bit that formed a request, from the menu word of its read tick
+  function void cover_message(bit [63:0] head, bit [63:0] accept_tick);
+    bit [7:0] cond = head[63:56];
+    bit [31:0] menu = vt_model_active_word_at('h003, longint'(accept_tick) - 29);
+    for (int which = 0; which < 2; which++)
+      if (cond[CondCalLo+which] && menu[CondCalLo+which]) begin
+        cov_source = int'(menu[12+2*which+:2]);
+        cg_cal_source.sample();
+      end
+  endfunction
+
+  // Moving sum of aligned tick a from the history, with the link taken as up
+  function int moving_sum(longint a, int length);
+    int sum = 0;
+    int taken = 0;
+    for (int i = history_tick.size() - 1; i >= 0 && taken < length; i--)
+      if (history_tick[i] <= a) begin
+        sum += history_sum[i];
+        taken++;
+      end
+    return sum > 65535 ? 65535 : sum;
+  endfunction
+
+  // A record whose energy is first reached on the last aligned tick of its peak span
+  function void cover_record(item_t record);
+    longint a = longint'(record[63:0]) - 40;
+    int energy = int'(record[7*64+36+:16]);
+    int span = env.active.peak_span();
+    int length = env.active.sum_length();
+    bit on_last = 0;
+    int earlier = 0;
+    if (span == 0) return;
+    foreach (history_tick[i]) if (history_tick[i] == a + span) on_last = 1;
+    if (!on_last || moving_sum(a + span, length) != energy) return;
+    for (longint t = a; t < a + span; t++) begin
+      int m = moving_sum(t, length);
+      if (m > earlier) earlier = m;
+    end
+    if (earlier < energy) begin
+      peaks_last++;
+      cover_event(CalEventPeakLast);
+    end
+  endfunction
+endclass
+
+// Calorimeter tests
+class vt_cal_test extends vt_base_test;
+  int unsigned bad_seen;
+  int unsigned losses_seen;
+
+  function new(vt_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Plain image for calorimeter probes: engine 0 for every word, stretched tracker and external lines
+  function vt_image cal_image(bit [7:0] request_mask, int window = 64);
+    vt_image img = plain_image(window, request_mask);
+    img.set_class(0, 511, 1, 511);
+    img.set_class(3, 127, 1, 511);
+    img.set_busy_enables(0);
+    img.set_sum_thresholds(1000, 8000);
+    img.set_sum(1, 0, 16, 1023, 0);
+    img.set_cal_sources(1, 1);
+    return img;
+  endfunction
+
+  // Start a steady pedestal stream and let the link come up and the history fill
+  task start_stream(int mhz);
+    env.cal.set_mhz(mhz);
+    env.cal.noise = 0;
+    env.cal.stream = 1;
+    env.cal.start();
+    env.wait_ticks(6 * env.cal.period / Period + 20);
+  endtask
+
+  // Ticks that cover n samples
+  function int sample_ticks(int n);
+    return n * env.cal.period / Period + 4;
+  endfunction
+
+  // Plan a pulse from `lead` edges ahead; returns its first edge. The value of the next edge is
+  // already on the bus, so a pulse starts two edges ahead at the earliest.
+  function longint plan_pulse(int lead, int values[$], bit bad[$]);
+    longint n = env.cal.edges + (lead < 2 ? 2 : lead);
+    foreach (values[i]) env.cal.plan_sample(n + i, values[i], bad.size() > i ? bad[i] : 1'b0);
+    return n;
+  endfunction
+
+  // Pulse sample whose moving sum first reaches the threshold, with a history full of pedestal
+  // before it and a bad sample entered as the last good one; -1 when none does
+  function int rise_index(int values[$], bit bad[$], int length, int threshold);
+    int history[$];
+    int good = env.cal.pedestal;
+    repeat (4) history.push_back(env.cal.pedestal);
+    if (threshold == 0) return -1;
+    foreach (values[i]) begin
+      int sum = 0;
+      if (!(bad.size() > i && bad[i])) good = env.cal.pedestal + values[i];
+      history.push_back(good);
+      for (int k = 0; k < length; k++) sum += history[history.size()-1-k];
+      if (sum > 65535) sum = 65535;
+      if (sum >= threshold) return i;
+    end
+    return -1;
+  endfunction
+
+  // Pulse rising over `rise` samples to `peak` and decaying over three
+  function void shape(int peak, int rise, ref int values[$]);
+    values.delete();
+    for (int i = 1; i <= rise; i++) values.push_back(peak * i / (rise + 1));
+    values.push_back(peak);
+    for (int i = 3; i >= 1; i--) values.push_back(peak * i / 4);
+  endfunction
+
+  // Read CAL_STATUS and CAL_ERRORS; the model checks both, the test keeps the counts
+  task read_cal(output bit [31:0] status, output bit [31:0] errors);
+    env.rd(CalStatusAddr, status);
+    env.rd(CalErrorsAddr, errors);
+    if (errors[31:16] > losses_seen) env.cal.cover_event(CalEventLoss);
+    bad_seen = errors[15:0];
+    losses_seen = errors[31:16];
+  endtask
+
+  task read_cal_quiet();
+    bit [31:0] status, errors;
+    read_cal(status, errors);
+  endtask
+
+  // Commit an image and wait for its switch
+  task commit(vt_image img);
+    env.configure(img);
+  endtask
+
+  task run();
+    bit [31:0] v;
+    env.note($sformatf("%s: calorimeter test", name));
+    env.reg_rd("IRQ_STATUS", v);
+    read_cal_quiet();
+    case (name)
+      "cal_latency": latency();
+      "cal_sweep": sweep();
+      "cal_parity": parity();
+      "cal_link": link();
+      "cal_reset": resets();
+      "cal_commit": commits();
+      "cal_upset": upsets();
+      "cal_monitor": monitor();
+      "cal_random": random_traffic();
+      default: env.err($sformatf("no calorimeter test %s", name));
+    endcase
+    env.note($sformatf("%0d samples captured, %0d bad, %0d records with the peak on the last tick of the span",
+                       env.cal.samples, env.cal.bad_samples, env.cal.peaks_last));
+  endtask
+
+  // Latency through each source select
+  task latency();
+    int rates[3] = '{10, 50, 125};
+    int probes = arg("+PROBES", 2);
+    env.strict_accepts = 1;
+    foreach (rates[r]) begin
+      start_stream(rates[r]);
+      for (int source = 0; source < 4; source++)
+        for (int which = 0; which < 2; which++) begin
+          vt_image img = cal_image(8'(1 << (CondCalLo + which)));
+          int delay = rates[r] == 10 ? env.rng.below(8) : env.rng.below(16);
+          for (int w = 0; w < 256; w++)
+            img.set_entry(w, (w[CondTkr] && w[CondCalLo+which]) ? 16'h0001 : 16'h0000);
+          img.set_cal_sources(source, source);
+          img.set_sum(env.rng.range(1, 4), delay, 16, 1023, env.rng.below(64));
+          commit(img);
+          env.note($sformatf("%0d MHz, %s source %0d, K %0d, d %0d", rates[r], which ? "CAL_HI" : "CAL_LO", source,
+                             img.sum_length(), img.sum_delay()));
+          for (int p = 0; p < probes; p++) latency_probe(img, source, which);
+        end
+    end
+
+    // TKR and CAL_LO both in the mask: the sum's request is lost in the window of the track's
+    env.note("TKR and CAL_LO in the request mask");
+    start_stream(125);
+    begin
+      vt_image img = cal_image(8'h05, 200);
+      bit [31:0] lost;
+      commit(img);
+      strobe_and_check();
+      for (int p = 0; p < 3; p++) begin
+        int values[$];
+        bit bad[$];
+        longint at = env.tick + 10;
+        longint first;
+        longint aligned;
+        int index;
+        void'(env.probe_tower(env.rng.below(Towers), at));
+        shape(3000, 1, values);
+        first = env.cal.edge_after(env.cal.clock_time(env.edge_of(at)) + 20_000);
+        first = plan_pulse(int'(first - env.cal.edges), values, bad);
+        index = rise_index(values, bad, 1, 1000);
+        aligned = env.cal.capture_tick(first + index);
+        if (aligned + 40 - (at + 40) >= 200) env.err("sum request outside the window of the track's");
+        env.wait_ticks(600);
+      end
+      strobe_and_check();
+      lost = env.snap_last[env.c("SNAP_LOST_WINDOW") / 4];
+      if (lost != 3) env.err($sformatf("%0d requests lost by window, 3 sum requests expected", lost));
+    end
+    env.drain();
+  endtask
+
+  // One particle: a track, then its sum after the digitizer latency; the request forms on the sum
+  task latency_probe(vt_image img, int source, int which);
+    int values[$];
+    bit bad[$];
+    longint at = env.tick + 10;
+    longint first;
+    longint aligned;
+    int index;
+    int length = img.sum_length();
+    env.proton(env.rng.below(Towers), at);
+    shape(env.rng.range(9000, 15000), env.rng.range(0, 2), values);
+    first = env.cal.edge_after(env.cal.clock_time(env.edge_of(at)) + 20_000);
+    first = plan_pulse(int'(first - env.cal.edges), values, bad);
+    index = rise_index(values, bad, length, img.sum_threshold(which));
+    if (index < 0) env.err("latency probe pulse stays below the threshold");
+    aligned = env.cal.capture_tick(first + index) + img.sum_delay();
+    case (source)
+      0: void'(env.probe_ext(which, at + 20));
+      1, 2: env.exp_acc[aligned + 40] = 1;
+      default: begin
+        // line stretched over the sum's rise, which forms the request
+        env.pulse_at(ChanExt + which, aligned - 60 > env.tick + 4 ? aligned - 60 : env.tick + 4, 2);
+        env.exp_acc[aligned + 40] = 1;
+      end
+    endcase
+    env.wait_tick(aligned + 40 + img.window() + img.sum_stretch() + 20);
+    env.wait_ticks(sample_ticks(8));
+  endtask
+
+  // Sweeps of every field of the sum words, and peaks at every offset of the span
+  task sweep();
+    int spans[3] = '{0, 7, 63};
+    start_stream(125);
+
+    // Peak span: a request on PERIODIC at every offset before the peak
+    foreach (spans[s])
+      for (int length = 1; length <= 4; length += (spans[s] == 63 ? 3 : 1)) begin
+        vt_image img = cal_image(8'(1 << CondPeriodic), 64);
+        int delay = env.rng.below(16);
+        img.set_sum(length, delay, 16, 1023, spans[s]);
+        commit(img);
+        env.note($sformatf("span %0d, K %0d, d %0d", spans[s], length, delay));
+        for (int offset = 0; offset <= spans[s] + 4; offset += (length == 1 ? 1 : 5)) peak_probe(img, offset);
+      end
+
+    // Thresholds, stretch and timeout: requests through the sum primitives, judged by the model
+    env.note("thresholds, stretch and timeout");
+    for (int round = 0; round < 12; round++) begin
+      vt_image img = cal_image(8'h0C, 64);
+      int low = round % 4 == 0 ? 0 : env.rng.range(20, 5000);
+      int high = round % 4 == 1 ? 0 : (round % 4 == 2 ? 65535 : env.rng.range(low, 20000));
+      int stretch = round % 3 == 0 ? 0 : (round % 3 == 1 ? 1 : 127);
+      int timeout = round % 4 == 0 ? 0 : (round % 4 == 1 ? 5 : env.rng.range(10, 1023));
+      img.set_sum_thresholds(low, high);
+      img.set_sum(env.rng.range(1, 4), env.rng.below(16), stretch, timeout, env.rng.below(64));
+      img.set_cal_sources(env.rng.range(1, 2), env.rng.range(1, 2));
+      if (round % 2 == 1) start_stream(round % 4 == 1 ? 10 : 50);
+      commit(img);
+      env.note($sformatf("T_lo %0d, T_hi %0d, S %0d, W %0d, K %0d, d %0d", low, high, stretch, timeout,
+                         img.sum_length(), img.sum_delay()));
+      repeat (6) begin
+        int values[$];
+        bit bad[$];
+        shape(env.rng.range(100, 40000), env.rng.range(0, 2), values);
+        void'(plan_pulse(4, values, bad));
+        env.wait_ticks(sample_ticks(values.size() + 6) + 200);
+      end
+      read_cal_quiet();
+    end
+    env.note($sformatf("%0d records with the peak on the last tick of the span", env.cal.peaks_last));
+    env.drain();
+  endtask
+
+  // Request on PERIODIC `offset` aligned ticks before the peak of a single-sample pulse
+  task peak_probe(vt_image img, int offset);
+    int values[$];
+    bit bad[$];
+    int lead = (img.peak_span() + 40) * Period / env.cal.period + 4;
+    longint first;
+    longint peak;
+    values.push_back(env.rng.range(2000, 9000));
+    if (env.rng.chance(0.5)) values.push_back(values[0] / 2);
+    first = plan_pulse(lead, values, bad);
+    peak = env.cal.capture_tick(first) + img.sum_delay();
+    env.pulse_at(ChanExt + 2, peak - offset, 2);
+    env.wait_tick(peak + 40 + 80);
+  endtask
+
+  // Bad samples on the first, middle and last sample of a pulse and on the one that crosses
+  task parity();
+    int rates[2] = '{50, 125};
+    int bad_sent = 0;
+    bit [31:0] status, errors;
+    env.strict_accepts = 1;
+    env.reg_wr("IRQ_ENABLE", 1 << IrqCalBit);
+    foreach (rates[r]) begin
+      start_stream(rates[r]);
+      for (int length = 1; length <= 3; length++) begin
+        vt_image img = cal_image(8'(1 << CondCalLo));
+        img.set_sum(length, env.rng.below(16), 16, 1023, 7);
+        img.set_sum_thresholds(2000 * length, 0);
+        commit(img);
+        for (int where = 0; where < 4; where++) begin
+          int values[$];
+          bit bad[$];
+          int index;
+          longint first;
+          int bad_index;
+          shape(env.rng.range(3000, 6000), 2, values);
+          foreach (values[i]) bad.push_back(0);
+          case (where)
+            0: bad_index = 0;
+            1: bad_index = values.size() / 2;
+            2: bad_index = values.size() - 1;
+            default: bad_index = rise_index(values, bad, length, img.sum_threshold(0));
+          endcase
+          if (bad_index < 0) bad_index = 0;
+          bad[bad_index] = 1;
+          index = rise_index(values, bad, length, img.sum_threshold(0));
+          first = plan_pulse(4, values, bad);
+          bad_sent++;
+          if (index >= 0) env.exp_acc[env.cal.capture_tick(first + index) + img.sum_delay() + 40] = 1;
+          env.note($sformatf("%0d MHz, K %0d, bad sample %0d of %0d, request on sample %0d", rates[r], length,
+                             bad_index, values.size(), index));
+          env.wait_ticks(sample_ticks(values.size() + 6) + 120);
+          read_cal(status, errors);
+          irq_clear();
+        end
+      end
+    end
+    if (bad_seen != bad_sent) env.err($sformatf("CAL_ERRORS counts %0d bad samples, %0d sent", bad_seen, bad_sent));
+    env.drain();
+  endtask
+
+  // Link loss by a stopped clock and by cal_valid_i held low, with the interrupt
+  task link();
+    bit [31:0] status, errors;
+    int timeouts[3] = '{40, 100, 1023};
+    env.reg_wr("IRQ_ENABLE", 1 << IrqCalBit);
+    start_stream(50);
+    foreach (timeouts[i]) begin
+      vt_image img = cal_image(8'h0C);
+      img.set_sum(2, env.rng.below(16), 30, timeouts[i], 5);
+      img.set_sum_thresholds(20, 5000);
+      commit(img);
+      irq_clear();
+      read_cal(status, errors);
+      if (!status[0]) env.err("link down with samples arriving");
+
+      env.note($sformatf("W %0d: clock stopped", timeouts[i]));
+      env.cal.stop();
+      env.wait_ticks(timeouts[i] + 60);
+      read_cal(status, errors);
+      if (status[0]) env.err("link up with the clock stopped");
+      irq_clear();
+      env.cal.start();
+      env.wait_ticks(sample_ticks(6));
+      read_cal(status, errors);
+
+      env.note($sformatf("W %0d: cal_valid_i low", timeouts[i]));
+      env.cal.stream = 0;
+      env.wait_ticks(timeouts[i] + 60);
+      read_cal(status, errors);
+      irq_clear();
+      env.cal.stream = 1;
+      env.wait_ticks(sample_ticks(6));
+      read_cal(status, errors);
+      irq_clear();
+    end
+
+    // W of 0 drops the link between samples
+    begin
+      vt_image img = cal_image(8'h0C);
+      img.set_sum(1, 0, 30, 0, 5);
+      commit(img);
+      env.note("W 0");
+      env.wait_ticks(sample_ticks(10));
+      read_cal(status, errors);
+      irq_clear();
+    end
+    if (losses_seen == 0) env.err("no link loss counted");
+    env.drain();
+  endtask
+
+  // Each reset alone in mid-traffic
+  task resets();
+    vt_image img = cal_image(8'h0D, 120);
+    env.cal.traffic = 1;
+    start_stream(50);
+    img.set_sum(2, 3, 40, 200, 10);
+    img.set_sum_thresholds(800, 6000);
+    img.set_class(0, 60, 1, 511);
+    img.set_cal_sources(2, 3);
+    commit(img);
+    env.reg_wr("IRQ_ENABLE", 1 << IrqCalBit);
+    for (int round = 0; round < 3; round++) begin
+      // a short reset, one past the timeout and one shorter than a clock period
+      int length = round == 0 ? env.rng.range(1, 40) : (round == 1 ? img.sum_timeout() + 100 : env.rng.range(1, 3));
+      fork
+        env.traffic(300.0, env.tick + 3000);
+      join_none
+      env.wait_ticks(env.rng.range(500, 1500));
+      env.note($sformatf("cal_rst_ni alone for %0d ticks", length));
+      env.cal.cal_reset(length, 1);
+      watch_status(12 * env.cal.period / Period);
+      env.wait_ticks(400);
+      read_cal_quiet();
+      wait fork;
+      env.wait_ticks(300);
+      read_cal_quiet();
+      irq_clear();
+    end
+
+    // rst_ni alone, with samples kept out of flight when it is asserted
+    fork
+      env.traffic(300.0, env.tick + 4000);
+    join_none
+    env.wait_ticks(env.rng.range(1000, 2500));
+    trigger_reset(3 * env.cal.period / Period + env.rng.range(1, 6));
+    wait fork;
+    env.lines.clear();
+    env.wait_ticks(300);
+    read_cal_quiet();
+    commit(img);
+    env.reg_wr("IRQ_ENABLE", 1 << IrqCalBit);
+
+    // a reset shorter than one calorimeter clock period
+    fork
+      env.traffic(300.0, env.tick + 3000);
+    join_none
+    env.wait_ticks(env.rng.range(1000, 2500));
+    trigger_reset(env.rng.range(1, 6));
+    wait fork;
+    env.lines.clear();
+    env.wait_ticks(300);
+    commit(img);
+    fork
+      env.traffic(300.0, env.tick + 3000);
+    join
+    read_cal_quiet();
+    env.drain();
+  endtask
+
+  // rst_ni alone, with samples kept out of flight when it is asserted
+  task trigger_reset(int ticks);
+    env.note($sformatf("rst_ni alone for %0d ticks", ticks));
+    env.cal.quiesce();
+    env.cal.cover_event(CalEventTriggerReset);
+    fork
+      env.reset(ticks);
+      env.cal.mark_release(ticks);
+    join
+    first_access();
+    watch_status(12 * env.cal.period / Period);
+  endtask
+
+  // Read CAL_STATUS on every few ticks, for the samples around a reset
+  task watch_status(int ticks);
+    longint stop = env.tick + ticks;
+    bit [31:0] v;
+    while (env.tick < stop) env.rd(CalStatusAddr, v);
+  endtask
+
+  // APB access on the first tick after rst_ni ends
+  task first_access();
+    vt_apb_txn t = env.post(0, CalStatusAddr, 0);
+    while (!t.done) @(env.tick_ev);
+    if (t.tick != 1) env.err($sformatf("first access landed on tick %0d", t.tick));
+  endtask
+
+  // Commits that change every field of the sum words and the sources with pulses running
+  task commits();
+    int rounds = arg("+ROUNDS", 8);
+    env.cal.traffic = 1;
+    start_stream(125);
+    for (int round = 0; round < rounds; round++) begin
+      vt_image img = cal_image(8'h0D, env.rng.range(64, 120));
+      longint w, d;
+      img.randomize_cal(env.rng);
+      img.set_class(0, env.rng.range(30, 200), 1, 511);
+      prepare(img);
+      quiet(env.active.window() + 60);
+      w = env.tick + 60;
+      d = w + 1;
+      fork
+        commit_at(img, w);
+      join_none
+      env.wait_tick(w - 50);
+      repeat (4) begin
+        int values[$];
+        bit bad[$];
+        shape(env.rng.range(500, 30000), env.rng.range(0, 2), values);
+        void'(plan_pulse(env.rng.range(1, 12), values, bad));
+        if (env.rng.chance(0.5)) env.proton(env.rng.below(Towers), env.tick + env.rng.range(5, 20));
+        env.wait_ticks(env.rng.range(8, 30));
+      end
+      wait fork;
+      settle();
+      env.note($sformatf("commit %0d: T %0d/%0d, K %0d, d %0d, S %0d, W %0d, X %0d, sources %0d/%0d", round,
+                         img.sum_threshold(0), img.sum_threshold(1), img.sum_length(), img.sum_delay(),
+                         img.sum_stretch(), img.sum_timeout(), img.peak_span(), img.cal_source(0), img.cal_source(1)));
+      fork
+        env.traffic(200.0, env.tick + 1500);
+      join
+      read_cal_quiet();
+    end
+    env.drain();
+  endtask
+
+  // Copy-mask injections into both sum words of every image
+  task upsets();
+    int words[2] = '{'h014, 'h015};
+    int masks[8] = '{1, 2, 4, 3, 5, 6, 0, 7};
+    bit [31:0] stored[2] = '{32'hFFFF_FFFF, 32'hFFFF_7FF3};
+    int upsets = 0;
+    bit [31:0] v;
+    start_stream(50);
+    commit(cal_image(8'(1 << CondPeriodic)));
+    env.reg_wr("IRQ_ENABLE", 1 << 10);
+    for (int image = 0; image < 3; image++)
+      foreach (words[i])
+        foreach (masks[m]) begin
+          bit [31:0] flip = (32'(env.rng.next()) | 32'h1) & stored[i];
+          longint access;
+          bit slverr;
+          bit one_copy = masks[m] == 1 || masks[m] == 2 || masks[m] == 4;
+          bit partial = masks[m] != 0 && masks[m] != 7;
+          env.reg_wr("INJ_DATA", flip);
+          env.reg_wr("INJ_CHECK", 0);
+          env.wr(env.c("INJ_CTRL"), env.put("INJ_CTRL_ADDR", words[i]) | env.put("INJ_CTRL_IMAGE", image) |
+                 env.put("INJ_CTRL_COPIES", masks[m]) | env.put("INJ_CTRL_START", 1), slverr);
+          access = env.tick;
+          if (slverr) env.err($sformatf("injection into image %0d word 0x%03h got pslverr", image, words[i]));
+          env.injecting = 1;
+          do begin
+            env.reg_rd("CFG_UPSET_FLAGS", v);
+            if (v[31:29] != 0 && !partial) env.err($sformatf("CFG_UPSET_FLAGS %h after a full injection", v));
+            env.reg_rd("INJ_CTRL", v);
+            if (env.tick > access + 40) begin
+              env.err("injection still running");
+              break;
+            end
+          end while ((v & env.c("INJ_CTRL_START")) != 0);
+          env.injecting = 0;
+          if (partial) upsets++;
+          if (!one_copy) begin
+            vt_image target = image == 0 ? env.staged : (image == 1 ? env.active : env.lastgood);
+            target.word[words[i]] ^= flip;
+          end
+          env.wait_ticks(8);
+          env.reg_rd("CFG_UPSETS", v);
+          if (v[15:0] != upsets) env.err($sformatf("CFG_UPSETS %0d after %0d copy disagreements", v[15:0], upsets));
+          env.rd(env.c("IMG_STAGING") + 2048 * image + 4 * words[i], v);
+          irq_clear();
+          env.note($sformatf("image %0d word 0x%03h copies %0d flip %h", image, words[i], masks[m], flip));
+        end
+
+    // Put the active words back through a commit
+    commit(cal_image(8'(1 << CondPeriodic)));
+    env.drain();
+  endtask
+
+  // The monitor's counts of the sum primitives' leading edges
+  task monitor();
+    vt_image img = cal_image(8'h0C, 64);
+    int intervals = arg("+INTERVALS", 4);
+    bit [31:0] count0, count1, low, high, other;
+    start_stream(125);
+    img.set_sum(1, env.rng.below(16), 4, 1023, 0);
+    img.set_sum_thresholds(1000, 5000);
+    commit(img);
+    for (int i = 0; i < intervals; i++) begin
+      int want_low = 0;
+      int want_high = 0;
+      repeat (env.rng.range(2, 8)) begin
+        int values[$];
+        bit bad[$];
+        int peak = env.rng.range(500, 9000);
+        shape(peak, env.rng.range(0, 2), values);
+        void'(plan_pulse(4, values, bad));
+        if (rise_index(values, bad, 1, 1000) >= 0) want_low++;
+        if (rise_index(values, bad, 1, 5000) >= 0) want_high++;
+        env.wait_ticks(sample_ticks(values.size() + 4) + 80);
+      end
+      env.wait_ticks(40);
+      env.pps_at(env.tick + 4);
+      env.wait_ticks(12);
+      do begin
+        env.reg_rd("SNAP_COUNT", count0);
+        env.rd(env.c("MON_LAST") + 4 * MonCalLo, low);
+        env.rd(env.c("MON_LAST") + 4 * MonCalHi, high);
+        env.rd(env.c("MON_LAST") + 4 * (MonCalHi + 1), other);
+        env.rd(env.c("MON_PREV") + 4 * MonCalLo, other);
+        env.reg_rd("SNAP_COUNT", count1);
+      end while (count0 != count1);
+      env.note($sformatf("interval %0d: %0d low and %0d high edges", i, low, high));
+      if (low != want_low || high != want_high)
+        env.err($sformatf("monitor counts %0d low and %0d high edges, %0d and %0d sent", low, high, want_low, want_high));
+    end
+    env.drain();
+  endtask
+
+  // Random settings and traffic from every generator on a drifting clock
+  task random_traffic();
+    int commits = arg("+COMMITS", 4);
+    env.cal.traffic = 1;
+    env.cal.noise = 4;
+    env.cal.bad_prob = 0.002;
+    env.cal.set_drift();
+    env.cal.stream = 1;
+    env.cal.start();
+    env.acc.ready_prob = 0.7;
+    env.rec.ready_prob = 0.6;
+    env.add_noise(2, 0.0005);
+    env.reg_wr("IRQ_ENABLE", 1 << IrqCalBit);
+    fork
+      env.traffic(600.0, 64'h7FFF_FFFF_FFFF);
+      forever begin
+        env.busy_at(env.rng.below(BusyLines), env.tick + 5, env.rng.range(1, 60));
+        env.wait_ticks(env.rng.range(300, 1500));
+      end
+    join_none
+    for (int i = 0; i < commits; i++) begin
+      vt_image img = new();
+      img.randomize_legal(env.rng, 64, 300, 0.05, 0.0);
+      img.randomize_cal(env.rng);
+      commit(img);
+      env.note($sformatf("commit %0d: clock period %0d, T %0d/%0d, K %0d, d %0d, S %0d, W %0d, X %0d, sources %0d/%0d", i,
+                         env.cal.period, img.sum_threshold(0), img.sum_threshold(1), img.sum_length(), img.sum_delay(),
+                         img.sum_stretch(), img.sum_timeout(), img.peak_span(), img.cal_source(0), img.cal_source(1)));
+      env.wait_ticks(env.rng.range(3000, 6000));
+      read_cal_quiet();
+      irq_clear();
+    end
+    disable fork;
+    env.note($sformatf("%0d samples, %0d bad, %0d Poisson events, %0d accepts", env.cal.samples, env.cal.bad_samples,
+                       env.events, env.accepts));
+    env.drain();
+  endtask
+endclass
+
+function automatic vt_test make_cal_test(vt_env env, string name);
+  vt_cal_test test = new(env, name);
+  return test;
+endfunction

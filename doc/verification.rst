@@ -82,6 +82,7 @@ upset_masks                both   Copy masks 0 to 7 on every unit, half of them 
 upset_switch               both   One-copy injections into active and last-good accessed from 8 ticks before to 3 ticks after a commit's or rollback's decision tick, one-copy injections into staging before an arm that must still match, and commits while one-copy injections run back to back
 upset_proposal             both   A one-copy and a two-copy injection into a noisy channel's staging mask word, swept over the detector's read and write of that word: the proposal's bit lands, and the flip stays only after two copies (T4)
 upset_ecc                  both   A non-zero copy mask into table and map words of every image gets ``pslverr`` and changes nothing, mask 0 there works, a mask into a hole has no effect, and writes to the two new registers are refused
+upset_inject_arm           both   Injections into a staging word that the arm walk reads second, with the vote flipped and with one copy, each followed by an arm 2 to 10 ticks after the injection's access. ``CFG_CRC`` holds the CRC with the injected word, and every arm, refused as busy or armed, is compared with the model (``tb_inject_arm_*``)
 inflight_menu              both   Injections into the request mask, an engine's inhibit and mode, a channel mask, a tower word, a delay and a spare enable, each with its write tick stepped across the field's read tick while a request is in flight
 inflight_readout           both   The same for the tower enables, ``L``, ``Lt``, the busy enables and the pre-window
 inflight_filter            both   The same for the class limits and the sample value, and a sample value lowered below a running count

@@ -66,6 +66,7 @@ static const struct vt_tb_named vt_tb_table[] = {
     {"CFG_STATUS_LOCKED", VT_STATUS_LOCKED},
     {"CFG_STATUS_ERROR", VT_STATUS_ERROR_MASK},
     {"CFG_STATUS_EPOCH", VT_STATUS_EPOCH_MASK},
+    {"ERR_BUSY", VT_ERR_BUSY},
     {"ERR_NO_LASTGOOD", VT_ERR_NO_LASTGOOD},
 
     /* scrubber and injection */
@@ -97,6 +98,7 @@ static const struct vt_tb_named vt_tb_table[] = {
     {"SNAP_FILTERED", VT_SNAP_FILTERED},
 
     /* interrupts */
+    {"IRQ_ARM_DONE", VT_IRQ_ARM_DONE},
     {"IRQ_SWITCH", VT_IRQ_SWITCH},
     {"IRQ_CMD_ERR", VT_IRQ_CMD_ERR},
     {"IRQ_ACTIVE_ECC", VT_IRQ_ACTIVE_ECC},

@@ -34,6 +34,7 @@ class vt_upset_test extends vt_base_test;
       "upset_switch": switch_meets();
       "upset_proposal": proposal();
       "upset_ecc": ecc_words();
+      "upset_inject_arm": inject_arm();
       default: env.err({"no upset test named ", name});
     endcase
     env.drain();
@@ -507,7 +508,7 @@ class vt_upset_test extends vt_base_test;
   endtask
 
   // One-copy upset of a staging word that the arm walk reads first, then the arm k ticks after the poll
-  // saw the injection done. An arm while the injection may still run has no specified outcome.
+  // saw the injection done
   task staging_before_arm();
     int armed = 0;
     for (int k = 2; k <= 12; k++) begin
@@ -801,5 +802,81 @@ class vt_upset_test extends vt_base_test;
     env.wr(env.c("CFG_UPSETS"), 0, slverr);
     if (!slverr) env.err("write to CFG_UPSETS without pslverr");
     check_count("after the refused writes");
+  endtask
+
+  // Injection into staging word 0x001 on access tick x and an arm on x + k. CFG_CRC holds the CRC of
+  // staging with the injection's vote, so an arm that is taken must find the word written.
+  task arm_round(int k, int copies, ref int refused, ref int armed);
+    vt_image next = env.active.copy();
+    int word = 'h001;
+    bit [31:0] data = any_flip(word);
+    bit [31:0] status, irq;
+    bit slverr;
+    longint x;
+    string outcome;
+
+    // Stage a fresh image and expect the word as the vote leaves it
+    next.set_engine(15, env.rng.range(1, 9), env.rng.below(16), 0);
+    env.stage(next);
+    if ($countones(copies) != 1) next.word[word] ^= data & stored_bits(word);
+    env.reg_wr("CFG_CRC", next.crc());
+    env.reg_wr("INJ_DATA", data);
+    env.reg_wr("INJ_CHECK", 0);
+
+    // Inject on x and arm on x + k
+    x = env.tick + 4;
+    env.wr_at(x, env.c("INJ_CTRL"), control(Staging, word, copies, 1), slverr);
+    if (slverr) env.err("staging injection got pslverr");
+    sample(Staging, word, copies);
+    env.wr_at(x + k, env.c("CFG_CMD"), env.c("CMD_ARM"), slverr);
+    if (counts(word, data, copies)) add_upset(1);
+
+    // Poll until the walk is over. The first read has its setup tick after the command tick, because the
+    // specification does not say whether CFG_STATUS shows a command on the command tick itself.
+    env.wait_ticks(1);
+    env.read_status(status);
+    while ((status & (env.c("CFG_STATUS_ARMING") | env.c("CFG_STATUS_VERIFYING"))) != 0) begin
+      env.wait_ticks(16);
+      env.read_status(status);
+    end
+    env.reg_rd("IRQ_STATUS", irq);
+    if ((status & env.c("CFG_STATUS_ARMED")) != 0 && (irq & env.c("IRQ_ARM_DONE")) != 0) begin
+      armed++;
+      outcome = "armed";
+      env.reg_wr("CFG_CMD", env.c("CMD_DISARM"));
+    end else if (env.status_field(status, "CFG_STATUS_ERROR") == env.c("ERR_BUSY") &&
+                 (irq & env.c("IRQ_CMD_ERR")) != 0) begin
+      refused++;
+      outcome = "refused as busy";
+    end else begin
+      outcome = "neither armed nor refused";
+      env.err($sformatf("arm on x + %0d after a staging injection, copies %0d: status %h, IRQ_STATUS %h", k, copies,
+                        status, irq));
+    end
+    env.note($sformatf("arm on x + %0d, copies %0d: %s", k, copies, outcome));
+    follow(Staging, word);
+    env.wait_ticks(8);
+    check_count($sformatf("arm on x + %0d after a staging injection", k));
+    irq_clear();
+  endtask
+
+  // Arms from the first tick after the injection's access that the bus allows to past its write on x + 6,
+  // once with the word's vote flipped and once with one copy
+  task inject_arm();
+    int refused = 0;
+    int armed = 0;
+    env.configure(plain_image(100, 8'h04));
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_ALL") & ~(env.c("IRQ_STROBE") | env.c("IRQ_FLYWHEEL")));
+    irq_clear();
+    for (int pass = 0; pass < 2; pass++) begin
+      int flips[5] = '{0, 3, 5, 6, 7};
+      env.note($sformatf("%s injections into staging, arms 2 to 10 ticks after", pass == 0 ? "vote" : "one-copy"));
+      for (int k = 2; k <= 10; k++) begin
+        int copies = pass == 0 ? flips[env.rng.below(5)] : 1 << env.rng.below(3);
+        arm_round(k, copies, refused, armed);
+      end
+    end
+    env.note($sformatf("%0d arms refused as busy, %0d armed", refused, armed));
+    if (refused == 0 || armed == 0) env.err("the arms did not straddle the end of the injection");
   endtask
 endclass

@@ -135,18 +135,18 @@ Link, bad samples and the moving sum
 
 Every rule below is stated on aligned ticks and works on the delayed stream under the image fields read on the ticks given in Injections into active words.
 
-The link is up on aligned tick ``a`` when a sample has arrived in the delayed stream since reset and the latest one arrived on ``a - g`` with ``g <= W``, where ``W`` (0 to 1,023) is the timeout. Otherwise it is down. The link is down after reset and comes up on the aligned tick of the first sample. A link loss is an aligned tick on which the link is down and was up on the tick before.
+The link is up on aligned tick ``a`` when a sample has arrived in the delayed stream since reset and the latest one arrived on ``a - g`` with ``g <= W``, where ``W`` (0 to 1,023) is the timeout. Otherwise it is down. The link is down after reset and comes up on the aligned tick of the first sample. A link loss is an aligned tick on which the link is down and was up on the tick before. Every sample counts as an arrival, good or bad, so a bad sample keeps the link up.
 
 While the link is up, the block keeps the last good sample, which is the value of the latest good sample since the link came up, or 0 when there is none. Each sample enters the history as its own value when it is good, and as the last good sample of the tick before when it is bad. So one bad sample neither splits a pulse into two leading edges nor delays its rise. The history holds the last 4 entries and is cleared, like the last good sample, on every aligned tick on which the link is down.
 
-The moving sum ``m(a)`` is the sum of the latest ``K`` entries of the history (``K`` of 1 to 4), saturated at 65,535, on a tick on which the link is up, and 0 on a tick on which it is down. It changes only on the aligned ticks of samples and on link losses.
+The moving sum ``m(a)`` is the sum of the latest ``K`` entries of the history (``K`` of 1 to 4), saturated at 65,535, on a tick on which the link is up, and 0 on a tick on which it is down. Entries that the history has not yet filled since the link came up count as 0. The sum changes only on the aligned ticks of samples, on link losses and when ``K`` changes.
 
 Sum primitives
 ~~~~~~~~~~~~~~
 
 Each sum primitive has a threshold (``T_lo`` or ``T_hi``). Its level is set on aligned tick ``a`` when its threshold is not 0 and ``m(a) >= T``, so a threshold of 0 turns the primitive off. A leading edge, an age counter and a stretch follow each level exactly as for a shield channel (see Channel conditioning) with the stretch ``S`` of 0 to 127 ticks, shared by both primitives. The sum primitive is active on ``a`` when ``age(a) < S``. There is no glitch filter and no mask.
 
-The sum primitives reach the condition word on the same tick as the shield's, so a condition that first holds on aligned tick ``a`` through a sum primitive is accepted on ``a + 40``, as every other condition.
+A sum primitive whose threshold is 0 is never active, so with source 1 or 3 its CAL bit stays 0. The sum primitives reach the condition word on the same tick as the shield's, so a condition that first holds on aligned tick ``a`` through a sum primitive is accepted on ``a + 40``, as every other condition.
 
 Timing against the tracker and the shield
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -159,19 +159,19 @@ The sum is late against the tracker and the shield. A particle's sum comes out o
 Energy and link state in the record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The record of a request on aligned tick ``a`` carries the energy ``E``, the peak moving sum over the aligned ticks ``a`` to ``a + X``, where ``X`` (0 to 63) is the peak span. It is gathered in accept time, over the accept ticks ``A`` to ``A + X``, and it is complete long before the record leaves, because ``L(A)`` is at least 64. It does not depend on either threshold, so the pulse's peak is recorded whichever primitive, if any, formed the request. The message and the record also carry the link state of the request's aligned tick.
+The record of a request on aligned tick ``a`` carries the energy ``E``, the peak moving sum over the aligned ticks ``a`` to ``a + X``, where ``X`` (0 to 63) is the peak span. It is gathered in accept time, over the accept ticks ``A`` to ``A + X``, and it is complete long before the record leaves, because ``L(A)`` is at least 64. It does not depend on either threshold, so the pulse's peak is recorded whichever primitive, if any, formed the request. With ``X = 0`` the energy is ``m(a)``, and a tick of the span on which the link is down adds 0. The message and the record also carry the link state of the request's aligned tick.
 
 Errors, status and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The block counts bad samples and link losses in ``CAL_ERRORS``, 16 bits each, saturating at 65,535. The event tick of a bad sample or a link loss on aligned tick ``a`` is ``a + 6``. The count shows it from tick ``a + 7``, and it raises the calorimeter interrupt (bit 11) under the rules of Interrupts. ``CAL_STATUS`` holds on tick ``t`` the link state and the moving sum of aligned tick ``t - 10``.
+The block counts bad samples and link losses in ``CAL_ERRORS``, 16 bits each, saturating at 65,535. A bad sample counts once for each aligned tick on which it is in the delayed stream, so a sample that an injected delay change gives twice counts twice, and a sample dropped at a switch never counts. The event tick of a bad sample or a link loss on aligned tick ``a`` is ``a + 6``. The count shows it from tick ``a + 7``, and it raises the calorimeter interrupt (bit 11) under the rules of Interrupts. ``CAL_STATUS`` holds on tick ``t`` the link state and the moving sum of aligned tick ``t - 10``, and 0 on ticks 0 to 9.
 
-The rate monitor counts the leading edges of both sum primitives (see Rate monitor). A leading edge on aligned tick ``a`` counts in the interval of the first strobe ``s`` with ``s >= a + 10``.
+The rate monitor counts the leading edges of both sum primitives (see Rate monitor). A leading edge on aligned tick ``a`` counts in the interval of the first strobe ``s`` with ``s >= a + 10``. The count follows the level, so it counts edges also while the stretch ``S`` is 0.
 
 Switches and resets
 ~~~~~~~~~~~~~~~~~~~
 
-A switch changes no state of the sum, with one exception. The delay line, the link state and the time since the latest sample, the last good sample, the history, both levels, the age counters and the error counts carry across it, so a running stretch keeps running. When the switch changes ``d``, every sample captured on or before tick ``D - 1`` that has not yet passed its old delay, that is every sample with ``k + d > D - 2`` under the old ``d``, is dropped. Samples captured from tick ``D`` on take the new delay. The aligned ticks between see no sample, so a short timeout can report a link loss. Every stage that reads a setting of the sum does so on the aligned tick's ``a + 5`` or later, so the first request after a switch compares two condition words computed wholly under the new image, as for the other primitives, and the post-switch block stays 9 ticks.
+A switch changes no state of the sum, with one exception. The delay line, the link state and the time since the latest sample, the last good sample, the history, both levels, the age counters and the error counts carry across it, so a running stretch keeps running. When the switch changes ``d``, every sample captured on or before tick ``D - 1`` that has not yet passed its old delay, that is every sample with ``k + d > D - 2`` under the old ``d``, is dropped. Samples captured from tick ``D`` on take the new delay. The aligned ticks between see no sample, so a short timeout can report a link loss. Apart from the delay ``d``, which the restart above covers, every stage that reads a setting of the sum does so on the aligned tick's ``a + 5`` or later, so the first request after a switch compares two condition words computed wholly under the new image, as for the other primitives, and the post-switch block stays 9 ticks.
 
 Each side of the queue is reset by either reset. Each reset is asserted asynchronously. The write side leaves reset on the second ``cal_clk_i`` rising edge at which both ``cal_rst_ni`` and ``rst_ni`` are high, and the read side on the second such ``clk_i`` edge. While either reset is asserted no sample is taken, and the first sample taken after both are released is the one presented on the third ``cal_clk_i`` rising edge at which both are high. A sample is in flight from the edge ``e`` that takes it to the end of tick ``k + 1``. A sample in flight when either reset is asserted may be lost. Every other sample that is taken is read exactly once and in order.
 
@@ -200,7 +200,7 @@ Bit  Name        Set when
 7    EXTERNAL    an external line 4 to 7 whose spare enable is set is active
 ===  ==========  ===========================================================
 
-The menu word gives each of CAL_LO and CAL_HI a source. With source 0 (the default) the bit is the external line, with 1 the sum primitive, with 2 the OR of the two and with 3 their AND.
+The menu word gives each of CAL_LO and CAL_HI a source. With source 0 (the default) the bit is the external line, conditioned like every channel, with 1 the sum primitive, with 2 the OR of the two and with 3 their AND.
 
 A trigger request is formed on aligned tick ``a`` when a bit of the request mask rises, that is when it is 1 in the word of ``a`` and 0 in the word of ``a - 1``. When TKR is in the request mask, the rise of any single tower also counts, even while another tower already triggers. The word of tick ``a`` is the one that is judged. There is no collection window, so primitives that must be seen together are brought into coincidence with the alignment delays and stretches.
 
@@ -707,7 +707,7 @@ Offset   Name             Access  Reset         Fields
 0x048    FLY_PERIOD       RW      480000480     flywheel period ``W`` in ticks
 0x04C    TIME_STATUS      RO      0             [0] the last strobe came from the flywheel
 0x050    SNAP_COUNT       RO      0             strobes since reset, wrapping
-0x054    CAL_STATUS       RO      0             [0] calorimeter link up, [31:16] moving sum, both of aligned tick ``t - 10`` on tick ``t``
+0x054    CAL_STATUS       RO      0             [0] calorimeter link up, [31:16] moving sum, see Calorimeter energy sum
 0x058    CAL_ERRORS       RO      0             [15:0] bad samples, [31:16] link losses, both saturating
 0x060    SNAP_LAST        RO      0             eleven words, see below
 0x0A0    SNAP_PREV        RO      0             eleven words, the interval before

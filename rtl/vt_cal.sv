@@ -55,6 +55,8 @@ module vt_cal
       samples_less_one: '1
   };
 
+  localparam cal_ctrl_t DefaultCtrl = cal_ctrl_t'(DefaultCalCtrl);
+
   // Queue entry as it moves along the delay line
   typedef struct packed {
     logic      valid;
@@ -151,6 +153,7 @@ module vt_cal
       .rd_mark_o (queue_mark)
   );
 
+  // Take the queue output into the line
   cal_entry_t queue_entry;
 
   always_comb begin
@@ -176,7 +179,7 @@ module vt_cal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       switch_q     <= 1'b0;
-      delay_prev_q <= '0;
+      delay_prev_q <= DefaultCtrl.delay;
     end else begin
       switch_q     <= cfg_i.commit || cfg_i.restore;
       delay_prev_q <= ctrl.delay;
@@ -204,16 +207,22 @@ module vt_cal
     end else begin
       delay_line_q[0] <= queue_entry;
       for (int unsigned stage = 1; stage < DelayDepth; stage++) begin
-        delay_line_q[stage] <= restart ? '0 : delay_line_q[stage-1];
+        delay_line_q[stage].valid <= delay_line_q[stage-1].valid && !restart;
+        delay_line_q[stage].word  <= delay_line_q[stage-1].word;
       end
     end
   end
 
   // Check the delayed sample
+  // Stage registers are named by the tick after the aligned tick on which they hold it.
   cal_entry_t stream_s3_q;
+  logic       stream_bad;
   logic       new_s4_q;
   logic       bad_s4_q;
   cal_sum_t   sum_s4_q;
+
+  assign stream_bad = stream_s3_q.valid &&
+      (stream_s3_q.word.mark || !(^{stream_s3_q.word.parity, stream_s3_q.word.sum}));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,11 +231,11 @@ module vt_cal
       bad_s4_q    <= 1'b0;
       sum_s4_q    <= '0;
     end else begin
-      stream_s3_q <= restart ? '0 : tap;
-      new_s4_q <= stream_s3_q.valid;
-      bad_s4_q    <= stream_s3_q.valid &&
-          (stream_s3_q.word.mark || !(^{stream_s3_q.word.parity, stream_s3_q.word.sum}));
-      sum_s4_q <= stream_s3_q.word.sum;
+      stream_s3_q.valid <= tap.valid && !restart;
+      stream_s3_q.word  <= tap.word;
+      new_s4_q          <= stream_s3_q.valid;
+      bad_s4_q          <= stream_bad;
+      sum_s4_q          <= stream_s3_q.word.sum;
     end
   end
 

@@ -1,0 +1,1 @@
+dv/unit/vt_cal/tb_vt_cal.sv

@@ -146,7 +146,7 @@ Sum primitives
 
 Each sum primitive has a threshold (``T_lo`` or ``T_hi``). Its level is set on aligned tick ``a`` when its threshold is not 0 and ``m(a) >= T``, so a threshold of 0 turns the primitive off. A leading edge, an age counter and a stretch follow each level exactly as for a shield channel (see Channel conditioning) with the stretch ``S`` of 0 to 127 ticks, shared by both primitives. The sum primitive is active on ``a`` when ``age(a) < S``. There is no glitch filter and no mask.
 
-A sum primitive whose threshold is 0 is never active, so with source 1 or 3 its CAL bit stays 0. The sum primitives reach the condition word on the same tick as the shield's, so a condition that first holds on aligned tick ``a`` through a sum primitive is accepted on ``a + 40``, as every other condition.
+A sum primitive whose threshold is 0 never rises, so with source 1 or 3 its CAL bit stays 0 once a stretch that was running when the threshold was set to 0 has ended. The sum primitives reach the condition word on the same tick as the shield's, so a condition that first holds on aligned tick ``a`` through a sum primitive is accepted on ``a + 40``, as every other condition.
 
 Timing against the tracker and the shield
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1018,6 +1018,29 @@ class vt_cal_test extends vt_base_test;
       if (low != want_low || high != want_high)
         env.err($sformatf("monitor counts %0d low and %0d high edges, %0d and %0d sent", low, high, want_low, want_high));
     end
+
+    // Strobe on the tick that a low edge reaches the monitor, then on the tick before it
+    // The edge of aligned tick a counts in the interval of the first strobe on a + 10 or later,
+    // so it lands in the closing interval first and in the next one second. The model checks
+    // both reads.
+    for (int offset = 0; offset >= -1; offset--) begin
+      int values[$];
+      bit bad[$];
+      longint first;
+      longint reach;
+      shape(3000, 0, values);
+      first = plan_pulse(4, values, bad);
+      reach = env.cal.capture_tick(first + rise_index(values, bad, 1, 1000)) + img.sum_delay() + 10;
+      env.pps_at(reach + offset - 3);
+      env.wait_ticks(int'(reach - env.tick) + 40);
+      do begin
+        env.reg_rd("SNAP_COUNT", count0);
+        env.rd(env.c("MON_LAST") + 4 * MonCalLo, low);
+        env.rd(env.c("MON_PREV") + 4 * MonCalLo, other);
+        env.reg_rd("SNAP_COUNT", count1);
+      end while (count0 != count1);
+      env.note($sformatf("strobe %0d tick from the edge: %0d and %0d low edges", offset, low, other));
+    end
     env.drain();
   endtask
 

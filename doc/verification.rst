@@ -1,12 +1,16 @@
 Verification
 ============
 
-The block is checked by a top-level testbench against a transaction-level reference model, by unit testbenches for the wrappers and the four hardest units, by formal proofs of the switch timing, the event streams, the tick counter and the three-copy store, and by a table of deliberate one-line RTL faults. The model and the tests were written from ``doc/interface.rst`` and the top-level ports, not from the RTL. Where the two disagreed, the specification decided which side was changed.
+The block is checked by a top-level testbench against a transaction-level reference model, by unit testbenches for the wrappers and the five hardest units, by formal proofs of the switch timing, the event streams, the tick counter, the three-copy store and the asynchronous queue of the calorimeter input, and by a table of deliberate one-line RTL faults. The model and the tests were written from ``doc/interface.rst`` and the top-level ports, not from the RTL. Where the two disagreed, the specification decided which side was changed.
 
 Reference model
 ---------------
 
-The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` and ``irq_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. It holds three copies of every plain word of every image, applies one- and two-copy injections to the copies they name and reads the vote, and predicts the upset flags, ``CFG_UPSETS`` and the copy-disagreement interrupt. For injections into the active image it keeps the active images of its last eight changes with the tick each came into use, so each stage of a request in flight reads its word on its own read tick. ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the tick of an injection and an injection restarted by a switch) and the track-direction filter (distance classes of chosen tower pairs in both builds, the class of hand-made tower sets and settle spans, the sample sequence for sample values of 0 to 3 and its restart at a switch, and the new image words with the CRC of the default image). It also covers the vote of the three copies, the ticks of the upset flags, count and interrupt, masks 0 to 7 on an active word, the count's saturation after 65,537 one-copy injections, the proposal rule T4, and the read tick of several fields of the active image for injections with requests in flight. ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
+The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` and ``irq_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. It holds three copies of every plain word of every image, applies one- and two-copy injections to the copies they name and reads the vote, and predicts the upset flags, ``CFG_UPSETS`` and the copy-disagreement interrupt. For injections into the active image it keeps the active images of its last eight changes with the tick each came into use, so each stage of a request in flight reads its word on its own read tick.
+
+The testbench hands the model every calorimeter sample through ``vt_model_cal_capture`` on the sample's capture tick, before that tick's step. The model runs the sum of ``doc/interface.rst`` section Calorimeter energy sum on every aligned tick, with each field read on the tick that section Injections into active words gives it. It predicts the link state, timeouts and link losses, the replacement of a bad sample by the last good one, the history cleared while the link is down, the saturated moving sum, the edges, ages and stretches of both sum primitives, the energy in record beat 7 [51:36] and the link-down bit in message beat 2 [35] and record beat 7 [35]. It also predicts ``CAL_STATUS``, ``CAL_ERRORS``, interrupt bit 11 and the two monitor counts of sum edges. Image words 0x014 and 0x015 are held like every other plain word, in three copies with their upset flags in ``CFG_UPSET_FLAGS[31:29]``, and the arm walk and the CRC take them in, over 321 words in the large build and 188 in the small one.
+
+``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the tick of an injection and an injection restarted by a switch) and the track-direction filter (distance classes of chosen tower pairs in both builds, the class of hand-made tower sets and settle spans, the sample sequence for sample values of 0 to 3 and its restart at a switch, and the new image words with the CRC of the default image). It also covers the vote of the three copies, the ticks of the upset flags, count and interrupt, masks 0 to 7 on an active word, the count's saturation after 65,537 one-copy injections, the proposal rule T4, and the read tick of several fields of the active image for injections with requests in flight. For the calorimeter sum it checks hand-worked cases of ``K`` from 1 to 4 with saturation, ``W`` of 8, 256 and 0, thresholds of 0 and equal to the sum, ``S`` of 16, 4, 0 and 127, the four sources, the delay's restart at a switch, an injected ``d`` that gives one sample twice, the energy with ``X`` of 0, 7 and 63 and peaks on ``A + X`` and ``A + X + 1``, monitor strobes on ``a + 9`` and ``a + 10``, and the saturation of ``CAL_ERRORS``. The CRC of the default image is 0x9B6C79AC in the large build and 0x0B0B2183 in the small one, as zlib computes it. The saturation of the link-loss count and a link loss during a running sum stretch are not among the cases. ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
 
 Where the specification gives a bound instead of a tick, the model keeps its own pick inside the bound, and for every register field that the event changes it keeps a span of ticks. Before the span the field must hold its old value, from the end of the span its new value, and inside the span either. A read inside a span must return one of the values that the open spans allow, and ``irq_o`` must lie between the level of the bits that are certainly set and the level of those that may be set. A read or an ``irq_o`` level that shows on which side of its span an event is pins the span, so a field that goes back to its old value, or reaches its new value after its bound, fails. The spans, and the readings that the testbench takes where the specification's words are loose, are listed below. ``w`` is the access tick of the injection and ``E`` the number of ECC words.
 
@@ -20,7 +24,7 @@ Fallback that follows                             Verifying shows with the flag,
 Error found by the scrubber                       From the tick after the injection ends until the scrubber has had ``2E + 16`` ticks on which it may read (the fields of ``SCRUB_STATUS``, ``CFG_STATUS``, the corrected word, and the interrupt bit one tick later)
 Uncorrectable words counted by the scrubber       After ``n`` such ticks each word has been counted at least ``(n - 8) / 2E`` times, less one for each switch that may have dropped a read, and at most ``n / 2E + 1`` times
 Rollback over an uncorrectable last-good word     Error code 8, verifying clear and last-good invalid from 2 ticks after the walk reads the word until the tick a clean walk would end, and the interrupt bit one tick later
-Switch inside an injection                        A switch whose decision tick is from ``w`` to ``w + 6`` restarts the injection on the new image, which ends from the tick after the decision tick up to ``w + 16``, so ``INJ_CTRL[31]`` may read 1 until ``w + 15``. A later switch finds the word written
+Switch inside an injection                        A switch whose decision tick is from ``w`` to ``w + 6`` restarts the injection on the new image, which ends from the tick after the decision tick up to ``w + 16``, so ``INJ_CTRL[31]`` may read 1 until ``w + 15``. The model's pick is the second tick after the decision tick. A later switch finds the word written
 Noisy-channel detector run                        A staging mask word reads as its old value with a prefix of the run's proposals in ascending channel order, never a shorter prefix than a read before. ``MON_PROPOSALS`` lies between its old value and the old value plus every proposal, and never falls. A run from tick ``s`` that proposes ``P`` of the ``N`` channels is complete from tick ``s + 9 + 6P + (N - P) / 8``, and a staging read counts from its setup tick. Each tick the run waits on the lock adds one
 ================================================  ==============================================================================================
 
@@ -30,6 +34,12 @@ Top-level testbench
 -------------------
 
 The testbench (``dv/tb``) is class-based. It has seeded generators for straight proton tracks that cross shadowing tiles, gamma-like tracks that start mid-tower, calorimeter backsplash arriving late in the shield, heavy ions, noisy channels and Poisson trigger traffic, an APB driver, PPS and busy drivers, and two stream sinks with a random ``tready``. Inputs change on the falling edge, so every capture tick is exact. Every tick it compares ``trig_accept_o``, ``tower_read_o`` and ``irq_o`` with the model, and checks that sequence numbers are contiguous with one message and one record per accept, that no accept falls inside a readout window, the AXI4-Stream and APB rules, and at every snapshot that live plus dead time equals the elapsed ticks. Every register read is compared with the model, inside bounded spans too. The tests that raise an interrupt source enable it, so its rise and its clear are seen at the pin. A cycle watchdog ends a hung run. Verilator runs it from a random initial state.
+
+The ``clk_i`` period is 2080 time units (one unit stands for a picosecond), so that the calorimeter clock can be placed finely against it. With ``+CAL_MHZ`` the calorimeter clock runs at 10, 50 or 125 MHz, and with ``+CAL_DRIFT`` its frequency drifts between 40 and 60 MHz. Every rising edge of ``cal_clk_i`` is moved into the window from 260 to 1300 units after a rising edge of ``clk_i``, and the calorimeter inputs change on its falling edge. The testbench applies the capture rule of ``doc/interface.rst`` section Calorimeter energy sum to find the capture tick of every sample. Before a test asserts either reset, it holds ``cal_valid_i`` low until no sample is in flight, because a sample in flight at a reset may be lost.
+
+Unless a calorimeter test or ``+CAL_MHZ`` starts it, the calorimeter clock is stopped and ``cal_valid_i`` is low, so the earlier tests run as before. The calorimeter side still gets three clock edges inside the first reset, because in Verilator's two-state random start a flop whose reset is already low when the run starts sees no falling edge of it and is reset only by a clock edge.
+
+A digitizer model gives every generated event an energy: a shower for a gamma-like track, a minimum-ionizing deposit for a proton, a large deposit for a heavy ion or backsplash, and none for a noisy channel. It shapes each energy into a pulse of several samples after the digitizer's latency. It draws from a random generator of its own, so the trigger stimulus of the earlier tests is unchanged. ``+CAL_BAD_PER_MILLE`` sets the rate of parity errors. The testbench's cover points include each source select with a request formed through it, a bad sample, a link loss, each reset alone with traffic, and a record whose peak falls on the last aligned tick of its span with ``X`` above 0.
 
 =========================  =====  ==================================================================================
 Test                       Build  What it shows
@@ -82,12 +92,21 @@ upset_masks                both   Copy masks 0 to 7 on every unit, half of them 
 upset_switch               both   One-copy injections into active and last-good accessed from 8 ticks before to 3 ticks after a commit's or rollback's decision tick, one-copy injections into staging before an arm that must still match, and commits while one-copy injections run back to back
 upset_proposal             both   A one-copy and a two-copy injection into a noisy channel's staging mask word, swept over the detector's read and write of that word: the proposal's bit lands, and the flip stays only after two copies (T4)
 upset_ecc                  both   A non-zero copy mask into table and map words of every image gets ``pslverr`` and changes nothing, mask 0 there works, a mask into a hole has no effect, and writes to the two new registers are refused
-upset_inject_arm           both   Injections into a staging word that the arm walk reads second, with the vote flipped and with one copy, each followed by an arm 2 to 10 ticks after the injection's access. ``CFG_CRC`` holds the CRC with the injected word, and every arm, refused as busy or armed, is compared with the model (``tb_inject_arm_*``)
+upset_inject_arm           both   Injections into staging word 0x001, which the arm walk reads second, with the vote flipped and with one copy, each followed by an arm 2 to 10 ticks after the injection's access (the injection's own write takes the bus before that). Arms 2 to 5 ticks after are refused as busy with the command-error interrupt, and arms 6 to 10 ticks after arm. ``CFG_CRC`` holds the CRC with the injected word, and every arm is compared with the model (``tb_inject_arm_*``)
 inflight_menu              both   Injections into the request mask, an engine's inhibit and mode, a channel mask, a tower word, a delay and a spare enable, each with its write tick stepped across the field's read tick while a request is in flight
 inflight_readout           both   The same for the tower enables, ``L``, ``Lt``, the busy enables and the pre-window
 inflight_filter            both   The same for the class limits and the sample value, and a sample value lowered below a running count
 inflight_random            both   Random traffic with random full, two-copy and one-copy injections into active words of every unit, most of them timed onto a request in flight
 inflight_late              both   Tower enables cleared with the write on the read tick of a request in flight, whose accept must still read the tower
+cal_latency                both   Every accept leaves exactly 40 ticks after the rise of the sum, at 10, 50 and 125 MHz and through every source select of both CAL bits, with the tracker stretched over the gap. With TKR and a sum bit both in the request mask, the second request is lost in the window of the first (C1)
+cal_sweep                  both   Sweeps of ``K``, ``d``, ``S``, both thresholds, ``W`` and ``X``, with pulse peaks at every offset from 0 to beyond ``X`` and ``X`` of 0, 7 and 63. The requests are formed on the PERIODIC line so that every offset can be reached. Samples are at least 3 ticks apart, so a request formed by a sum primitive never sees a peak 1 or 2 ticks later (C2)
+cal_parity                 both   Parity errors on the first, middle and last sample of pulses and on the sample that crosses a threshold. Each pulse forms one request on the predicted tick, and the bad samples are counted (C4)
+cal_link                   both   Link loss and return, by stopping ``cal_clk_i`` and by holding ``cal_valid_i`` low, with ``CAL_STATUS`` and ``CAL_ERRORS`` read and the calorimeter interrupt enabled and cleared
+cal_reset                  both   ``cal_rst_ni`` alone and ``rst_ni`` alone in mid-traffic, some shorter than one calorimeter clock period, a sample on the first calorimeter edge that takes one after each reset, and an APB access on the first tick after ``rst_ni``
+cal_commit                 both   Commits that change every field of 0x014, 0x015 and the menu sources while pulses run and requests are in flight, with each record judged by its epoch's image
+cal_upset                  both   One-copy and copy-mask injections into 0x014 and 0x015 in every image, with ``CFG_UPSET_FLAGS[31:29]`` and ``CFG_UPSETS`` read
+cal_monitor                both   The two monitor counts of sum edges after strobes, against the testbench's own count of threshold crossings
+cal_random                 both   Random sum settings and traffic of every generator with a drifting calorimeter clock, a few commits, front-end busy and backpressure
 =========================  =====  ==================================================================================
 
 Unit testbenches
@@ -96,14 +115,17 @@ Unit testbenches
 ===========================  ==============================================================================================
 Testbench                    What it shows
 ===========================  ==============================================================================================
-``dv/unit/wrappers``         FIFO full, empty and back-pressure, the SEC-DED code on every single and double error, both RAMs, the image bank with one- and two-copy writes into every image, and the three-copy cell under 40,000 ticks of random full, one-copy and two-copy writes, loads and about 5,700 forced one-tick upsets of single copies (T1)
+``dv/unit/wrappers``         FIFO full, empty and back-pressure, the SEC-DED code on every single and double error, both RAMs, the image bank with one- and two-copy writes into every image, and the three-copy cell under 40,000 ticks of random full, one-copy and two-copy writes, loads and about 5,700 forced one-tick upsets of single copies (T1), and the asynchronous queue of the calorimeter input (see below)
 ``dv/unit/vt_in``            Random pulses against an independent channel model for every filter, delay and stretch, masks, and delay changes at commits and restores (R7, F1)
 ``dv/unit/vt_cfg``           Every command in every state, the races of the specification, bound 0 and the largest bound, reset in every state, the lock, scrubbing across a switch (R5), rollback over a bad last-good word (S2), mask proposals, the monitor registers, and every class-limit word written and every word of every unit read back, the tower enable word included (L1). For the copy store: one copy of each of its cells forced for one tick in twelve states with every other output equal, tick by tick, to a run without the force (T2), a flag held high for 5,000 ticks that counts once while the rises of other flags count, two rises on one tick, saturation of the count at 65,535 (T3), injection copy masks 0 to 7, and one-copy injections at 13 offsets around a waiting proposal (T4)
 ``dv/unit/vt_mon``           Exact counts at the maximum edge rate across strobes a few ticks apart (R8, S5), saturation and the detector
 ``dv/unit/vt_l2``            The filter class and the tower set on every tick against the testbench's own model, with random tower vectors and first pairs, settle spans of 0 to 15, random limits (minimum above, at and below maximum, at 0 and 15) for every distance class, read-back of all three images, and resets in traffic (L2)
+``dv/unit/vt_cal``           Every output of vt_cal on every tick, its read data and its upset flags against the testbench's own model of the sum rules, written from the specification with each field read on its own tick. Calorimeter clocks of 125, 111, 50 and 10 MHz, and one phase above the limit (a 1500-unit period) in which the bench's model takes its samples from the queue's output, so that marked samples are checked. Parity errors, long gaps, frequent commits and restores, injections into every field, copy-mask writes, each reset alone, and a final section that saturates both counts. Each of ``vt_cal`` and ``vt_cal_small`` runs about 322,000 ticks, and together they reach every line of ``vt_cal.sv`` and ``vt_cal_port.sv``
 ===========================  ==============================================================================================
 
 The image bank test (``wrap_img_bank``) runs six benches of ``vt_img_bank`` side by side, each against its own model of the staging, active and last-good images. They cover the held and the look-ahead active view, the registered and the same-tick read, 32-bit words with undefined bits, 39-bit words as the shield map holds them, a single word at address 0, and five words that end at the last image address. Every bench drives seeded random writes and reads of all three images, commits, restores, addresses outside the bank and random read data from the unit's other words on every tick that reads no word of the bank, and compares ``active_o`` and ``cfg_rdata_o`` with the model on every tick. Directed steps put a commit or a restore right after a write to each image, read a word right after a write to active and right after every switch, and reset the bank in mid-traffic with an access on the first tick out of reset. The benches take the simulator's seed unless you give one with ``+seed=N``.
+
+The queue test (``tb_vt_cdc_fifo``) runs ``vt_cdc_fifo`` against its own scoreboard, with a read clock period of 2083 units. Its runs differ in the write clock: 10, 50 and 125 MHz (``wrap_cdc_fifo_10``, ``_50`` and ``_125``), 125 MHz on the small build (``wrap_cdc_fifo_small``), a period drifting from 6.4 to 30 ns (``wrap_cdc_fifo_drift``), and a period of 1.5 ns, faster than the read clock (``wrap_cdc_fifo_fast``). For every word it checks the exact capture tick ``k`` and ``rd_valid_o`` on tick ``k + 1``. It asserts each reset alone three times in mid-traffic, with writes on the edges around the release and on the third edge with both resets high. In the fast run about 190 words are dropped and 172 marked words are read (C5). The test binds the queue's property checker.
 
 Formal proofs
 -------------
@@ -127,7 +149,7 @@ Formal proofs
      - k-induction
      - unbounded
    * - vt_evt prove
-     - The k-th message and the k-th record carry sequence number k, ``tlast`` marks the last beat, neither queue overflows, and a held entry completes within 2 or 8 ready ticks (small build)
+     - The k-th message and the k-th record carry sequence number k, record beat 7 [51:36] carries the energy of its own accept, ``tlast`` marks the last beat, neither queue overflows, and a held entry completes within 2 or 8 ready ticks (small build)
      - k-induction
      - unbounded
    * - vt_evt large
@@ -158,19 +180,37 @@ Formal proofs
      - A one-copy write repaired, a load that wins over a write, and a commit or restore right behind a one-copy upset
      - BMC
      - 6
+   * - vt_cdc legal
+     - With at least three read edges strictly between write edges, the queue never fills, and a tracked word with capture tick k is read exactly on tick k + 1 with its data and no mark (C5)
+     - PDR
+     - unbounded
+   * - vt_cdc free
+     - With any clock periods, a drop marks the next word written, and every word written since the write side's release is read once, in order, with its data and mark, within 8 read edges (C5)
+     - PDR
+     - unbounded
+   * - vt_cdc cover
+     - With any clock periods, a word read, a marked word read, a read with two words held, a word dropped, the queue full and a tracked marked word read, all six by step 22
+     - BMC
+     - 30
+   * - vt_cdc legal_cover
+     - A word read on its tick under the period assumption, so the assumption is not vacuous
+     - BMC
+     - 30
 
-The vt_cfg proofs assume that the menu's busy flag falls once formation has been stopped for 28 ticks, and that a window opens only if formation was stopped for fewer than 29 ticks before. They take bounds up to 3 and windows up to 63 ticks, and leave every other input free, mask proposals included. The SEC-DED decoder inside vt_cfg is cut out and its outputs left free. The vt_evt proofs assume that accepts come only while ``fifo_full_o`` is low and never inside a window. ``formal/run --slow`` also shows that the bound is tight: a switch at B + 29 + W is found.
+The vt_cfg proofs assume that the menu's busy flag falls once formation has been stopped for 28 ticks, and that a window opens only if formation was stopped for fewer than 29 ticks before. They take bounds up to 3 and windows up to 63 ticks, and leave every other input free, mask proposals included. The SEC-DED decoder inside vt_cfg is cut out and its outputs left free. The vt_evt proofs assume that accepts come only while ``fifo_full_o`` is low and never inside a window, and their induction needs an added invariant on the slots of the record queue to hold each record's energy. ``formal/run --slow`` also shows that the bound is tight: a switch at B + 29 + W is found.
 
 The vt_time proof also shows that the registered carry is set exactly on the ticks whose low half reads all ones, which the induction needs. A carry from reset takes 2^32 ticks, so the cover task starts four ticks before one, with the high half free, from the counter and checker state that the proof shows on such a tick. Simulation never reaches the carry, and its cover point in vt_time is waived with a reference to this proof.
 
-The same properties are written as concurrent assertions in ``formal/*_check.sv``, and ``formal/vt_bind.sv`` binds them into vt_cfg, vt_evt and vt_time, and into every instance of ``vt_tmr_cell`` and ``vt_img_word``. The top-level testbench's file list takes in ``formal/sva.f``, so every top-level test runs them in both builds, in Verilator and in the simulator. The checkers state the general case. Only the proof harnesses (``formal/*_formal.sv``) limit the bound and the window length or pin the reset, and in simulation the checkers' own assumptions are checked like assertions.
+In the vt_cdc harness both clocks are free inputs with multiclock on, so a step can raise either clock, both or neither. The resets are free too, and held low until each clock has risen once. A bound of 7 read edges fails the free task, so its bound of 8 is tight. The queue's depth of 4 is the smallest power of two that never fills at legal clocks. A one-off run at depth 2 found the queue full at step 28.
+
+The same properties are written as concurrent assertions in ``formal/*_check.sv``, and ``formal/vt_bind.sv`` binds them into vt_cfg, vt_evt and vt_time, and into every instance of ``vt_tmr_cell``, ``vt_img_word`` and ``vt_cdc_fifo``. The top-level testbench's file list takes in ``formal/sva.f``, so every top-level test runs them in both builds, in Verilator and in the simulator. The checkers state the general case. Only the proof harnesses (``formal/*_formal.sv``) limit the bound and the window length or pin the reset, and in simulation the checkers' own assumptions are checked like assertions. Of the unit tests, only the queue test takes a checker, which it binds itself.
 
 Simulator run
 -------------
 
 The tests also run in the simulator, which is four-state, so every register starts at X instead of the random value that Verilator gives it. You run the whole list with ``make test`` and ``SIM`` set to the simulator's name, as given in ``tools/README.rst``. The simulator takes one job. To run a subset, you call ``dv/run_tests --only`` with the command template of ``tools/tools.mk``, as the Makefile does.
 
-Every test of ``dv/tests.list`` passed in the simulator on release 1.3's RTL and testbench (commit ``a9ef3f3``), with the property checkers bound into the top-level tests, the checkers of every three-copy cell and three-image word among them, and so did the model's self-test, which ``make test`` runs first. The unit tests do not take the checkers. Times are wall-clock seconds per test, elaboration included, on a shared 8-core machine.
+Every test of ``dv/tests.list`` passed in the simulator on release 1.3's RTL and testbench (commit ``a9ef3f3``), with the property checkers bound into the top-level tests, the checkers of every three-copy cell and three-image word among them, and so did the model's self-test, which ``make test`` runs first. The unit tests of that run took no checkers. Times are wall-clock seconds per test, elaboration included, on a shared 8-core machine. The tests of release 1.4 were not run in the simulator, and the table remains the record of release 1.3.
 
 ==============================  =====  =======  ========
 Test                            Build  Outcome  Time (s)
@@ -283,16 +323,18 @@ tb_inflight_late_small          small  passed        5.7
 Long runs
 ---------
 
-``make long`` runs the tests of ``dv/long.list``, which are too long for CI, in both builds. It ends with the same count of passed and failed runs as ``make test``, and passes each test's notes and counts on while it runs. The throughput runs take their length from ``+REQUESTS``, which the test turns into that many mean Poisson gaps, so the rows set it a few standard deviations above the wanted count. ``+MAX_TICKS`` lifts the testbench's watchdog above each run's length, and ``LONG_TIMEOUT`` (4 hours) bounds each run's wall-clock time.
+``make long`` runs the tests of ``dv/long.list``, which are too long for CI, in both builds. It ends with the same count of passed and failed runs as ``make test``, and passes each test's notes and counts on while it runs. The throughput runs take their length from ``+REQUESTS``, which the test turns into that many mean Poisson gaps, so the rows set it a few standard deviations above the wanted count. ``+MAX_TICKS`` lifts the testbench's watchdog above each run's length, and ``LONG_TIMEOUT`` (4 hours) bounds each run's wall-clock time. ``+CAL_MHZ`` runs the calorimeter clock with a sample on every edge and an energy for every event, and makes every random image draw its sum words too.
 
 =======================  =====  ===============================================================
 Run                      Build  Settings
 =======================  =====  ===============================================================
-throughput_long_small    small  at least 10,000 requests at 250 kHz, a 960-tick window, record sink ready on 75% of ticks
-throughput_long_large    large  the same with at least 2,000 requests
-commits1000_large        large  1,000 random commits under 100 kHz traffic
-commits1000_long_small   small  the same with another seed
+throughput_long_small    small  at least 10,000 requests at 250 kHz, a 960-tick window, record sink ready on 75% of ticks, calorimeter clock at 50 MHz
+throughput_long_large    large  the same with at least 2,000 requests and a calorimeter clock drifting between 40 and 60 MHz
+commits1000_large        large  1,000 random commits under 100 kHz traffic, calorimeter clock at 125 MHz with a parity error rate of 1 in 1,000
+commits1000_long_small   small  1,000 random commits under 100 kHz traffic with another seed, calorimeter clock at 10 MHz and no bad samples
 =======================  =====  ===============================================================
+
+The results below are those of release 1.3, and the long runs of release 1.4 are reported in ``README.md``.
 
 Every run of release 1.3 passed (commit ``a033921``, whose RTL is that of the release), with as many messages and records as accepts and no error. No run injects, so the three copies never differ, and the runs drew the same requests and gave the same accepts as in releases 1.1 and 1.2. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.11% (large) and 0.12% (small). The runs took 30 minutes side by side with ``JOBS=2``, on a machine that was also running the layout, the mutants and the test list.
 
@@ -308,7 +350,11 @@ commits1000_long_small   937,572     182       92       1,000    83 s
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 53 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 32 of them in control logic and 21 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. Release 1.3 added M50 to M56: two from the new unit vt_tmr (the copy and the cell, against ``wrap_tmr_cell``), two from vt_img (the image bank and word, against ``wrap_img_bank``), two from vt_cfg and one from vt_regs (against ``vt_cfg_small``), the units whose files the store changed most. The draw asked for three rows from vt_tmr and found only one line of control logic there, so it gave two. Rows whose lines moved in release 1.3 were moved with them. In the CI runs of release 1.3 (commits ``3d25767`` and ``2ae63b7``) 51 rows were killed and the 2 waived rows survived as their reasons say. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Each is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
+``dv/mutants/mutants.tsv`` holds 67 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 39 of them in control logic and 28 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Release 1.3 added M50 to M56: two from the new unit vt_tmr (the copy and the cell, against ``wrap_tmr_cell``), two from vt_img (the image bank and word, against ``wrap_img_bank``), two from vt_cfg and one from vt_regs (against ``vt_cfg_small``), the units whose files the store changed most. The draw asked for three rows from vt_tmr and found only one line of control logic there, so it gave two. Rows whose lines moved in release 1.3 were moved with them. In the CI runs of release 1.3 (commits ``3d25767`` and ``2ae63b7``) 51 rows were killed and the 2 waived rows survived as their reasons say.
+
+Release 1.4 added M57 to M70: four from the queue (unit vt_cdc, against ``wrap_cdc_fifo_drift``), six from vt_cal (against ``vt_cal_small``), and four from the lines that the calorimeter input changed in vt_menu, vt_pu, vt_mon_engine and vt_regs (unit vt_calsum). The last four were drawn with the script's ``--since`` option, which draws only from lines changed since a given revision, and each runs against the small calorimeter test that exercises its line (``tb_cal_latency_small``, ``tb_cal_sweep_small``, ``tb_cal_monitor_small`` or ``tb_cal_link_small``). Rows whose lines moved in release 1.4 were moved with them (M07 to M10, M12 to M15, M22, M29, M30, M49 and M54 to M56).
+
+The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Each row is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
 
 Coverage
 --------
@@ -317,11 +363,13 @@ Coverage
 
 An exclusion needs an entry in ``dv/coverage_waivers.txt`` with its reason of at least three words, as ``<file>:<line> line|branch|cover <reason>``. A ``line`` or ``branch`` entry removes the line or the branches on that line from the counts, and a ``cover`` entry removes the cover point on that line, which the report then lists apart with its reason. An entry that matches no point fails the run.
 
-===================  ==========  ===========================================================================
-Point                Kind        Reason
-===================  ==========  ===========================================================================
-``HighHalfCarry``    cover       The carry into the high half of the tick counter needs 2^32 ticks, so a proof in ``make formal`` stands in for it
-===================  ==========  ===========================================================================
+=======================  ==========  ===========================================================================
+Point                    Kind        Reason
+=======================  ==========  ===========================================================================
+``HighHalfCarry``        cover       The carry into the high half of the tick counter needs 2^32 ticks, so a proof in ``make formal`` stands in for it
+``vt_cdc_fifo.sv:95``    line        The drop arm of a full queue, which the proof ``vt_cdc legal`` shows unreachable at legal clocks. ``wrap_cdc_fifo_fast`` reaches it at a write clock above the limit
+``vt_cdc_fifo.sv:96``    line        The mark set in that arm, for the same reason
+=======================  ==========  ===========================================================================
 
 Run time in CI
 --------------

@@ -141,7 +141,7 @@ The plan of the three-copy store was reviewed in the same way, by a reviewer who
      - One voter per bit fed all three copies, and synthesis would have merged three voters with the same inputs anyway. A transient on that voter at a clock edge (menu word 0x003, bit 0) loaded the wrong value into all three copies, with no disagreement, no count and no interrupt, and TKR never requested again. A check that counted three registers per bit passed on that netlist.
      - medium
      - Every copy reloads, and is loaded at a switch, through its own voter. Copy and voter form one module (``vt_tmr_copy``) that synthesis keeps whole, and the cell holds three of them.
-     - ``make synth`` and every ``make pnr`` block, whose netlist check (``syn/check_copies.py``) fails unless every stored bit has three registers, each fed by a voter of its own that reads the three copies of that bit. The proofs ``vt_tmr cell`` and ``vt_tmr word`` of ``make formal``, and ``wrap_tmr_cell``
+     - ``make synth`` and every ``make pnr`` block, whose netlist check (``syn/copy_check.py`` over the synthesis tool's report of the drivers of every register) fails unless every stored bit has three registers, each fed by a voter of its own that reads the three copies of that bit. The proofs ``vt_tmr cell`` and ``vt_tmr word`` of ``make formal``, and ``wrap_tmr_cell``
    * - T2
      - The epoch and the configuration master's flags stayed single. One upset in the epoch mislabelled every later record and repeated an epoch at the next switch. One in the active double-error flag forced a fallback off a good image, and one in the staging lock let APB writes in after the CRC check.
      - medium
@@ -162,3 +162,43 @@ The plan of the three-copy store was reviewed in the same way, by a reviewer who
      - low
      - The specification says that a two-copy upset counts and interrupts exactly like a one-copy upset and leaves the wrong value, and the interrupt source is named copy disagreement.
      - ``tb_upset_masks_large`` and ``tb_upset_masks_small`` (copy masks 0 to 7 on words of every unit and image, with the model applying the vote and predicting the count, the flags and every decision)
+
+Calorimeter energy-sum input
+----------------------------
+
+The plan of the calorimeter sum input was reviewed in the same way, by a reviewer who had no part in it and who read the requirements, the whole plan and the specification of release 1.3. Four of the five findings below changed the plan. The fifth (C1) changed what the plan and the specification say about using the sum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - At a 10 MHz sample clock the sum reaches its aligned tick at least 48 ticks after the particle, and alignment delays of 0 to 15 cannot close the gap. A request formed on the TKR rise was judged with the CAL bits of an earlier pulse, and with TKR and a sum bit both in the request mask every shower formed two requests, the second lost in the first window.
+     - medium
+     - No common delay of every line, which would cost a memory of 584 lines by hundreds of ticks. The specification states the sum's lateness and the rule of use: a condition that combines the sum with other primitives forms its request on the sum's rise, with the tracker and shield lines stretched over the gap, and a selection on the absence of a sum bit means nothing on an earlier rise.
+     - ``tb_cal_latency_large``, ``tb_cal_latency_small`` (10, 50 and 125 MHz, every source select, the tracker stretched over the gap, and TKR with the sum bit both in the mask)
+   * - C2
+     - The energy was taken on the request's aligned tick, which comes before the pulse's peak. Samples 2000, 8000, 30000 and 12000 with CAL_HI rising on 8000 recorded 8000, and a request formed by TKR, or with the low threshold left off, recorded 0.
+     - medium
+     - The energy is the peak moving sum over aligned ticks ``a`` to ``a + X`` (``X`` from 0 to 63, a new field), gathered in accept time like the late tiles and carried in the record only. It depends on no threshold.
+     - ``tb_cal_sweep_large``, ``tb_cal_sweep_small`` (peaks at every offset from 0 to beyond ``X``, with ``X`` of 0, 7 and 63)
+   * - C3
+     - Asynchronous clock groups make the timer drop every maximum delay between the two clocks, so the Gray pointer and data crossings are neither repaired nor checked and layout still passes. Pointer bits that arrive 9 ns apart let the reader see a slot that is not yet written.
+     - medium
+     - No clock groups. The pointer and data crossings get a maximum delay of one ``clk_i`` period with clock latency ignored and a minimum delay. Only the reset synchronizer inputs get a false path.
+     - ``make pnr`` of vt_cal and of the small build, whose report step fails unless the crossing paths are reported with their constraint
+   * - C4
+     - A bad sample counted as 0 split one pulse in two. At 10 MHz with a stretch of 16, a parity error on the middle of three samples of 6000 ended the line, and the next sample raised it again and formed a second request, lost in the window. An error on the crossing sample delayed the rise by a whole sample.
+     - medium
+     - A bad sample is counted and replaced by the last good sample, or by 0 when none has arrived since the link came up.
+     - ``tb_cal_parity_large``, ``tb_cal_parity_small`` (errors on the first, middle and last sample of pulses and on the sample that crosses a threshold)
+   * - C5
+     - The planned proof (no sample lost, duplicated or reordered under any clock ratio and across either reset) contradicted the plan, which drops a sample when a fast writer fills the queue and empties the queue on a reset. It would have failed, or been weakened without saying so.
+     - low
+     - The proof assumes a ``cal_clk_i`` period of at least three ``clk_i`` periods, as the specification allows, and shows that the queue never fills, that a drop always marks the next sample, and that every sample written while both sides are out of reset, and not in flight at a reset, is read once and in order. The unreachable full branch is excluded from coverage with the proof as its reason, and a unit test at a faster clock than allowed shows the mark.
+     - ``make formal`` (the queue proofs), ``wrap_cdc_fifo_fast``

@@ -122,7 +122,7 @@ The calorimeter's digitizer sends the energy sum of its crystals on its own cloc
 Sample input and capture
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``cal_clk_i`` runs at 10 to 125 MHz and is asynchronous to ``clk_i``. On every rising edge of ``cal_clk_i`` at which ``cal_valid_i`` is high the digitizer presents a sample: the sum ``cal_sum_i`` in ADC counts (unsigned) and ``cal_par_i``, set so that the 17 bits of ``cal_sum_i`` and ``cal_par_i`` hold an odd number of ones. A bus stuck at zero therefore shows as a parity error.
+``cal_clk_i`` runs at 10 to 125 MHz and is asynchronous to ``clk_i``. On every rising edge of ``cal_clk_i`` at which ``cal_valid_i`` is high the digitizer presents a sample: the sum ``cal_sum_i`` in ADC counts (unsigned) and ``cal_par_i``, set so that the 17 bits of ``cal_sum_i`` and ``cal_par_i`` hold an odd number of ones. A bus stuck at zero therefore shows as a parity error. While ``cal_valid_i`` is low, ``cal_sum_i`` and ``cal_par_i`` are ignored.
 
 The calorimeter side of the block is an input register and the write side of a queue of 4 samples that crosses into the ``clk_i`` domain. A sample presented on ``cal_clk_i`` edge ``e`` is taken by the input register on ``e`` and written into the queue on edge ``e + 1``. Its capture tick ``k`` is the first ``clk_i`` rising edge after edge ``e + 1``, counted as a tick as for every other input. The testbench keeps the edges of the two clocks apart, so ``k`` is exact. The trigger reads at most one sample per tick, and at 125 MHz or below every sample is captured on a tick of its own, at least 3 ticks after the one before.
 
@@ -173,7 +173,7 @@ Switches and resets
 
 A switch changes no state of the sum, with one exception. The delay line, the link state and the time since the latest sample, the last good sample, the history, both levels, the age counters and the error counts carry across it, so a running stretch keeps running. When the switch changes ``d``, every sample captured on or before tick ``D - 1`` that has not yet passed its old delay, that is every sample with ``k + d > D - 2`` under the old ``d``, is dropped. Samples captured from tick ``D`` on take the new delay. The aligned ticks between see no sample, so a short timeout can report a link loss. Apart from the delay ``d``, which the restart above covers, every stage that reads a setting of the sum does so on the aligned tick's ``a + 5`` or later, so the first request after a switch compares two condition words computed wholly under the new image, as for the other primitives, and the post-switch block stays 9 ticks.
 
-Each side of the queue is reset by either reset. Each reset is asserted asynchronously. The write side leaves reset on the second ``cal_clk_i`` rising edge at which both ``cal_rst_ni`` and ``rst_ni`` are high, and the read side on the second such ``clk_i`` edge. While either reset is asserted no sample is taken, and the first sample taken after both are released is the one presented on the third ``cal_clk_i`` rising edge at which both are high. A sample is in flight from the edge ``e`` that takes it to the end of tick ``k + 1``. A sample in flight when either reset is asserted may be lost. Every other sample that is taken is read exactly once and in order.
+Each side of the queue is reset by either reset. Each reset is asserted asynchronously, and a pulse that falls between two edges of a slow or stopped ``cal_clk_i`` still resets the write side. The write side leaves reset on the second ``cal_clk_i`` rising edge at which both ``cal_rst_ni`` and ``rst_ni`` are high, and the read side on the second such ``clk_i`` edge. While either reset is asserted no sample is taken, and the first sample taken after both are released is the one presented on the third ``cal_clk_i`` rising edge at which both are high. A sample is in flight from the edge ``e`` that takes it to the end of tick ``k + 1``. A sample in flight when either reset is asserted may be lost. Every other sample that is taken is read exactly once and in order.
 
 =============================  ===========================================================================================
 Reset                          Effect

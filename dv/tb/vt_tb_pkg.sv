@@ -1819,6 +1819,8 @@ package vt_tb_pkg;
     function void report(string name);
       $display("%s: %0d ticks, %0d accepts, %0d messages, %0d records, %0d irq_o rises, %0d reads in bounded spans, %0d errors",
                name, tick, accepts, acc.items, rec.items, irq_rises, vt_model_bounded_reads(), errors);
+      if (cal.samples != 0)
+        $display("%s: %0d calorimeter samples captured, %0d of them bad", name, cal.samples, cal.bad_samples);
       if (errors == 0) $display("TEST PASSED");
       else begin
         $display("TEST FAILED");

@@ -203,7 +203,7 @@ The vt_time proof also shows that the registered carry is set exactly on the tic
 
 In the vt_cdc harness both clocks are free inputs with multiclock on, so a step can raise either clock, both or neither. The resets are free too, and held low until each clock has risen once. A bound of 7 read edges fails the free task, so its bound of 8 is tight. The queue's depth of 4 is the smallest power of two that never fills at legal clocks. A one-off run at depth 2 found the queue full at step 28.
 
-The same properties are written as concurrent assertions in ``formal/*_check.sv``, and ``formal/vt_bind.sv`` binds them into vt_cfg, vt_evt and vt_time, and into every instance of ``vt_tmr_cell``, ``vt_img_word`` and ``vt_cdc_fifo``. The top-level testbench's file list takes in ``formal/sva.f``, so every top-level test runs them in both builds, in Verilator and in the simulator. The checkers state the general case. Only the proof harnesses (``formal/*_formal.sv``) limit the bound and the window length or pin the reset, and in simulation the checkers' own assumptions are checked like assertions. Of the unit tests, only the queue test takes a checker, which it binds itself.
+The same properties are written as concurrent assertions in ``formal/*_check.sv``, and ``formal/vt_bind.sv`` binds them into vt_cfg, vt_evt and vt_time, and into every instance of ``vt_tmr_cell`` and ``vt_img_word``. ``formal/vt_cdc_bind.sv`` binds the queue's checker into every instance of ``vt_cdc_fifo``. The top-level testbench's file list takes in ``formal/sva.f``, so every top-level test runs them in both builds, in Verilator and in the simulator. The checkers state the general case. Only the proof harnesses (``formal/*_formal.sv``) limit the bound and the window length or pin the reset, and in simulation the checkers' own assumptions are checked like assertions. Of the unit tests, only the queue test takes a checker, through the same bind file.
 
 Simulator run
 -------------

@@ -10,4 +10,5 @@ dv/unit/wrappers/tb_vt_img_bank_bench.sv
 dv/unit/wrappers/tb_vt_img_bank.sv
 dv/unit/wrappers/tb_vt_tmr_cell.sv
 formal/vt_cdc_check.sv
+formal/vt_cdc_bind.sv
 dv/unit/wrappers/tb_vt_cdc_fifo.sv

@@ -178,7 +178,7 @@ Each side of the queue is reset by either reset. Each reset is asserted asynchro
 =============================  ===========================================================================================
 Reset                          Effect
 =============================  ===========================================================================================
-``cal_rst_ni`` alone           The queue and the input register empty, and no sample is taken while it is low. The trigger side keeps its state: samples already captured pass the delay line, the link goes down ``W + 1`` ticks after the latest of them and counts a link loss, and the primitives then go off. The images, the counts and every other unit are not touched.
+``cal_rst_ni`` alone           The queue and the input register empty, and no sample is taken while it is low. The trigger side keeps its state: samples already captured pass the delay line, the link goes down ``W + 1`` ticks after the latest of them and counts a link loss, and the levels then fall, while a running stretch runs to its end. The images, the counts and every other unit are not touched.
 ``rst_ni`` alone               The whole trigger side and the queue are reset, as for every other register: the link is down, the history, levels and counts are 0 and the ages 511. No sample is taken until the write side leaves reset.
 =============================  ===========================================================================================
 

@@ -210,7 +210,9 @@ Simulator run
 
 The tests also run in the simulator, which is four-state, so every register starts at X instead of the random value that Verilator gives it. You run the whole list with ``make test`` and ``SIM`` set to the simulator's name, as given in ``tools/README.rst``. The simulator takes one job. To run a subset, you call ``dv/run_tests --only`` with the command template of ``tools/tools.mk``, as the Makefile does.
 
-Every test of ``dv/tests.list`` passed in the simulator on release 1.3's RTL and testbench (commit ``a9ef3f3``), with the property checkers bound into the top-level tests, the checkers of every three-copy cell and three-image word among them, and so did the model's self-test, which ``make test`` runs first. The unit tests of that run took no checkers. Times are wall-clock seconds per test, elaboration included, on a shared 8-core machine. The tests of release 1.4 were not run in the simulator, and the table remains the record of release 1.3.
+Every test of ``dv/tests.list`` passed in the simulator on release 1.3's RTL and testbench (commit ``a9ef3f3``), with the property checkers bound into the top-level tests, the checkers of every three-copy cell and three-image word among them, and so did the model's self-test, which ``make test`` runs first. The unit tests of that run took no checkers. Times are wall-clock seconds per test, elaboration included, on a shared 8-core machine. The table remains the record of release 1.3, whose tests were not run in the simulator again on release 1.4.
+
+On the tree of commit ``5b877bb``, whose RTL is that of release 1.4, the new tests ran in the simulator with the property checkers bound, one at a time, and all 29 passed: the nine ``tb_cal_*`` tests and ``tb_inject_arm_*`` in both builds, ``tb_latency_small``, ``vt_cal`` and ``vt_cal_small``, and the six ``wrap_cdc_fifo_*`` tests. Each took 0.1 s to 12.4 s, elaboration included. The model's self-test did not run in that pass.
 
 ==============================  =====  =======  ========
 Test                            Build  Outcome  Time (s)

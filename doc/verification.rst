@@ -386,13 +386,13 @@ ccache keeps the objects in ``build/ccache``. A mutant's model is built with the
 
 Verilator's hierarchical build, which would compile each unit apart and so rebuild only the unit of a fault, was tried on the small top-level model and is not used. Verilator refuses a block's library while the file list holds the testbench package, whose classes have delays under ``--timing``. With that worked around by editing its generated files, the generated main crashed while writing coverage because it deletes the blocks first, the checkers bound into vt_evt could not reach into a block, and the one test timed ran 2.3 times as slowly.
 
-Both runs below are of ``.ci/run`` on a clean clone of commit ``2ae63b7`` with an empty HOME, with nothing else running on the machine. Lint and elab run beside formal, so the total is the sum of formal, test, mutants and coverage.
+The runs below are of ``.ci/run`` on clean clones with an empty HOME. The two-CPU run (commit ``f26f436``) was pinned to two CPUs while layout, synthesis, long and simulator runs used the other six. The eight-core run (commit ``8575842``, the same RTL and tests) shared the machine with an equivalence check at the lowest priority. Lint and elab run beside formal, so the total is the sum of formal, test, mutants and coverage.
 
 ==================  ======  ====  ======  =======  =======  ========  ========  ================
 CPUs                lint    elab  formal  test     mutants  coverage  total     checks
 ==================  ======  ====  ======  =======  =======  ========  ========  ================
-2 (pinned)          47 s    3 s   164 s   1,677 s  2,371 s  4 s       70.3 min  174 passed
-8                   42 s    2 s   149 s   470 s    658 s    4 s       21.3 min  174 passed
+2 (pinned)          35 s    1 s   292 s   1,065 s  2,285 s  4 s       61 min    220 passed
+8                   51 s    2 s   375 s   448 s    639 s    2 s       24 min    220 passed
 ==================  ======  ====  ======  =======  =======  ========  ========  ================
 
-The large top-level model took 745 s to compile in the two-CPU run, with the small one compiling beside it for the first 460 s, and 387 s in the eight-core run.
+The large top-level model took 470 s to compile in the two-CPU run and 372 s in the eight-core run. An earlier eight-core run of the same commit stopped in its mutant stage when the machine's disk filled with other build folders, after its lint, elab, formal and test stages had passed.

@@ -62,6 +62,10 @@ Port                   Width               Direction  Description
 ``cal_sum_i``          16                  in         energy sum, unsigned, synchronous to ``cal_clk_i``
 ``cal_par_i``          1                   in         odd parity over ``cal_sum_i``
 ``cal_valid_i``        1                   in         a sample on this ``cal_clk_i`` edge
+``spw_d_o``            1                   out        SpaceWire transmit data, registered, low in reset
+``spw_s_o``            1                   out        SpaceWire transmit strobe, registered, low in reset
+``spw_d_i``            1                   in         SpaceWire receive data, asynchronous
+``spw_s_i``            1                   in         SpaceWire receive strobe, asynchronous
 =====================  ==================  =========  ==================================================
 
 Tracker line ``trk_i[(t * P + p) * 2 + q]`` belongs to tower ``t``, layer pair ``p`` (``P`` pairs per tower) and plane ``q`` (0 for x, 1 for y). External line 0 is CAL_LO, 1 is CAL_HI, 2 is PERIODIC, 3 is SOLICITED and 4 to 7 are spares.
@@ -286,7 +290,7 @@ A request that is formed, selects an engine, passes its prescaler and is not rem
 
 A busy level captured on tick ``k`` is the busy level of tick ``k + 3``. Each of the four busy lines has an enable bit in the image. The class of tick ``t`` is taken from the image in use on tick ``t``.
 
-A tick ``t`` is a Fifo tick when the number of accepts before ``t``, less the number of last-beat handshakes (``tvalid``, ``tready`` and ``tlast`` high) on ticks up to ``t - 2``, is at least 8 on the message stream or at least 4 on the record stream. Room is reserved at the accept, so nothing is ever dropped.
+A tick ``t`` is a Fifo tick when the number of accepts before ``t``, less the number of messages released on ticks up to ``t - 2``, is at least 8 (see SpaceWire port for the release rule), or when the number of accepts before ``t``, less the number of last-beat handshakes (``tvalid``, ``tready`` and ``tlast`` high) on the record stream on ticks up to ``t - 2``, is at least 4. Room is reserved at the accept, so nothing is ever dropped.
 
 The readout window of an accept on tick ``A`` covers ticks ``A`` to ``A + L(A) - 1``, both ends inclusive, where ``L(A)`` is the accept's window length of 64 to 65,535 ticks (see Partial readout). No accept can fall inside it, so a request whose accept tick is ``A + L(A) - 1`` is lost and one whose accept tick is ``A + L(A)`` can be accepted.
 
@@ -359,6 +363,98 @@ Beat  Bits       Field
 The prompt tiles, tower vector, first pairs, multiplicity, CNO tag and stale layers are those of the request's aligned tick. The ECC flag is set when the decision read an uncorrectable map or table word. The filter class is the request's own, and the sample flag is set when the filter sampled the request. The energy is the peak moving sum of Calorimeter energy sum.
 
 Both streams follow AXI4-Stream. ``tvalid`` is low in reset, and ``tdata`` and ``tlast`` stay stable while ``tvalid`` is high and ``tready`` low.
+
+SpaceWire port
+--------------
+
+The accept messages can also leave on a SpaceWire link. The port implements the character, exchange and packet levels of ECSS-E-ST-50-12C, SpaceWire - Links, nodes, routers and networks (clauses 7 and 8 for characters and the exchange level, clause 9 for packets). It runs on ``clk_i`` and is reset by ``rst_ni``. The drivers and receivers of the link are outside the block.
+
+Each message is routed to the AXI4-Stream port, to the link, or to both, by a route latched at its accept from ``SPW_CTRL``: bit 0 the stream port, bit 1 the link, and a route of 0 acting as 1. The reset value sends every message to the stream port alone, and with that route every decision, message, record and counter is that of release 1.4.
+
+Characters and bit rates
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Characters are sent with the first bit on the left and data bits least significant first.
+
+=========  =============================  =========================================
+Character  Bits in the order sent         Meaning
+=========  =============================  =========================================
+data       ``P 0 d0 d1 d2 d3 d4 d5 d6 d7``  one byte of a packet
+FCT        ``P 1 0 0``                    flow control token, eight characters of credit
+EOP        ``P 1 0 1``                    end of packet
+EEP        ``P 1 1 0``                    error end of packet
+ESC        ``P 1 1 1``                    escape
+NULL       ESC then FCT                   keeps the link alive, carries no credit
+time code  ESC then a data character      never sent
+=========  =============================  =========================================
+
+The parity bit ``P`` makes the data or control bits of the character before it, ``P`` and the flag that follows an odd number of ones. After the transmitter is reset the bits before its first character count as zeros, so a NULL that follows a reset, an FCT or another NULL is sent as ``0 1 1 1 0 1 0 0``. Data and strobe follow the standard: ``spw_d_o`` carries each bit, and ``spw_s_o`` changes on every bit on which ``spw_d_o`` does not. Both outputs are registered and low while the transmitter is reset.
+
+Each transmitted bit lasts ``P`` ticks. ``P`` is 48 ticks (10 Mb/s) for every bit that starts while the link is in any state but Run, and ``P_run`` (``SPW_RATE``) for every bit that starts in Run. ``P_run`` runs from 2 (240 Mb/s) to 240 (2 Mb/s), and values above 240 act as 240 and values below 2 as 2. Every start after a reset or an error therefore runs at 10 Mb/s.
+
+Both inputs pass a two-flop synchronizer. The receiver takes one bit on every tick on which the synchronized pair (``spw_d_i``, ``spw_s_i``) differs from its value on the tick before, and the bit is the synchronized ``spw_d_i``. It decodes bit periods of 4 ticks (8.3 ns, 120 Mb/s) and longer, with up to 1 tick (2.1 ns) of skew between data and strobe at the pins. Faster input is not decoded reliably and ends in a parity, escape or disconnect error.
+
+Link states
+~~~~~~~~~~~
+
+The link state machine is that of the standard's exchange level. Times are counted in ticks.
+
+============  ====  =====================================================  =====================================================
+State         Code  Transmitter and receiver                               Leaves for
+============  ====  =====================================================  =====================================================
+ErrorReset    0     both reset                                             ErrorWait after 3,072 ticks (6.4 us)
+ErrorWait     1     transmitter reset, receiver enabled                    Ready after 6,144 ticks (12.8 us)
+Ready         2     transmitter reset, receiver enabled                    Started when the link enable is set
+Started       3     sends NULLs                                            Connecting on a received NULL, once a whole NULL has been sent
+Connecting    4     sends FCTs and NULLs                                   Run on a received FCT
+Run           5     sends FCTs, data characters, EOPs and NULLs            ErrorReset on an error or when the link enable is cleared
+============  ====  =====================================================  =====================================================
+
+From ErrorWait, Ready, Started and Connecting the link goes to ErrorReset on any error below, and from Started and Connecting also after 6,144 ticks without reaching the next state (a start timeout) and when the link enable is cleared. The link starts when ``SPW_CTRL`` enables it, and any error takes it to ErrorReset, from which it restarts on its own while it stays enabled. Because the transmitter is reset in ErrorReset, a peer sees every error of this end as a disconnection.
+
+==========================  ===================================================================================================
+Error                       Detected when
+==========================  ===================================================================================================
+disconnect                  no change on either synchronized input for 408 ticks (850 ns), counted from the first bit received since ErrorReset
+parity                      a character fails the parity rule
+escape                      ESC is followed by ESC, EOP or EEP
+credit                      in Run, an FCT that would take the transmit credit above 56, or a data character, EOP or EEP received when the receive credit is 0
+character sequence          an FCT received in ErrorWait, Ready or Started, a data character, EOP or EEP before Run, or a time code before Run
+==========================  ===================================================================================================
+
+The receiver looks for the first NULL after it is enabled and decodes characters from there. Parity, escape, credit and character sequence errors are detected only after that NULL. When errors meet on one tick, one is counted, the first in the order of the table.
+
+The transmit credit counts the characters that the peer has room for. Each FCT received in Connecting or Run adds 8, up to 56, and each data character or EOP sent takes one. The transmitter sends a data character or EOP only with credit, and it reads and lowers the credit on the same tick, so no character can leave on a credit that was already used. The receive credit counts the characters that this end has granted: each FCT sent adds 8 and each data character, EOP or EEP received takes one. The port sends an FCT in Connecting and Run whenever the receive credit is 48 or less, since it has room for every character. Among the characters it may send, the transmitter picks an FCT first, then a character of a packet, then a NULL.
+
+The port discards every packet that it receives and counts those ended by EOP or EEP in Run. Time codes received in Run are ignored. The port sends no time codes and ignores the time codes it receives, so it cannot distribute time on the link.
+
+Packets
+~~~~~~~
+
+Each message becomes one packet: the address byte of ``SPW_CTRL`` when its enable bit is set, the message's 24 bytes (beat 0 first, each beat least significant byte first), and EOP. Packets are sent only in Run. When the link leaves Run during a packet, the rest of the packet is not sent, and the peer ends it with EEP as the standard requires.
+
+A packet whose EOP has left can still be lost, because the peer does not acknowledge it and falls silent when it finds an error, which this end sees only through its disconnect timeout. The link therefore finishes a message only after a guard time ``G`` of 3,456 ticks (7.2 us): on tick ``e + G``, where ``e`` is the first tick on which ``spw_d_o`` and ``spw_s_o`` carry the last bit of its EOP, provided that the link stays in Run from ``e`` to ``e + G``. ``G`` covers, after the EOP, the two bits of this end that carry the EOP's parity (480 ticks at 2 Mb/s), the reaction of a peer within one of its characters at 2 Mb/s, the lowest rate that the port supports (2,400 ticks), and the disconnect timeout of this end with its synchronizer and decoder (408 ticks and under 20), rounded up.
+
+When the link leaves Run, every message routed to it that it has not finished is sent again, whole and in order, starting from the oldest, once the link is next in Run. Delivery over the link is therefore at least once: every message arrives whole, in sequence order apart from the repeats that follow an error, and you drop a sequence number that you already have. ``SPW_RESENT`` counts the packets started for a message that had started a packet before. A router beyond the link can still cut or lose a packet after this end has finished it, and the port cannot recover such a packet.
+
+While the link enable is clear, the link counts as having finished every message routed to it. On every tick the oldest message that waits for the link is abandoned and counted in ``SPW_RESENT[31:16]``, so a missing peer or a dead cable never holds the queue once you clear the enable. Clearing the enable during a packet takes the link to ErrorReset, and the peer ends the packet with EEP.
+
+Release and the Fifo test
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The message queue keeps 8 messages. Each port reads the queue in order with its own pointer and passes over a message not routed to it in one tick. The stream port finishes a message on the tick its last beat is taken, and the link as described above. A message is released when every port it is routed to has finished it. Messages are released in sequence order, at most one per tick: the oldest message is released on the first tick on which it is the oldest and both its ports have finished it, on that tick or before.
+
+The Fifo test of the message stream counts the accepts before tick ``t`` less the messages released on ticks up to ``t - 2``, and ``EVT_LEVEL[3:0]`` shows that count. With the route at 1 a message is released on the tick its last beat is taken, as in release 1.4. With the link in the route a slow link throttles accepts through Fifo ticks and never drops a message.
+
+Reset and link enable
+~~~~~~~~~~~~~~~~~~~~~
+
+``rst_ni`` resets the port with the rest of the block. ``spw_d_o`` and ``spw_s_o`` go low at once, so a packet in progress is cut and the peer ends it with EEP. The messages in the queue are lost with every other register. After reset the link is in ErrorReset with the link enable clear, and it waits in Ready until you set it.
+
+Interrupt and counters
+~~~~~~~~~~~~~~~~~~~~~~
+
+The SpaceWire interrupt (bit 12) is set when the link leaves Run, when a start attempt times out in Started or Connecting, when a message is abandoned, and when the transmit credit has been 0 in Run for ``SPW_CREDIT_TO`` ticks in a row while a packet waits to be sent (0 turns this check off). It is set within 4 ticks of the event. Every count of the port is 16 bits wide, saturates and shows its event within 4 ticks.
 
 Time and snapshots
 ------------------
@@ -688,7 +784,7 @@ Offset   Name             Access  Reset         Fields
 =======  ===============  ======  ============  =========================================================================
 0x000    ID               RO      0x56544731
 0x004    BUILD            RO      build         [7:0] towers, [15:8] layer pairs, [23:16] tiles, [31:24] external lines
-0x008    VERSION          RO      0x00000104    [7:0] minor release, [15:8] major release (release 1.4)
+0x008    VERSION          RO      0x00000105    [7:0] minor release, [15:8] major release (release 1.5)
 0x00C    CFG_UPSET_FLAGS  RO      0             upset flags of each unit by image and of the configuration master, see Three-copy store
 0x010    CFG_CMD          WO                    1 arm, 2 disarm, 3 rollback, any other value is refused
 0x014    CFG_KEY          WO                    0x5654434B commits, any other value is refused
@@ -718,6 +814,15 @@ Offset   Name             Access  Reset         Fields
 0x100    MON_CTRL         RW      0             [0] noisy-channel detector enable
 0x104    MON_PROPOSALS    RO      0             channels proposed by the detector, saturating
 0x110    MON_THRESHOLD    RW      0             four words: tracker, shield low, shield high, external
+0x120    SPW_CTRL         RW      0             [0] link enable, [1] address byte enable, [15:8] address byte, [17:16] route of the next accepts
+0x124    SPW_RATE         RW      48            [7:0] bit period ``P_run`` in Run, in ticks
+0x128    SPW_CREDIT_TO    RW      48000         [23:0] credit timeout in ticks, 0 for none
+0x12C    SPW_STATUS       RO      0             [2:0] link state, [13:8] transmit credit, [21:16] receive credit
+0x130    SPW_ERRORS0      RO      0             [15:0] disconnect errors, [31:16] parity errors
+0x134    SPW_ERRORS1      RO      0             [15:0] escape errors, [31:16] credit errors
+0x138    SPW_ERRORS2      RO      0             [15:0] character sequence errors, [31:16] start timeouts
+0x13C    SPW_RESENT       RO      0             [15:0] packets sent again, [31:16] messages abandoned
+0x140    SPW_PACKETS      RO      0             [15:0] packets received, [31:16] packets sent (EOP sent)
 0x1000   IMG_STAGING      RW                    512 words, staging image word ``(offset - 0x1000) / 4``
 0x1800   IMG_ACTIVE       RO                    512 words, active image
 0x2000   IMG_LASTGOOD     RO                    512 words, last-good image
@@ -751,6 +856,7 @@ Bit  Source             Set when
 9    flywheel           a flywheel strobe
 10   copy disagreement  some upset flag rose
 11   calorimeter        a bad sample or a calorimeter link loss
+12   SpaceWire          the link left Run, a start timed out, a message was abandoned, or the credit timed out
 ===  =================  ======================================================
 
 Requests that meet
@@ -781,6 +887,13 @@ Link loss during a sum stretch                    The moving sum reads 0 and the
 Switch changing the thresholds with a pulse on    The level of each aligned tick follows the image of its read tick. A level that the new thresholds raise while the old one was low gives a leading edge and restarts the stretch.
 Switch changing ``d`` with a pulse on             The samples that have not passed the old delay are dropped, so the pulse may end early or be lost, and no sample is delayed twice.
 Calorimeter reset with a request in flight        The request and its record go ahead. Samples that were already captured still reach the record's energy, and the later ticks of its peak span see the moving sum fall to 0 when the link goes down.
+Route change with messages queued                 Each message keeps the route latched at its accept. The new route applies from the first accept after the write takes effect.
+Link error during a resend                        The resend is cut like any packet, and the next start resends from the oldest message that the link has not finished.
+Link error during ``G``                           The message is not finished and is sent again with every message after it.
+Link enable cleared during a packet               The link goes to ErrorReset, the peer ends the packet with EEP, and the message and every other message waiting for the link are abandoned.
+FCT that would pass the credit limit              A credit error in Run, which takes the link to ErrorReset.
+Packet received while sending                     The received characters take receive credit and are discarded, and the packet is counted. Sending goes on.
+Link enable set again after abandons              Only messages accepted while the link is enabled, and not yet abandoned, are sent.
 ================================================  ====================================================================================
 
 Rate monitor

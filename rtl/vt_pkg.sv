@@ -4,7 +4,7 @@ package vt_pkg;
 
   // Release read in the VERSION register
   localparam int unsigned ReleaseMajor = 1;
-  localparam int unsigned ReleaseMinor = 4;
+  localparam int unsigned ReleaseMinor = 5;
 
   // Build size
 `ifdef VT_BUILD_SMALL
@@ -699,10 +699,91 @@ package vt_pkg;
     IrqStrobe      = 8,
     IrqFlywheel    = 9,
     IrqUpset       = 10,
-    IrqCal         = 11
+    IrqCal         = 11,
+    IrqSpw         = 12
   } irq_bit_e;
 
-  localparam int unsigned NumIrq = 12;
+  localparam int unsigned NumIrq = 13;
+
+  // SpaceWire port
+  localparam int unsigned SpwStartPeriod = 48;
+  localparam int unsigned SpwMinPeriod = 2;
+  localparam int unsigned SpwMaxPeriod = 240;
+  localparam int unsigned SpwResetTicks = 3072;
+  localparam int unsigned SpwWaitTicks = 6144;
+  localparam int unsigned SpwStartTicks = 6144;
+  localparam int unsigned SpwDisconnectTicks = 408;
+  localparam int unsigned SpwGuardTicks = 3456;
+  localparam int unsigned SpwMaxCredit = 56;
+  localparam int unsigned SpwFctCredit = 8;
+  localparam int unsigned SpwCreditWidth = 6;
+  localparam int unsigned SpwTimeoutWidth = 24;
+  localparam int unsigned SpwCountWidth = 16;
+  localparam int unsigned MsgBytes = MsgBeats * BeatWidth / 8;
+
+  typedef logic [1:0] route_t;
+  typedef logic [SpwCreditWidth-1:0] spw_credit_t;
+  typedef logic [MsgBeats-1:0][BeatWidth-1:0] msg_beats_t;
+
+  localparam int unsigned RouteStream = 0;
+  localparam int unsigned RouteSpw = 1;
+
+  // Route of a message, 0 acting as the stream port alone
+  function automatic route_t route_of(route_t route);
+    return (route == '0) ? route_t'(1) : route;
+  endfunction
+
+  typedef enum logic [2:0] {
+    SpwErrorReset = 3'd0,
+    SpwErrorWait  = 3'd1,
+    SpwReady      = 3'd2,
+    SpwStarted    = 3'd3,
+    SpwConnecting = 3'd4,
+    SpwRun        = 3'd5
+  } spw_state_e;
+
+  // Character handed to the transmitter or taken by the receiver
+  typedef enum logic [1:0] {
+    SpwCharData = 2'd0,
+    SpwCharEop  = 2'd1,
+    SpwCharEep  = 2'd2
+  } spw_kind_e;
+
+  typedef struct packed {
+    spw_kind_e  kind;
+    logic [7:0] data;
+  } spw_nchar_t;
+
+  // Settings of the port, plain registers
+  typedef struct packed {
+    logic                       enable;
+    logic                       addr_enable;
+    logic [7:0]                 addr;
+    route_t                     route;
+    logic [7:0]                 rate;
+    logic [SpwTimeoutWidth-1:0] credit_timeout;
+  } spw_cfg_t;
+
+  typedef struct packed {
+    spw_state_e  state;
+    spw_credit_t tx_credit;
+    spw_credit_t rx_credit;
+  } spw_status_t;
+
+  // Counted events of the port, each high for one tick
+  typedef struct packed {
+    logic disconnect;
+    logic parity;
+    logic escape;
+    logic credit;
+    logic sequence;
+    logic start_timeout;
+    logic credit_timeout;
+    logic left_run;
+    logic resent;
+    logic received;
+    logic sent;
+  } spw_events_t;
 
   // Register window to the images
   typedef struct packed {

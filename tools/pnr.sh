@@ -141,6 +141,12 @@ equivalence() {
     # the check. The rule on pulses is therefore left out at the top and in the
     # calorimeter unit.
     [[ $top == vt_top || $top == vt_cal ]] && echo "control_rule: off"
+    # Without the resets named, the small build ended with no answer and named them as the
+    # likely cause, so both are held low for the first ticks of the check.
+    if [[ $top == vt_top ]]; then
+      echo "reset: {rst_ni: 0, cal_rst_ni: 0}"
+      echo "reset_cycles: 4"
+    fi
     echo "hints: ['$stages']"
     echo "threads: $threads"
     # The small build took over 20 minutes on a loaded machine

@@ -10,7 +10,7 @@ SIM ?= verilator
 TEST_OPT ?= -O1
 JOBS ?= 2
 LONG_TIMEOUT ?= 14400
-UNITS := vt_in vt_trk vt_l2 vt_acd vt_menu vt_ro vt_pu vt_time vt_evt vt_cfg vt_regs vt_mon vt_cal
+UNITS := vt_in vt_trk vt_l2 vt_acd vt_menu vt_ro vt_pu vt_time vt_evt vt_cfg vt_regs vt_mon vt_cal vt_spw
 PNR_UNITS ?= $(UNITS)
 SYNTH_TOP ?= vt_top
 MACRO_MODELS := $(sort $(wildcard rtl/asap7/*.sv))
@@ -27,7 +27,7 @@ VERILATOR_LINT = verilator --lint-only -Wall lint/verilator.vlt
 SLANG_LINT = slang -q -Wextra -Werror -f lint/slang.f
 FORMAT_CHECK = verible-verilog-format --verify --inplace
 
-.PHONY: help lint test long elab synth mutants formal coverage pnr clean
+.PHONY: help lint test long elab synth mutants formal model coverage pnr clean
 
 help:
 	@echo "make lint      format check, Verilator -Wall and slang on both builds"
@@ -37,6 +37,7 @@ help:
 	@echo "make synth     synthesis of the large build and of each unit at the slow corner"
 	@echo "make mutants   run the mutant table against its tests"
 	@echo "make formal    proofs of the switch timing, the event streams and the tick counter"
+	@echo "make model     model check of the SpaceWire link rules, outside CI"
 	@echo "make coverage  RTL line, branch and cover point coverage of every test (90%)"
 	@echo "make pnr       layout, equivalence and netlist runs (small build whole, large build by unit)"
 
@@ -99,6 +100,9 @@ mutants:
 
 formal:
 	@formal/run --work $(BUILD_DIR)/formal
+
+model:
+	@formal/spw_model --work $(BUILD_DIR)/model
 
 # Set COVERAGE_FLAGS=--no-run to report on the data of the last make test instead of running again
 coverage:

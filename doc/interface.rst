@@ -412,6 +412,8 @@ Run           5     sends FCTs, data characters, EOPs and NULLs            Error
 
 From ErrorWait, Ready, Started and Connecting the link goes to ErrorReset on any error below, and from Started and Connecting also after 6,144 ticks without reaching the next state (a start timeout) and when the link enable is cleared. The link starts when ``SPW_CTRL`` enables it, and any error takes it to ErrorReset, from which it restarts on its own while it stays enabled. Because the transmitter is reset in ErrorReset, a peer sees every error of this end as a disconnection.
 
+The timers keep the two ends apart after an error. ErrorReset (6.4 us) outlasts the peer's disconnect timeout (850 ns in the standard), so the peer has fallen silent and its characters in flight are lost before this end listens again, and ErrorWait (12.8 us) outlasts several NULLs, so a peer that is sending is heard before Ready. A stale FCT from before an error can therefore never start the next Run.
+
 ==========================  ===================================================================================================
 Error                       Detected when
 ==========================  ===================================================================================================
@@ -434,6 +436,8 @@ Packets
 Each message becomes one packet: the address byte of ``SPW_CTRL`` when its enable bit is set, the message's 24 bytes (beat 0 first, each beat least significant byte first), and EOP. Packets are sent only in Run. When the link leaves Run during a packet, the rest of the packet is not sent, and the peer ends it with EEP as the standard requires.
 
 A packet whose EOP has left can still be lost, because the peer does not acknowledge it and falls silent when it finds an error, which this end sees only through its disconnect timeout. The link therefore finishes a message only after a guard time ``G`` of 3,456 ticks (7.2 us): on tick ``e + G``, where ``e`` is the first tick on which ``spw_d_o`` and ``spw_s_o`` carry the last bit of its EOP, provided that the link stays in Run from ``e`` to ``e + G``. ``G`` covers, after the EOP, the two bits of this end that carry the EOP's parity (480 ticks at 2 Mb/s), the reaction of a peer within one of its characters at 2 Mb/s, the lowest rate that the port supports (2,400 ticks), and the disconnect timeout of this end with its synchronizer and decoder (408 ticks and under 20), rounded up.
+
+The link moves on to the next message when the transmitter takes the EOP, before the message is finished, so the next packet can follow at once. A peer can also lose an EOP whose following character, which carries its parity, is damaged or never arrives, and it then ends the packet with EEP. ``G`` covers that case too.
 
 When the link leaves Run, every message routed to it that it has not finished is sent again, whole and in order, starting from the oldest, once the link is next in Run. Delivery over the link is therefore at least once: every message arrives whole, in sequence order apart from the repeats that follow an error, and you drop a sequence number that you already have. ``SPW_RESENT`` counts the packets started for a message that had started a packet before. A router beyond the link can still cut or lose a packet after this end has finished it, and the port cannot recover such a packet.
 

@@ -1,0 +1,154 @@
+// SpaceWire port
+
+`include "vt_assert.svh"
+
+module vt_spw
+  import vt_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  spw_cfg_t    cfg_i,
+    output spw_status_t status_o,
+    output spw_events_t events_o,
+    input  logic        msg_valid_i,
+    input  msg_beats_t  msg_i,
+    input  logic        msg_again_i,
+    output logic        msg_start_o,
+    output logic        msg_sent_o,
+    output logic        msg_finish_o,
+    output logic        msg_rewind_o,
+    input  logic        spw_d_i,
+    input  logic        spw_s_i,
+    output logic        spw_d_o,
+    output logic        spw_s_o
+);
+
+  logic       rx_enable;
+  logic       null_seen;
+  logic       got_fct;
+  logic       got_nchar;
+  spw_nchar_t rx_nchar;
+  logic       got_time;
+  logic       err_disconnect;
+  logic       err_parity;
+  logic       err_escape;
+
+  logic       tx_enable;
+  logic       run;
+  logic       fct_allowed;
+  logic       fct_due;
+  logic       credit_ok;
+  logic       nchar_valid;
+  spw_nchar_t tx_nchar;
+  logic       nchar_take;
+  logic       fct_sent;
+  logic       null_sent;
+  logic       eop_out;
+  logic       packet_waiting;
+
+  vt_spw_rx u_rx (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (rx_enable),
+      .d_i             (spw_d_i),
+      .s_i             (spw_s_i),
+      .null_seen_o     (null_seen),
+      .got_fct_o       (got_fct),
+      .got_nchar_o     (got_nchar),
+      .nchar_o         (rx_nchar),
+      .got_time_o      (got_time),
+      .err_disconnect_o(err_disconnect),
+      .err_parity_o    (err_parity),
+      .err_escape_o    (err_escape)
+  );
+
+  vt_spw_tx u_tx (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (tx_enable),
+      .run_i        (run),
+      .rate_i       (cfg_i.rate),
+      .fct_allowed_i(fct_allowed),
+      .fct_due_i    (fct_due),
+      .nchar_valid_i(nchar_valid),
+      .nchar_i      (tx_nchar),
+      .credit_ok_i  (credit_ok),
+      .nchar_take_o (nchar_take),
+      .fct_sent_o   (fct_sent),
+      .null_sent_o  (null_sent),
+      .eop_out_o    (eop_out),
+      .d_o          (spw_d_o),
+      .s_o          (spw_s_o)
+  );
+
+  vt_spw_link u_link (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .enable_i           (cfg_i.enable),
+      .credit_timeout_i   (cfg_i.credit_timeout),
+      .rx_enable_o        (rx_enable),
+      .null_seen_i        (null_seen),
+      .got_fct_i          (got_fct),
+      .got_nchar_i        (got_nchar),
+      .got_time_i         (got_time),
+      .nchar_i            (rx_nchar),
+      .err_disconnect_i   (err_disconnect),
+      .err_parity_i       (err_parity),
+      .err_escape_i       (err_escape),
+      .tx_enable_o        (tx_enable),
+      .run_o              (run),
+      .fct_allowed_o      (fct_allowed),
+      .fct_due_o          (fct_due),
+      .credit_ok_o        (credit_ok),
+      .nchar_take_i       (nchar_take),
+      .fct_sent_i         (fct_sent),
+      .null_sent_i        (null_sent),
+      .packet_waiting_i   (packet_waiting),
+      .status_o           (status_o),
+      .ev_disconnect_o    (events_o.disconnect),
+      .ev_parity_o        (events_o.parity),
+      .ev_escape_o        (events_o.escape),
+      .ev_credit_o        (events_o.credit),
+      .ev_sequence_o      (events_o.char_sequence),
+      .ev_start_timeout_o (events_o.start_timeout),
+      .ev_credit_timeout_o(events_o.credit_timeout),
+      .ev_left_run_o      (events_o.left_run),
+      .ev_received_o      (events_o.received)
+  );
+
+  vt_spw_pkt u_pkt (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .run_i           (run),
+      .enable_i        (cfg_i.enable),
+      .addr_enable_i   (cfg_i.addr_enable),
+      .addr_i          (cfg_i.addr),
+      .msg_valid_i     (msg_valid_i),
+      .msg_i           (msg_i),
+      .msg_again_i     (msg_again_i),
+      .msg_start_o     (msg_start_o),
+      .msg_sent_o      (msg_sent_o),
+      .msg_finish_o    (msg_finish_o),
+      .rewind_o        (msg_rewind_o),
+      .nchar_valid_o   (nchar_valid),
+      .nchar_o         (tx_nchar),
+      .nchar_take_i    (nchar_take),
+      .eop_out_i       (eop_out),
+      .packet_waiting_o(packet_waiting),
+      .ev_resent_o     (events_o.resent),
+      .ev_sent_o       (events_o.sent)
+  );
+
+  // The route is latched by the message queue, not here
+  logic unused_route;
+  assign unused_route = ^cfg_i.route;
+
+  // Check the port's own outputs
+  `VT_ASSERT(OutputsKnown, !$isunknown({status_o, events_o, msg_start_o, msg_sent_o, msg_finish_o,
+                                        msg_rewind_o, spw_d_o, spw_s_o}))
+  `VT_ASSERT(NoSendWithoutCredit, nchar_take |-> status_o.tx_credit != '0)
+
+  `VT_COVER(PacketFinished, msg_finish_o)
+  `VT_COVER(LinkRewound, msg_rewind_o)
+
+endmodule

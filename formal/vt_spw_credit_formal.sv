@@ -1,0 +1,64 @@
+// Formal harness of the SpaceWire credits
+
+module vt_spw_credit_formal
+  import vt_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input spw_cfg_t   cfg_i,
+    input logic       msg_valid_i,
+    input msg_beats_t msg_i,
+    input logic       msg_again_i,
+    input logic       spw_d_i,
+    input logic       spw_s_i
+);
+
+  spw_status_t status;
+
+  // Reset on the first tick, and leave the reset free after it
+  logic started = 1'b0;
+
+  always_ff @(posedge clk_i) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_ni);
+  end
+
+  vt_spw u_spw (
+      .clk_i,
+      .rst_ni,
+      .cfg_i,
+      .status_o    (status),
+      .events_o    (),
+      .msg_valid_i,
+      .msg_i,
+      .msg_again_i,
+      .msg_start_o (),
+      .msg_sent_o  (),
+      .msg_finish_o(),
+      .msg_rewind_o(),
+      .spw_d_i,
+      .spw_s_i,
+      .spw_d_o     (),
+      .spw_s_o     ()
+  );
+
+  vt_spw_credit_check u_check (
+      .clk_i,
+      .rst_ni,
+      .nchar_take_i(u_spw.nchar_take),
+      .status_i    (status)
+  );
+
+  // Strengthen the induction with the states that hold each credit
+  // These facts are proved with the properties. The transmit credit is 0 outside Run and the
+  // receive credit outside Connecting and Run, which rules out the unreachable states that
+  // would add 8 to a full credit.
+  always_comb begin
+    assert (status.state inside {SpwErrorReset, SpwErrorWait, SpwReady, SpwStarted,
+                                 SpwConnecting, SpwRun});
+    assert (status.state == SpwRun || status.tx_credit == '0);
+    assert (status.state inside {SpwConnecting, SpwRun} || status.rx_credit == '0);
+  end
+
+endmodule

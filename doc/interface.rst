@@ -424,18 +424,18 @@ credit                      in Run, an FCT that would take the transmit credit a
 character sequence          an FCT received in ErrorWait, Ready or Started, a data character, EOP or EEP before Run, or a time code before Run
 ==========================  ===================================================================================================
 
-The receiver looks for the first NULL after it is enabled and decodes characters from there. Parity, escape, credit and character sequence errors are detected only after that NULL. When errors meet on one tick, one is counted, the first in the order of the table.
+The receiver looks for the first NULL after it is enabled and decodes characters from there. Parity, escape, credit and character sequence errors are detected only after that NULL. A parity error is found on the flag of the character that carries the bad parity bit, so the character before it has already been taken. Every timed state is left on its last tick, and Started and Connecting each have a timer of their own. When causes meet on one tick, an error wins over a cleared enable, which wins over the next state, which wins over a start timeout. Of errors on one tick, one is counted, the first in the order of the table, and a start timeout that meets an error or a cleared enable is not counted.
 
-The transmit credit counts the characters that the peer has room for. Each FCT received in Connecting or Run adds 8, up to 56, and each data character or EOP sent takes one. The transmitter sends a data character or EOP only with credit, and it reads and lowers the credit on the same tick, so no character can leave on a credit that was already used. The receive credit counts the characters that this end has granted: each FCT sent adds 8 and each data character, EOP or EEP received takes one. The port sends an FCT in Connecting and Run whenever the receive credit is 48 or less, since it has room for every character. Among the characters it may send, the transmitter picks an FCT first, then a character of a packet, then a NULL.
+The transmit credit counts the characters that the peer has room for. Each FCT received in Connecting or Run adds 8, up to 56, and each data character or EOP sent takes one. An FCT is a credit error when the credit before that tick's character is above 48. The transmitter sends a data character or EOP only with credit, and it reads and lowers the credit on the same tick, so no character can leave on a credit that was already used. The receive credit counts the characters that this end has granted: each FCT sent adds 8 and each data character, EOP or EEP received takes one. The port sends an FCT in Connecting and Run whenever the receive credit is 48 or less, since it has room for every character. Among the characters it may send, the transmitter picks an FCT first, then a character of a packet, then a NULL.
 
-The port discards every packet that it receives and counts those ended by EOP or EEP in Run. Time codes received in Run are ignored. The port sends no time codes and ignores the time codes it receives, so it cannot distribute time on the link.
+The port discards every packet that it receives and counts those ended by EOP or EEP in Run, but not an EOP or EEP that raises a credit error. Time codes received in Run are ignored. The port sends no time codes and ignores the time codes it receives, so it cannot distribute time on the link.
 
 Packets
 ~~~~~~~
 
-Each message becomes one packet: the address byte of ``SPW_CTRL`` when its enable bit is set, the message's 24 bytes (beat 0 first, each beat least significant byte first), and EOP. Packets are sent only in Run. When the link leaves Run during a packet, the rest of the packet is not sent, and the peer ends it with EEP as the standard requires.
+Each message becomes one packet: the address byte of ``SPW_CTRL`` when its enable bit is set, the message's 24 bytes (beat 0 first, each beat least significant byte first), and EOP. Packets are sent only in Run, and the address byte and its enable are read when a packet starts. When the link leaves Run during a packet, the rest of the packet is not sent, and the peer ends it with EEP as the standard requires.
 
-A packet whose EOP has left can still be lost, because the peer does not acknowledge it and falls silent when it finds an error, which this end sees only through its disconnect timeout. The link therefore finishes a message only after a guard time ``G`` of 3,456 ticks (7.2 us): on tick ``e + G``, where ``e`` is the first tick on which ``spw_d_o`` and ``spw_s_o`` carry the last bit of its EOP, provided that the link stays in Run from ``e`` to ``e + G``. ``G`` covers, after the EOP, the two bits of this end that carry the EOP's parity (480 ticks at 2 Mb/s), the reaction of a peer within one of its characters at 2 Mb/s, the lowest rate that the port supports (2,400 ticks), and the disconnect timeout of this end with its synchronizer and decoder (408 ticks and under 20), rounded up.
+A packet whose EOP has left can still be lost, because the peer does not acknowledge it and falls silent when it finds an error, which this end sees only through its disconnect timeout. The link therefore finishes a message only after a guard time ``G`` of 3,456 ticks (7.2 us): on tick ``e + G``, where ``e`` is the first tick on which ``spw_d_o`` and ``spw_s_o`` carry the last bit of its EOP, provided that the link stays in Run and enabled from ``e`` to ``e + G``. An EOP whose last bit first shows on the tick the link leaves Run gets no guard, so its message is sent again. ``G`` covers, after the EOP, the two bits of this end that carry the EOP's parity (480 ticks at 2 Mb/s), the reaction of a peer within one of its characters at 2 Mb/s, the lowest rate that the port supports (2,400 ticks), and the disconnect timeout of this end with its synchronizer and decoder (408 ticks and under 20), rounded up.
 
 The link moves on to the next message when the transmitter takes the EOP, before the message is finished, so the next packet can follow at once. A peer can also lose an EOP whose following character, which carries its parity, is damaged or never arrives, and it then ends the packet with EEP. ``G`` covers that case too.
 

@@ -1,0 +1,736 @@
+// SpaceWire node model
+
+package vt_tb_spw_pkg;
+
+  // Link states, coded as the port's SPW_STATUS reads them
+  localparam int unsigned SpwNodeErrorReset = 0;
+  localparam int unsigned SpwNodeErrorWait = 1;
+  localparam int unsigned SpwNodeReady = 2;
+  localparam int unsigned SpwNodeStarted = 3;
+  localparam int unsigned SpwNodeConnecting = 4;
+  localparam int unsigned SpwNodeRun = 5;
+
+  localparam int unsigned SpwErrKinds = 6;
+
+  // Errors the node finds in what it receives, and its own start timeout
+  typedef enum int unsigned {
+    SpwErrDisconnect = 0,
+    SpwErrParity     = 1,
+    SpwErrEscape     = 2,
+    SpwErrCredit     = 3,
+    SpwErrSequence   = 4,
+    SpwErrTimeout    = 5
+  } spw_error_e;
+
+  typedef enum int unsigned {
+    SpwInjDisconnect,
+    SpwInjParity,
+    SpwInjEscape,
+    SpwInjCreditFct,
+    SpwInjNchar,
+    SpwInjSilent,
+    SpwInjTimeCode,
+    SpwInjEep
+  } spw_inject_e;
+
+  typedef struct {
+    byte unsigned    bytes[$];
+    bit              eep;
+    longint unsigned eop_tick;
+    longint unsigned start_tick;
+  } spw_packet_t;
+
+endpackage
+
+module vt_tb_spw_node (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic d_i,
+    input  logic s_i,
+    output logic d_o,
+    output logic s_o
+);
+  import vt_tb_spw_pkg::*;
+
+  // Exchange-level times of the standard, in ps
+  localparam longint ResetPs = 6_400_000;
+  localparam longint WaitPs = 12_800_000;
+  localparam longint DisconnectPs = 800_000;
+  localparam longint MuteLengthPs = 2_000_000;
+  localparam realtime StartNominalPs = 100_000.0;
+  localparam int unsigned StartTicks = 48;
+  localparam int MaxCredit = 56;
+  localparam int FctCredit = 8;
+  localparam int unsigned MaxRateReports = 8;
+  localparam int unsigned MaxFloodChars = 1024;
+
+  typedef enum int unsigned {
+    CharData,
+    CharFct,
+    CharEop,
+    CharEep,
+    CharEsc
+  } char_kind_e;
+
+  typedef struct {
+    char_kind_e kind;
+    byte unsigned data;
+  } char_t;
+
+  // What one pick of the transmitter sends
+  typedef enum int unsigned {
+    UnitNull,
+    UnitFct,
+    UnitNchar,
+    UnitEscape,
+    UnitTimeCode,
+    UnitNone
+  } unit_e;
+
+  // Settings. With enable low the node stays in Ready. A silent node resumes on a rising edge
+  // of enable, so clear it and set it again.
+  bit enable = 1'b1;
+  realtime start_period_ps = 100_000.0;
+  realtime run_period_ps = 100_000.0;
+  realtime skew_ps = 0.0;
+  int unsigned buffer_chars = 56;
+  bit withhold_credit = 1'b0;
+  bit drain = 1'b1;
+  int unsigned expect_run_ticks = 0;
+
+  // Observations
+  int unsigned state = SpwNodeErrorReset;
+  int unsigned nulls_seen = 0;
+  int unsigned fcts_seen = 0;
+  int unsigned errors_detected[SpwErrKinds] = '{default: 0};
+  int unsigned rate_errors = 0;
+  int unsigned bits_measured = 0;
+  int unsigned run_bits = 0;
+  int unsigned chars_sent = 0;
+  int unsigned nchars_received = 0;
+  int unsigned time_codes_seen = 0;
+  spw_packet_t received[$];
+  event packet_ev;
+  event nchar_ev;
+  event char_ev;
+  longint unsigned link_down_tick = 0;
+  longint unsigned tick = 0;
+
+  // Link state and credit
+  int unsigned state_serial = 0;
+  event state_ev;
+  int unsigned tx_generation = 0;
+  int tx_credit = 0;
+  int rx_credit = 0;
+  int unsigned buffer_used = 0;
+  bit silent = 1'b0;
+  bit muted = 1'b0;
+  longint mute_end = 0;
+
+  // Packets to send
+  byte unsigned send_queue[$][$];
+  int unsigned send_pos = 0;
+
+  // Injection
+  bit inject_armed = 1'b0;
+  spw_inject_e inject_kind;
+  int unsigned inject_countdown = 0;
+  bit burst_fct = 1'b0;
+  bit flood = 1'b0;
+  int unsigned flood_serial = 0;
+  int unsigned flood_chars = 0;
+
+  // Transmitter
+  bit tx_null_done = 1'b0;
+  longint fct_end_time = -1;
+  int unsigned tx_ones = 0;
+  bit tx_d = 1'b0;
+  bit tx_s = 1'b0;
+  int unsigned tx_count = 0;
+
+  // Receiver
+  bit rx_on = 1'b0;
+  bit rx_timing = 1'b0;
+  bit rx_null_seen = 1'b0;
+  bit rx_esc = 1'b0;
+  bit rx_last_x = 1'b0;
+  bit rx_bits[$];
+  int unsigned rx_ones = 0;
+  bit [6:0] rx_hunt = '0;
+  int unsigned rx_hunt_bits = 0;
+  longint rx_last_edge = 0;
+  longint unsigned rx_char_tick = 0;
+
+  // Received packet in progress
+  bit rx_packet_open = 1'b0;
+  spw_packet_t rx_packet;
+
+  // Bit period measurement
+  longint rate_edge[2] = '{-1, -1};
+  bit rate_run = 1'b0;
+  longint tick_ps = 2080;
+
+  initial begin
+    d_o = 1'b0;
+    s_o = 1'b0;
+  end
+
+  // Count ticks from the DUT's reset, as the specification numbers them
+  longint unsigned high_edges = 0;
+  longint last_clk_time = -1;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_edges = 0;
+    end else begin
+      high_edges++;
+      if (last_clk_time >= 0) tick_ps = $time - last_clk_time;
+      last_clk_time = $time;
+    end
+    tick = (high_edges >= 2) ? high_edges - 2 : 0;
+  end
+
+  function automatic bit tx_on();
+    return state inside {SpwNodeStarted, SpwNodeConnecting, SpwNodeRun} && !muted && !silent;
+  endfunction
+
+  // Arm an error on the at_char-th character sent from now. A NULL counts as one character,
+  // and a new call replaces an injection that has not gone out yet.
+  task automatic inject(spw_inject_e kind, int unsigned at_char);
+    inject_kind = kind;
+    inject_countdown = at_char;
+    inject_armed = 1'b1;
+  endtask
+
+  // Queue a packet, sent when the node has credit in Run
+  task automatic send_packet(input byte unsigned bytes[$]);
+    send_queue.push_back(bytes);
+  endtask
+
+  // Change state and start its timer
+  task automatic go(int unsigned next);
+    int unsigned mine;
+    if (state == SpwNodeRun && next != SpwNodeRun) leave_run();
+    state = next;
+    state_serial++;
+    mine = state_serial;
+    ->state_ev;
+    case (next)
+      SpwNodeErrorReset: begin
+        tx_generation++;
+        d_o = 1'b0;
+        s_o = 1'b0;
+        rx_on = 1'b0;
+        rx_timing = 1'b0;
+        tx_credit = 0;
+        rx_credit = 0;
+        burst_fct = 1'b0;
+        flood = 1'b0;
+        rate_edge = '{-1, -1};
+        rate_run = 1'b0;
+        fct_end_time = -1;
+        fork
+          begin
+            #(ResetPs);
+            if (mine == state_serial) go(SpwNodeErrorWait);
+          end
+        join_none
+      end
+      SpwNodeErrorWait: begin
+        rx_enable();
+        fork
+          begin
+            #(WaitPs);
+            if (mine == state_serial) go(SpwNodeReady);
+          end
+        join_none
+      end
+      SpwNodeStarted, SpwNodeConnecting: begin
+        if (next == SpwNodeStarted) tx_null_done = 1'b0;
+        fork
+          begin
+            #(WaitPs);
+            if (mine == state_serial) begin
+              errors_detected[SpwErrTimeout]++;
+              go(SpwNodeErrorReset);
+            end
+          end
+        join_none
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic leave_run();
+    link_down_tick = tick;
+
+    // Drop the rest of a packet cut by the link
+    if (send_queue.size() != 0 && send_pos != 0) void'(send_queue.pop_front());
+    send_pos = 0;
+
+    // End a packet cut by the link with EEP, stamped with the tick it was cut
+    if (rx_packet_open) begin
+      rx_packet.eep = 1'b1;
+      rx_packet.eop_tick = tick;
+      received.push_back(rx_packet);
+      rx_packet_open = 1'b0;
+      ->packet_ev;
+    end
+  endtask
+
+  task automatic link_error(spw_error_e kind);
+    if (state == SpwNodeErrorReset) return;
+    errors_detected[kind]++;
+    $display("[tick %0d] node: %s error in state %0d", tick, kind.name(), state);
+    go(SpwNodeErrorReset);
+  endtask
+
+  // Start the link while enabled
+  initial begin
+    go(SpwNodeErrorReset);
+    forever begin
+      wait (state == SpwNodeReady && enable && !silent);
+      go(SpwNodeStarted);
+    end
+  end
+
+  initial begin
+    forever begin
+      wait (state == SpwNodeStarted && rx_null_seen && tx_null_done);
+      go(SpwNodeConnecting);
+    end
+  end
+
+  initial begin
+    forever begin
+      wait (!enable && state >= SpwNodeStarted);
+      go(SpwNodeErrorReset);
+    end
+  end
+
+  always @(posedge enable) silent = 1'b0;
+  always @(posedge drain) buffer_used = 0;
+
+  // End a disconnect injection from ErrorReset
+  initial begin
+    forever begin
+      wait (muted);
+      if ($time < mute_end) #(mute_end - $time);
+      muted = 1'b0;
+      if (state inside {SpwNodeStarted, SpwNodeConnecting, SpwNodeRun}) go(SpwNodeErrorReset);
+    end
+  end
+
+  // Transmitter
+
+  function automatic int unsigned control_bits(char_kind_e kind);
+    case (kind)
+      CharFct: return 0;
+      CharEop: return 1;
+      CharEep: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  // Bits of one character in the order sent, its parity from the character before
+  function automatic void char_bits(char_t c, bit flip, ref bit bits[$], ref int unsigned ones);
+    bit flag;
+    bit payload[$];
+    bit [1:0] code;
+    flag = (c.kind != CharData);
+    if (flag) begin
+      code = 2'(control_bits(c.kind));
+      payload.push_back(code[1]);
+      payload.push_back(code[0]);
+    end else begin
+      for (int i = 0; i < 8; i++) payload.push_back(c.data[i]);
+    end
+    bits = {};
+    bits.push_back(1'b1 ^ ones[0] ^ flag ^ flip);
+    bits.push_back(flag);
+    ones = 0;
+    foreach (payload[i]) begin
+      bits.push_back(payload[i]);
+      ones += payload[i];
+    end
+  endfunction
+
+  function automatic int fct_room();
+    int room;
+    room = int'(buffer_chars) - int'(buffer_used);
+    if (room > MaxCredit) room = MaxCredit;
+    return room;
+  endfunction
+
+  // Choose what goes out next, and account for it
+  function automatic unit_e pick(output char_t chars[$], output bit flip);
+    char_t c;
+    flip = 1'b0;
+    chars = {};
+
+    // Fire an armed injection
+    if (inject_armed && inject_countdown == 0) begin
+      inject_armed = 1'b0;
+      case (inject_kind)
+        SpwInjDisconnect: begin
+          muted = 1'b1;
+          mute_end = $time + MuteLengthPs;
+          return UnitNone;
+        end
+        SpwInjSilent: begin
+          silent = 1'b1;
+          return UnitNone;
+        end
+        SpwInjParity: flip = 1'b1;
+        SpwInjEscape: begin
+          chars = '{'{CharEsc, 0}, '{CharEop, 0}};
+          return UnitEscape;
+        end
+        SpwInjTimeCode: begin
+          chars = '{'{CharEsc, 0}, '{CharData, 8'h15}};
+          return UnitTimeCode;
+        end
+        SpwInjEep: begin
+          tx_credit--;
+          chars = '{'{CharEep, 0}};
+          return UnitNchar;
+        end
+        SpwInjCreditFct: burst_fct = 1'b1;
+        SpwInjNchar: begin
+          flood = 1'b1;
+          flood_serial = state_serial;
+          flood_chars = 0;
+        end
+        default: ;
+      endcase
+    end else if (inject_armed) begin
+      inject_countdown--;
+    end
+
+    // Send FCTs until the DUT's credit must pass its limit, allowing for characters in flight
+    if (burst_fct && rx_credit > MaxCredit + FctCredit) burst_fct = 1'b0;
+    if (burst_fct) begin
+      rx_credit += FctCredit;
+      chars = '{'{CharFct, 0}};
+      return UnitFct;
+    end
+
+    // Send data without credit until the DUT must have run out. A peer that grants credit
+    // faster than the flood uses it never runs out, so the flood is also capped.
+    if (flood && (state_serial != flood_serial || tx_credit < -(MaxCredit + 1) ||
+                  flood_chars >= MaxFloodChars)) begin
+      flood = 1'b0;
+    end
+    if (flood) begin
+      tx_credit--;
+      flood_chars++;
+      chars = '{'{CharData, 8'hA5}};
+      if (state != SpwNodeRun) flood = 1'b0;
+      return UnitNchar;
+    end
+
+    if (state inside {SpwNodeConnecting, SpwNodeRun} && !withhold_credit &&
+        rx_credit + FctCredit <= fct_room()) begin
+      rx_credit += FctCredit;
+      chars = '{'{CharFct, 0}};
+      return UnitFct;
+    end
+
+    if (state == SpwNodeRun && send_queue.size() != 0 && tx_credit > 0) begin
+      tx_credit--;
+      if (send_pos < send_queue[0].size()) begin
+        c = '{CharData, send_queue[0][send_pos]};
+        send_pos++;
+      end else begin
+        c = '{CharEop, 0};
+        void'(send_queue.pop_front());
+        send_pos = 0;
+      end
+      chars = '{c};
+      return UnitNchar;
+    end
+
+    chars = '{'{CharEsc, 0}, '{CharFct, 0}};
+    return UnitNull;
+  endfunction
+
+  // Wait until time t; false when the transmitter was stopped meanwhile. ErrorReset drives
+  // the lines low at once, so a stopped transmitter leaves them alone.
+  task automatic wait_until(longint t, output bit alive);
+    int unsigned generation;
+    generation = tx_generation;
+    if (t > $time) #(t - $time);
+    alive = tx_on() && generation == tx_generation;
+  endtask
+
+  initial begin : transmitter
+    char_t chars[$];
+    bit flip;
+    bit bits[$];
+    unit_e unit;
+    bit alive;
+    longint slot;
+    longint period;
+    longint delay;
+    longint d_delay;
+    longint s_delay;
+    bit next_d;
+    bit next_s;
+    forever begin
+      wait (state >= SpwNodeStarted && !muted && !silent);
+      tx_ones = 0;
+      tx_count = 0;
+      tx_d = 1'b0;
+      tx_s = 1'b0;
+      d_o = 1'b0;
+      s_o = 1'b0;
+      slot = $time;
+      alive = 1'b1;
+      while (alive) begin
+        unit = pick(chars, flip);
+        if (unit == UnitNone) break;
+        chars_sent++;
+        ->char_ev;
+        foreach (chars[n]) begin
+          char_bits(chars[n], flip && n == 0, bits, tx_ones);
+          foreach (bits[i]) begin
+            period = longint'((state == SpwNodeRun) ? run_period_ps : start_period_ps);
+            d_delay = (skew_ps < 0) ? longint'(-skew_ps) : 0;
+            s_delay = (skew_ps > 0) ? longint'(skew_ps) : 0;
+
+            // Data and strobe always differ after an odd count of bits
+            tx_count++;
+            next_d = bits[i];
+            next_s = bits[i] ^ tx_count[0];
+            delay = (next_d == tx_d) ? s_delay : d_delay;
+            wait_until(slot + delay, alive);
+            if (!alive) break;
+            tx_d = next_d;
+            tx_s = next_s;
+            d_o  = tx_d;
+            s_o  = tx_s;
+            slot += period;
+          end
+          if (!alive) break;
+        end
+        if (!alive) break;
+
+        // Note the last bit of a NULL or an FCT leaving
+        if (unit == UnitNull && state == SpwNodeStarted) tx_null_done = 1'b1;
+        if (unit == UnitFct && fct_end_time < 0) fct_end_time = $time;
+        wait_until(slot, alive);
+      end
+
+      // Hold the lines still while muted or silent, until ErrorReset resets them
+      wait (state < SpwNodeStarted);
+    end
+  end
+
+  // Receiver
+
+  task automatic rx_enable();
+    rx_on = 1'b1;
+    rx_timing = 1'b0;
+    rx_null_seen = 1'b0;
+    rx_esc = 1'b0;
+    rx_bits = {};
+    rx_ones = 0;
+    rx_hunt = '0;
+    rx_hunt_bits = 0;
+    rx_last_x = (d_i ^ s_i) === 1'b1;
+    rate_edge = '{-1, -1};
+  endtask
+
+  // Check the DUT's bit period, one bit behind, so a bit cut by its reset is never judged
+  task automatic measure(longint now);
+    longint length;
+    longint expect_ticks;
+    bit run_bit;
+    if (rate_edge[0] >= 0 && now - rate_edge[1] < DisconnectPs &&
+        rate_edge[1] - rate_edge[0] < DisconnectPs) begin
+      length = rate_edge[1] - rate_edge[0];
+      run_bit = 1'b0;
+      if (fct_end_time >= 0 && rate_edge[0] > fct_end_time) begin
+        if (rate_run || (length - longint'(StartTicks) * tick_ps) > tick_ps / 2 ||
+            (longint'(StartTicks) * tick_ps - length) > tick_ps / 2) begin
+          rate_run = 1'b1;
+          run_bit  = 1'b1;
+        end
+      end
+      bits_measured++;
+      if (run_bit) begin
+        run_bits++;
+        expect_ticks = longint'(expect_run_ticks);
+        if (expect_ticks != 0 &&
+            (length > expect_ticks * tick_ps + tick_ps / 2 ||
+             length < expect_ticks * tick_ps - tick_ps / 2)) begin
+          rate_error(length, expect_ticks);
+        end
+      end else if (length > longint'(StartNominalPs) + tick_ps ||
+                   length < longint'(StartNominalPs) - tick_ps ||
+                   length > longint'(StartTicks) * tick_ps + tick_ps / 2 ||
+                   length < longint'(StartTicks) * tick_ps - tick_ps / 2) begin
+        rate_error(length, longint'(StartTicks));
+      end
+    end
+    rate_edge[0] = rate_edge[1];
+    rate_edge[1] = now;
+  endtask
+
+  task automatic rate_error(longint length, longint expect_ticks);
+    rate_errors++;
+    if (rate_errors <= MaxRateReports)
+      $display("[tick %0d] node: DUT bit of %0d ps, expected %0d ticks", tick, length,
+               expect_ticks);
+  endtask
+
+  // Decode 1 ps after a change, so that data and strobe changing together make no bit in
+  // every simulator, whatever order it updates them in
+  initial begin
+    bit x;
+    forever begin
+      @(d_i or s_i);
+      #1;
+      if (!$isunknown({d_i, s_i}) && rx_on) begin
+        x = d_i ^ s_i;
+        if (x != rx_last_x) begin
+          rx_last_x = x;
+          take_bit(d_i);
+        end
+      end
+    end
+  end
+
+  // Disconnect: no bit for 800 ns once the first bit has come
+  initial begin
+    longint remaining;
+    forever begin
+      wait (rx_timing);
+      remaining = rx_last_edge + DisconnectPs - $time;
+      if (remaining > 0) begin
+        #(remaining);
+      end else begin
+        rx_timing = 1'b0;
+        link_error(SpwErrDisconnect);
+      end
+    end
+  end
+
+  task automatic take_bit(bit b);
+    rx_last_edge = $time;
+    rx_timing = 1'b1;
+    measure($time);
+
+    // Hunt for the first NULL, whose FCT half always has parity 0
+    if (!rx_null_seen) begin
+      rx_hunt = {rx_hunt[5:0], b};
+      rx_hunt_bits++;
+      if (rx_hunt_bits >= 7 && rx_hunt == 7'b1110100) begin
+        rx_null_seen = 1'b1;
+        rx_ones = 0;
+        rx_bits = {};
+        got_null();
+      end
+      return;
+    end
+
+    if (rx_bits.size() == 0) rx_char_tick = tick;
+    rx_bits.push_back(b);
+    if (rx_bits.size() == 2 && ((rx_ones + rx_bits[0] + rx_bits[1]) % 2) != 1) begin
+      link_error(SpwErrParity);
+      return;
+    end
+    if ((rx_bits[1] && rx_bits.size() == 4) || (!rx_bits[1] && rx_bits.size() == 10)) begin
+      char_t c;
+      rx_ones = 0;
+      for (int i = 2; i < rx_bits.size(); i++) rx_ones += rx_bits[i];
+      if (rx_bits[1]) begin
+        case ({rx_bits[2], rx_bits[3]})
+          2'b00: c.kind = CharFct;
+          2'b01: c.kind = CharEop;
+          2'b10: c.kind = CharEep;
+          default: c.kind = CharEsc;
+        endcase
+        c.data = 0;
+      end else begin
+        c.kind = CharData;
+        for (int i = 0; i < 8; i++) c.data[i] = rx_bits[2+i];
+      end
+      rx_bits = {};
+      got_char(c);
+    end
+  endtask
+
+  task automatic got_char(char_t c);
+    if (rx_esc) begin
+      rx_esc = 1'b0;
+      case (c.kind)
+        CharFct: got_null();
+        CharData: got_time();
+        default: link_error(SpwErrEscape);
+      endcase
+      return;
+    end
+    case (c.kind)
+      CharEsc: rx_esc = 1'b1;
+      CharFct: got_fct();
+      default: got_nchar(c);
+    endcase
+  endtask
+
+  task automatic got_null();
+    nulls_seen++;
+  endtask
+
+  task automatic got_time();
+    time_codes_seen++;
+    if (state != SpwNodeRun) link_error(SpwErrSequence);
+  endtask
+
+  task automatic got_fct();
+    fcts_seen++;
+    case (state)
+      SpwNodeConnecting: begin
+        tx_credit += FctCredit;
+        go(SpwNodeRun);
+      end
+      SpwNodeRun: begin
+        if (tx_credit + FctCredit > MaxCredit) link_error(SpwErrCredit);
+        else tx_credit += FctCredit;
+      end
+      default: link_error(SpwErrSequence);
+    endcase
+  endtask
+
+  task automatic got_nchar(char_t c);
+    nchars_received++;
+    ->nchar_ev;
+    if (state != SpwNodeRun) begin
+      link_error(SpwErrSequence);
+      return;
+    end
+    if (rx_credit <= 0) begin
+      link_error(SpwErrCredit);
+      return;
+    end
+    rx_credit--;
+    if (!drain) buffer_used++;
+    if (!rx_packet_open) begin
+      rx_packet_open = 1'b1;
+      rx_packet.bytes = {};
+      rx_packet.eep = 1'b0;
+      rx_packet.eop_tick = 0;
+      rx_packet.start_tick = rx_char_tick;
+    end
+    if (c.kind == CharData) begin
+      rx_packet.bytes.push_back(c.data);
+    end else begin
+      rx_packet.eep = (c.kind == CharEep);
+      rx_packet.eop_tick = tick;
+      received.push_back(rx_packet);
+      rx_packet_open = 1'b0;
+      ->packet_ev;
+    end
+  endtask
+
+endmodule

@@ -15,6 +15,7 @@ module tb_vt_mon;
   localparam int unsigned HistDepth = 16;
   localparam int unsigned MaxTicks = 400_000;
   localparam int unsigned MaxErrors = 20;
+  localparam int unsigned SumBase = NumLines + 2 * NumEngines;
 
   // Configuration unit on an idle bus: a proposal taken on tick h is written to staging on
   // h + 6, and the next one can be taken on that tick
@@ -33,6 +34,15 @@ module tb_vt_mon;
     RateLow
   } rate_e;
 
+  // Sum primitive edge rates, SumDrawn picking one per primitive and interval
+  typedef enum int unsigned {
+    SumDrawn,
+    SumSilent,
+    SumEvery,
+    SumHalf,
+    SumSparse
+  } sum_rate_e;
+
   // Channels made noisy by a phase
   typedef enum int unsigned {
     NoisyDrawn,
@@ -47,6 +57,7 @@ module tb_vt_mon;
     logic        prev;
     int unsigned index;
     logic        channel;
+    bit          short_full;
     longint      value[NumInst];
   } read_t;
 
@@ -69,6 +80,7 @@ module tb_vt_mon;
     bit          handshake_model;
     bit          enable_gap;
     bit          cut_runs;
+    sum_rate_e   sum_rate;
   } phase_t;
 
   // Clock and reset
@@ -79,6 +91,7 @@ module tb_vt_mon;
 
   // Stimulus shared by both instances
   logic [NumLines-1:0] raw_edge;
+  logic [NumCalPrims-1:0] cal_edge;
   logic select;
   engine_t select_engine;
   logic accept;
@@ -107,7 +120,7 @@ module tb_vt_mon;
       .select_engine_i(select_engine),
       .accept_i       (accept),
       .accept_engine_i(accept_engine),
-      .cal_edge_i     ('0),
+      .cal_edge_i     (cal_edge),
       .strobe_i       (strobe),
       .rd_req_i       (rd_req),
       .rd_addr_i      (rd_addr),
@@ -132,7 +145,7 @@ module tb_vt_mon;
       .select_engine_i(select_engine),
       .accept_i       (accept),
       .accept_engine_i(accept_engine),
-      .cal_edge_i     ('0),
+      .cal_edge_i     (cal_edge),
       .strobe_i       (strobe),
       .rd_req_i       (rd_req),
       .rd_addr_i      (rd_addr),
@@ -147,14 +160,27 @@ module tb_vt_mon;
       .prop_count_o   (prop_count[1])
   );
 
-  // Seeded generator, the same sequence in every simulator
+  // Seeded generators, the same sequences in every simulator
+  // The sum primitive stimulus draws from a stream of its own, so the other inputs see the
+  // same draws as before it was added and the detector runs keep their timing goals.
   longint unsigned rng_state;
+  longint unsigned sum_rng_state;
+
+  function automatic longint unsigned xorshift(longint unsigned state);
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state;
+  endfunction
 
   function automatic int unsigned rnd(int unsigned n);
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
+    rng_state = xorshift(rng_state);
     return int'((rng_state >> 11) % longint'(n));
+  endfunction
+
+  function automatic int unsigned sum_rnd(int unsigned n);
+    sum_rng_state = xorshift(sum_rng_state);
+    return int'((sum_rng_state >> 11) % longint'(n));
   endfunction
 
   function automatic int unsigned rnd_range(int unsigned lo, int unsigned hi);
@@ -180,11 +206,17 @@ module tb_vt_mon;
   longint eng_live[2][NumEngines];
   longint eng_last[2][NumEngines];
   longint eng_prev[2][NumEngines];
+  longint sum_live[NumCalPrims];
+  longint sum_last[NumCalPrims];
+  longint sum_prev[NumCalPrims];
+  bit sum_last_full[NumCalPrims];
+  bit sum_prev_full[NumCalPrims];
 
   // Stimulus state
   rate_e rate[NumLines];
   logic edge_prev[NumLines];
   logic max_phase[NumLines];
+  sum_rate_e sum_rate[NumCalPrims];
   phase_t phase;
   longint tick = 0;
   longint total_ticks = 0;
@@ -239,6 +271,11 @@ module tb_vt_mon;
   int unsigned runs_after_cut = 0;
   int unsigned longest_run = 0;
   int unsigned longest_size = 0;
+  longint sum_edges[NumCalPrims] = '{default: 0};
+  longint sum_reads[NumCalPrims][2] = '{default: '{default: 0}};
+  int unsigned sum_edge_on_strobe = 0;
+  int unsigned sum_close_strobes = 0;
+  int unsigned sum_full_reads = 0;
 
   task automatic fail(string message);
     errors++;
@@ -260,6 +297,13 @@ module tb_vt_mon;
         eng_last[k][e] = 0;
         eng_prev[k][e] = 0;
       end
+    end
+    for (int unsigned p = 0; p < NumCalPrims; p++) begin
+      sum_live[p] = 0;
+      sum_last[p] = 0;
+      sum_prev[p] = 0;
+      sum_last_full[p] = 1'b0;
+      sum_prev_full[p] = 1'b0;
     end
     for (int unsigned i = 0; i < NumInst; i++) begin
       expect_prop[i].delete();
@@ -304,6 +348,24 @@ module tb_vt_mon;
       end
       max_phase[c] = 1'(rnd(2));
     end
+    draw_sum_rates();
+  endtask
+
+  task automatic draw_sum_rates();
+    for (int unsigned p = 0; p < NumCalPrims; p++) begin
+      if (phase.sum_rate != SumDrawn) begin
+        sum_rate[p] = phase.sum_rate;
+      end else begin
+        case (sum_rnd(
+            6
+        ))
+          0, 1: sum_rate[p] = SumEvery;
+          2: sum_rate[p] = SumHalf;
+          3, 4: sum_rate[p] = SumSparse;
+          default: sum_rate[p] = SumSilent;
+        endcase
+      end
+    end
   endtask
 
   // Thresholds for the interval that closes now
@@ -333,6 +395,16 @@ module tb_vt_mon;
       raw_edge[c] = e && !edge_prev[c];
     end
 
+    // Sum primitive edges, up to one every tick
+    for (int unsigned p = 0; p < NumCalPrims; p++) begin
+      case (sum_rate[p])
+        SumEvery:  cal_edge[p] = 1'b1;
+        SumHalf:   cal_edge[p] = sum_rnd(2) == 0;
+        SumSparse: cal_edge[p] = sum_rnd(10) == 0;
+        default:   cal_edge[p] = 1'b0;
+      endcase
+    end
+
     // Engines, engine 0 favoured so it saturates
     select = rnd(100) < phase.select_pct;
     select_engine = engine_t'(rnd(2) == 0 ? 0 : rnd(NumEngines));
@@ -355,6 +427,11 @@ module tb_vt_mon;
         default: index = rnd(NumLines);
       endcase
       rd_addr = {1'(rnd(2)), IndexWidth'(index)};
+
+      // Send some reads to the sum edge counts instead
+      if (sum_rnd(100) < 25) begin
+        rd_addr[IndexWidth-1:0] = IndexWidth'(SumBase + sum_rnd(NumCalPrims));
+      end
     end
 
     // Read the word swept on the strobe tick while its write is still on its way
@@ -464,7 +541,11 @@ module tb_vt_mon;
       reads_checked++;
       if (r.value[0] != 0) nonzero_reads++;
       if (r.value[1] != r.value[0]) saturated_reads++;
-      if (!r.channel && r.index < NumLines + 2 * NumEngines) engine_reads++;
+      if (!r.channel && r.index < SumBase) engine_reads++;
+      if (r.index >= SumBase && r.index < SumBase + NumCalPrims && r.value[0] != 0) begin
+        sum_reads[r.index-SumBase][r.prev]++;
+        if (r.short_full) sum_full_reads++;
+      end
     end else begin
       for (int unsigned i = 0; i < NumInst; i++) begin
         if (rd_ready[i] !== 1'b0) fail($sformatf("inst %0d answer without a read", i));
@@ -596,6 +677,7 @@ module tb_vt_mon;
       r.prev = rd_addr[IndexWidth];
       r.index = index;
       r.channel = index < NumLines;
+      r.short_full = 1'b0;
       for (int unsigned i = 0; i < NumInst; i++) begin
         longint value = 0;
         if (index < NumLines) begin
@@ -604,6 +686,10 @@ module tb_vt_mon;
           int unsigned k = (index - NumLines) / NumEngines;
           int unsigned e = (index - NumLines) % NumEngines;
           value = r.prev ? eng_prev[k][e] : eng_last[k][e];
+        end else if (index < SumBase + NumCalPrims) begin
+          int unsigned p = index - SumBase;
+          value = r.prev ? sum_prev[p] : sum_last[p];
+          r.short_full = r.prev ? sum_prev_full[p] : sum_last_full[p];
         end
         r.value[i] = saturate(value, i);
       end
@@ -621,6 +707,15 @@ module tb_vt_mon;
     if (select) eng_live[0][select_engine]++;
     if (accept) eng_live[1][accept_engine]++;
 
+    // Count a sum edge on the tick it reaches the port, as for channel edges. vt_cal presents
+    // the edge of aligned tick a on a + 10, the first tick whose strobe counts it.
+    for (int unsigned p = 0; p < NumCalPrims; p++) begin
+      if (cal_edge[p]) begin
+        sum_live[p]++;
+        sum_edges[p]++;
+      end
+    end
+
     // Close the interval on the strobe, this tick included
     strobe_hist[tick%HistDepth] = strobe;
     if (strobe) begin
@@ -629,6 +724,7 @@ module tb_vt_mon;
       if (length <= 60) close_strobes++;
       if (length == 1) adjacent_strobes++;
       if (raw_edge != '0) edge_on_strobe++;
+      if (cal_edge != '0) sum_edge_on_strobe++;
       for (int unsigned c = 0; c < NumLines; c++) begin
         chan_prev[c] = chan_last[c];
         chan_last[c] = chan_live[c];
@@ -641,8 +737,20 @@ module tb_vt_mon;
           eng_live[k][e] = 0;
         end
       end
+      for (int unsigned p = 0; p < NumCalPrims; p++) begin
+        bit short_full = length <= 6 && sum_live[p] == length;
+        if (short_full) sum_close_strobes++;
+        sum_prev[p] = sum_last[p];
+        sum_last[p] = sum_live[p];
+        sum_live[p] = 0;
+        sum_prev_full[p] = sum_last_full[p];
+        sum_last_full[p] = short_full;
+      end
       interval_start = tick + 1;
       plan_strobe();
+
+      // Change the sum edge rates at some strobes
+      if (sum_rnd(3) == 0) draw_sum_rates();
     end
 
     // Restart the detector on a strobe or when it is switched on
@@ -701,6 +809,7 @@ module tb_vt_mon;
     #3;
     rst_n = 1'b0;
     raw_edge = '0;
+    cal_edge = '0;
     select = 1'b0;
     accept = 1'b0;
     strobe = 1'b0;
@@ -719,6 +828,9 @@ module tb_vt_mon;
     bit reset_done = 1'b0;
     phase = knobs;
     draw_rates();
+
+    // Stop timing a run carried over from a timed phase, because reads can now delay it
+    if (!phase.handshake_model) run_timed = '{default: 1'b0};
     target = strobes + phase.intervals;
     $display("[%0t] phase %s: %0d strobes so far, %0d reads and %0d proposals checked", $time,
              phase.name, strobes, reads_checked, props_checked);
@@ -753,6 +865,7 @@ module tb_vt_mon;
     p.handshake_model = 1'b0;
     p.enable_gap = 1'b0;
     p.cut_runs = 1'b0;
+    p.sum_rate = SumDrawn;
     return p;
   endfunction
 
@@ -770,11 +883,13 @@ module tb_vt_mon;
     seed = $urandom();
     void'($value$plusargs("seed=%d", seed));
     rng_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed);
+    sum_rng_state = 64'hc2b2_ae3d_27d4_eb4f ^ longint'(seed);
     $display("vt_mon testbench: %0d lines, %0d words, seed %0d", NumLines, NumWords, seed);
 
     // Assert reset with an edge so every flop clears before the first clock
     #1 rst_n = 1'b0;
     raw_edge = '0;
+    cal_edge = '0;
     select = 1'b0;
     select_engine = '0;
     accept = 1'b0;
@@ -866,6 +981,18 @@ module tb_vt_mon;
     p.cut_runs = 1'b1;
     run_phase(p);
 
+    // Sum edges on every tick of both primitives, strobes a few ticks apart
+    p = knobs("sum edges every tick", 200, 1, 6, 0);
+    p.read_pct = 60;
+    p.complete = 1'b0;
+    p.sum_rate = SumEvery;
+    run_phase(p);
+    p.name = "sum edges at random";
+    p.min_len = 2;
+    p.max_len = 12;
+    p.sum_rate = SumHalf;
+    run_phase(p);
+
     // Coverage goals
     if (stale_reads == 0 || saturated_reads == 0 || engine_reads == 0 || adjacent_strobes == 0 ||
         close_strobes < 10 || edge_on_strobe == 0 || scans_complete == 0 || scans_cut == 0 ||
@@ -874,6 +1001,12 @@ module tb_vt_mon;
         runs_at_bound < 4 || runs_on_enable == 0 || runs_after_cut == 0 ||
         longest_size != NumLines) begin
       fail("coverage goal missed");
+    end
+    for (int unsigned p = 0; p < NumCalPrims; p++) begin
+      if (sum_reads[p][0] < 20 || sum_reads[p][1] < 20) fail("sum edge coverage goal missed");
+    end
+    if (sum_edge_on_strobe < 100 || sum_close_strobes < 100 || sum_full_reads < 20) begin
+      fail("sum edge coverage goal missed");
     end
     $display("reads %0d (%0d non-zero, %0d stale, %0d saturated, %0d engine), %0d ticks",
              reads_checked, nonzero_reads, stale_reads, saturated_reads, engine_reads, total_ticks);
@@ -885,6 +1018,10 @@ module tb_vt_mon;
     $display("timed runs %0d (%0d at the bound, %0d on the enable, %0d after a cut run)",
              runs_timed, runs_at_bound, runs_on_enable, runs_after_cut);
     $display("longest run %0d ticks for %0d proposals", longest_run, longest_size);
+    $display("sum edges %0d low %0d high, non-zero reads last %0d/%0d prev %0d/%0d", sum_edges[0],
+             sum_edges[1], sum_reads[0][0], sum_reads[1][0], sum_reads[0][1], sum_reads[1][1]);
+    $display("strobes with sum edges %0d, short full-rate intervals %0d, %0d of them read",
+             sum_edge_on_strobe, sum_close_strobes, sum_full_reads);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -178,6 +178,9 @@ module tb_vt_spw;
   longint state_length[6] = '{default: -1};
   bit errors_allowed = 1'b0;
   longint credit_zero_tick = -1;
+  longint starve_start = -1;
+  longint starve_end = -1;
+  int unsigned starve_events = 0;
   longint left_run_tick = -1;
   bit pin_x = 1'b0;
   longint pin_change = -1;
@@ -345,6 +348,23 @@ module tb_vt_spw;
 
     if (status.tx_credit == 0 && credit_zero_tick < 0) credit_zero_tick = t;
     if (status.tx_credit != 0) credit_zero_tick = -1;
+
+    // Allow one credit timeout per stretch in Run without credit, once it has lasted SPW_CREDIT_TO
+    if (state == StRun && status.tx_credit == 0) begin
+      if (starve_end != t - 1) begin
+        starve_start  = t;
+        starve_events = 0;
+      end
+      starve_end = t;
+    end
+    if (bits[EvCreditTimeout]) begin
+      if (cfg.credit_timeout == 0 || starve_start < 0 || t > starve_end + longint'(CountLag) ||
+          starve_end - starve_start + 1 < longint'(cfg.credit_timeout) || starve_events != 0)
+        fail($sformatf("credit timeout after %0d ticks in Run without credit (limit %0d, %0d before)",
+                       (starve_start < 0) ? 0 : starve_end - starve_start + 1, cfg.credit_timeout,
+                       starve_events));
+      starve_events++;
+    end
     if (int'(status.tx_credit) > int'(CreditLimit) || int'(status.rx_credit) > int'(CreditLimit))
       fail($sformatf("credit above the limit: transmit %0d, receive %0d", status.tx_credit,
                      status.rx_credit));
@@ -1057,6 +1077,60 @@ module tb_vt_spw;
     send_messages(1, message_ticks(clamp_rate(cfg.rate)) + 10_000, {label, ", restart"});
   endtask
 
+  // Peer that stops granting credit and then falls silent while a packet waits
+  task automatic starved_disconnect();
+    longint zero_tick;
+    longint event_tick;
+    int unsigned prior;
+    int unsigned mark;
+    int unsigned first;
+    errors_allowed = 1'b1;
+    quiesce();
+    cfg.credit_timeout = 24'd300;
+    link_up("starved port");
+    prior = ev_count[EvCreditTimeout];
+    node.withhold_credit = 1'b1;
+    want_messages += 4;
+    wait (status.tx_credit == 0);
+    ticks(2);
+    zero_tick = credit_zero_tick;
+    wait (ev_count[EvCreditTimeout] > prior || tick > zero_tick + 300 + 100);
+    event_tick = last_tick(EvCreditTimeout);
+    if (ev_count[EvCreditTimeout] != prior + 1 || event_tick - zero_tick < 300 - 1 ||
+        event_tick - zero_tick > longint'(300 + CountLag))
+      fail($sformatf("starved port: credit 0 from tick %0d, %0d credit timeouts, the last on %0d",
+                     zero_tick, ev_count[EvCreditTimeout] - prior, event_tick));
+    else note($sformatf("starved port: credit timeout %0d ticks after the credit ran out",
+                        event_tick - zero_tick));
+
+    // Silence the node and expect a disconnect out of Run
+    mark = ev_log.size();
+    node.inject(SpwInjDisconnect, 0);
+    wait_state(StErrorReset, int'(DisconnectTicks) + 100, "starved port, silent peer");
+    ticks(CountLag);
+    first = ev_log.size();
+    for (int unsigned n = mark; n < ev_log.size(); n++) begin
+      if (ev_log[n].kind < NumErrorKinds) begin
+        first = n;
+        break;
+      end
+    end
+    if (first == ev_log.size() || ev_log[first].kind != EvDisconnect ||
+        ev_log[first].state != StRun)
+      fail("starved port, silent peer: no disconnect event in Run");
+    else if (ev_log[first].tick - node_change < DisconnectTicks ||
+             ev_log[first].tick - node_change > DisconnectTicks + 2 + CountLag)
+      fail($sformatf("starved port: disconnect event %0d ticks after the last change at the pins",
+                     ev_log[first].tick - node_change));
+    else note($sformatf("starved port: disconnect event on tick %0d", ev_log[first].tick));
+
+    // Restart and send the waiting messages again
+    link_up("starved port, restart");
+    errors_allowed = 1'b0;
+    send_messages(0, 4 * message_ticks(clamp_rate(cfg.rate)) + 10_000, "starved port, restart");
+    cfg.credit_timeout = 24'd48000;
+  endtask
+
   task automatic test_errors();
     spw_inject_e early[6] = '{
         SpwInjDisconnect, SpwInjParity, SpwInjEscape, SpwInjCreditFct, SpwInjNchar, SpwInjTimeCode
@@ -1089,6 +1163,8 @@ module tb_vt_spw;
     if (error_events() != prior || int'(status.state) != StRun)
       fail("time code in Run not ignored");
     else note("time code in Run ignored");
+
+    starved_disconnect();
   endtask
 
   // Stop a run that hangs

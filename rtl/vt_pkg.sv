@@ -776,7 +776,7 @@ package vt_pkg;
     logic parity;
     logic escape;
     logic credit;
-    logic sequence;
+    logic char_sequence;
     logic start_timeout;
     logic credit_timeout;
     logic left_run;

@@ -26,7 +26,17 @@ module vt_evt
     output logic                          fifo_full_o,
     output seq_t                          seq_o,
     output logic         [LevelWidth-1:0] msg_level_o,
-    output logic         [LevelWidth-1:0] rec_level_o
+    output logic         [LevelWidth-1:0] rec_level_o,
+    input  route_t                        route_i,
+    input  logic                          spw_enable_i,
+    output logic                          spw_msg_valid_o,
+    output msg_beats_t                    spw_msg_o,
+    output logic                          spw_msg_again_o,
+    input  logic                          spw_start_i,
+    input  logic                          spw_sent_i,
+    input  logic                          spw_finish_i,
+    input  logic                          spw_rewind_i,
+    output logic                          spw_abandon_o
 );
 
   localparam int unsigned MsgLevelWidth = $clog2(MsgDepth + 1);
@@ -123,6 +133,15 @@ module vt_evt
     pile_info_t pile;
   } rec_entry_t;
 
+  // Lay out the three beats of a message
+  function automatic msg_beats_t msg_beats(msg_entry_t entry);
+    msg_beats_t beats;
+    beats[MsgBeatHead]    = beat_t'(entry.head);
+    beats[MsgBeatTime]    = entry.accept_time;
+    beats[MsgBeatReadout] = beat_t'(readout_beat(entry.readout, '0));
+    return beats;
+  endfunction
+
   // Widen the readout fields to their beat, the message's with no energy
   function automatic readout_beat_t readout_beat(readout_t readout, cal_sum_t energy);
     readout_beat_t beat;
@@ -147,9 +166,10 @@ module vt_evt
   readout_t accept_readout;
   msg_entry_t msg_wdata;
   msg_entry_t msg_head;
+  msg_entry_t spw_head;
   logic [MsgBeatWidth-1:0] msg_beat;
   beat_t msg_beat_data;
-  readout_beat_t msg_readout;
+  msg_beats_t msg_head_beats;
   logic msg_full;
   logic [MsgLevelWidth-1:0] msg_level;
 
@@ -200,35 +220,43 @@ module vt_evt
     msg_wdata.accept_time = time_i;
   end
 
-  vt_evt_stream #(
+  vt_evt_msg #(
       .Width(MsgWidth),
       .Depth(MsgDepth),
       .Beats(MsgBeats)
   ) u_msg (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .reserve_i(accept_i),
-      .push_i(accept_i),
-      .wdata_i(msg_wdata),
-      .head_o(msg_head),
-      .beat_o(msg_beat),
-      .beat_data_i(msg_beat_data),
-      .tdata_o(acc_tdata_o),
-      .tvalid_o(acc_tvalid_o),
-      .tready_i(acc_tready_i),
-      .tlast_o(acc_tlast_o),
-      .full_o(msg_full),
-      .level_o(msg_level)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (accept_i),
+      .wdata_i       (msg_wdata),
+      .route_i       (route_i),
+      .head_o        (msg_head),
+      .beat_o        (msg_beat),
+      .beat_data_i   (msg_beat_data),
+      .tdata_o       (acc_tdata_o),
+      .tvalid_o      (acc_tvalid_o),
+      .tready_i      (acc_tready_i),
+      .tlast_o       (acc_tlast_o),
+      .link_enable_i (spw_enable_i),
+      .link_valid_o  (spw_msg_valid_o),
+      .link_head_o   (spw_head),
+      .link_again_o  (spw_msg_again_o),
+      .link_start_i  (spw_start_i),
+      .link_sent_i   (spw_sent_i),
+      .link_finish_i (spw_finish_i),
+      .link_rewind_i (spw_rewind_i),
+      .link_abandon_o(spw_abandon_o),
+      .full_o        (msg_full),
+      .level_o       (msg_level)
   );
 
-  // Format the message beats
-  assign msg_readout = readout_beat(msg_head.readout, '0);
+  // Format the message beats for both ports
+  assign msg_head_beats = msg_beats(msg_head);
+  assign spw_msg_o      = msg_beats(spw_head);
 
   always_comb begin
     case (msg_beat_e'(msg_beat))
-      MsgBeatHead: msg_beat_data = beat_t'(msg_head.head);
-      MsgBeatTime: msg_beat_data = msg_head.accept_time;
-      MsgBeatReadout: msg_beat_data = beat_t'(msg_readout);
+      MsgBeatHead, MsgBeatTime, MsgBeatReadout: msg_beat_data = msg_head_beats[msg_beat];
       default: msg_beat_data = '0;
     endcase
   end

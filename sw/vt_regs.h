@@ -63,6 +63,15 @@
 #define VT_REG_MON_CTRL 0x100u
 #define VT_REG_MON_PROPOSALS 0x104u
 #define VT_REG_MON_THRESHOLD 0x110u
+#define VT_REG_SPW_CTRL 0x120u
+#define VT_REG_SPW_RATE 0x124u
+#define VT_REG_SPW_CREDIT_TO 0x128u
+#define VT_REG_SPW_STATUS 0x12Cu
+#define VT_REG_SPW_ERRORS0 0x130u
+#define VT_REG_SPW_ERRORS1 0x134u
+#define VT_REG_SPW_ERRORS2 0x138u
+#define VT_REG_SPW_RESENT 0x13Cu
+#define VT_REG_SPW_PACKETS 0x140u
 
 /* Image windows, one 32-bit word per image word */
 #define VT_IMG_STAGING 0x1000u
@@ -83,13 +92,15 @@
 
 /* Reset values */
 #define VT_ID_VALUE 0x56544731u
-#define VT_VERSION_VALUE 0x00000104u
+#define VT_VERSION_VALUE 0x00000105u
 #define VT_CFG_BOUND_RESET 0x400u
 #define VT_CFG_STATUS_RESET 0x10u
 #define VT_SCRUB_CTRL_RESET 0x1u
 #define VT_FLY_PERIOD_RESET 480000480u
+#define VT_SPW_RATE_RESET 48u
+#define VT_SPW_CREDIT_TO_RESET 48000u
 
-/* VERSION, release 1.4 */
+/* VERSION, release 1.5 */
 #define VT_VERSION_MINOR_SHIFT 0u
 #define VT_VERSION_MAJOR_SHIFT 8u
 #define VT_VERSION_FIELD_MASK 0xFFu
@@ -217,6 +228,58 @@
 #define VT_MON_DETECT_ENABLE (1u << 0)
 #define VT_MON_THRESHOLD_WORD(class) (VT_REG_MON_THRESHOLD + 4u * (class))
 
+/* SPW_CTRL, SPW_RATE and SPW_CREDIT_TO */
+#define VT_SPW_ENABLE (1u << 0)
+#define VT_SPW_ADDR_ENABLE (1u << 1)
+#define VT_SPW_ADDR_SHIFT 8u
+#define VT_SPW_ADDR_MASK (0xFFu << VT_SPW_ADDR_SHIFT)
+#define VT_SPW_ROUTE_SHIFT 16u
+#define VT_SPW_ROUTE_MASK (0x3u << VT_SPW_ROUTE_SHIFT)
+#define VT_SPW_RATE_MASK 0xFFu
+#define VT_SPW_CREDIT_TO_MASK 0xFFFFFFu
+
+/* Routes of a message, 0 acting as the stream port alone */
+#define VT_SPW_ROUTE_STREAM 1u
+#define VT_SPW_ROUTE_LINK 2u
+#define VT_SPW_ROUTE_BOTH 3u
+
+/* SPW_STATUS */
+#define VT_SPW_STATE_SHIFT 0u
+#define VT_SPW_STATE_MASK 0x7u
+#define VT_SPW_TX_CREDIT_SHIFT 8u
+#define VT_SPW_TX_CREDIT_MASK (0x3Fu << VT_SPW_TX_CREDIT_SHIFT)
+#define VT_SPW_RX_CREDIT_SHIFT 16u
+#define VT_SPW_RX_CREDIT_MASK (0x3Fu << VT_SPW_RX_CREDIT_SHIFT)
+
+/* Link states */
+#define VT_SPW_STATE_ERROR_RESET 0u
+#define VT_SPW_STATE_ERROR_WAIT 1u
+#define VT_SPW_STATE_READY 2u
+#define VT_SPW_STATE_STARTED 3u
+#define VT_SPW_STATE_CONNECTING 4u
+#define VT_SPW_STATE_RUN 5u
+
+/* Events of the port. The first ten are counted, two to a word from SPW_ERRORS0, and the last
+   two only set the interrupt. */
+#define VT_SPW_DISCONNECT 0u
+#define VT_SPW_PARITY 1u
+#define VT_SPW_ESCAPE 2u
+#define VT_SPW_CREDIT 3u
+#define VT_SPW_SEQUENCE 4u
+#define VT_SPW_START_TIMEOUT 5u
+#define VT_SPW_RESENT 6u
+#define VT_SPW_ABANDONED 7u
+#define VT_SPW_RECEIVED 8u
+#define VT_SPW_SENT 9u
+#define VT_SPW_CREDIT_TIMEOUT 10u
+#define VT_SPW_LEFT_RUN 11u
+#define VT_SPW_NUM_COUNTS 10u
+
+/* SPW_ERRORS0 to SPW_PACKETS, saturating 16-bit counts */
+#define VT_SPW_COUNT_REG(event) (VT_REG_SPW_ERRORS0 + 4u * ((event) / 2u))
+#define VT_SPW_COUNT_SHIFT(event) (16u * ((event) % 2u))
+#define VT_SPW_COUNT_MASK 0xFFFFu
+
 /* Interrupt bits */
 #define VT_IRQ_ARM_DONE (1u << 0)
 #define VT_IRQ_ARM_FAIL (1u << 1)
@@ -230,7 +293,8 @@
 #define VT_IRQ_FLYWHEEL (1u << 9)
 #define VT_IRQ_UPSET (1u << 10)
 #define VT_IRQ_CAL (1u << 11)
-#define VT_IRQ_ALL 0xFFFu
+#define VT_IRQ_SPW (1u << 12)
+#define VT_IRQ_ALL 0x1FFFu
 
 /* Image word addresses */
 #define VT_IMG_WORDS 512u

@@ -38,7 +38,13 @@ rtl/vt_menu.sv
 rtl/vt_ro_image.sv
 rtl/vt_ro_count.sv
 rtl/vt_ro.sv
+rtl/vt_spw_tx.sv
+rtl/vt_spw_rx.sv
+rtl/vt_spw_link.sv
+rtl/vt_spw_pkt.sv
+rtl/vt_spw.sv
 rtl/vt_evt_stream.sv
+rtl/vt_evt_msg.sv
 rtl/vt_evt.sv
 rtl/vt_cfg_crc.sv
 rtl/vt_cfg_scrub.sv

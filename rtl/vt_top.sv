@@ -36,7 +36,11 @@ module vt_top
     input  logic                       cal_rst_ni,
     input  cal_sum_t                   cal_sum_i,
     input  logic                       cal_par_i,
-    input  logic                       cal_valid_i
+    input  logic                       cal_valid_i,
+    output logic                       spw_d_o,
+    output logic                       spw_s_o,
+    input  logic                       spw_d_i,
+    input  logic                       spw_s_i
 );
 
   `include "vt_assert.svh"
@@ -117,6 +121,19 @@ module vt_top
   logic [CalErrorWidth-1:0] cal_bad_count;
   logic [CalErrorWidth-1:0] cal_loss_count;
   logic cal_event;
+
+  // SpaceWire port
+  spw_cfg_t spw_cfg;
+  spw_status_t spw_status;
+  spw_events_t spw_events;
+  logic spw_msg_valid;
+  msg_beats_t spw_msg;
+  logic spw_msg_again;
+  logic spw_msg_start;
+  logic spw_msg_sent;
+  logic spw_msg_finish;
+  logic spw_msg_rewind;
+  logic spw_abandon;
 
   // Time
   time_t tick_count;
@@ -327,26 +344,55 @@ module vt_top
   );
 
   vt_evt u_evt (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .accept_i     (accept),
-      .accept_info_i(accept_info),
-      .epoch_i      (epoch),
-      .time_i       (tick_count),
-      .pile_done_i  (pile_done),
-      .pile_info_i  (pile_info),
-      .acc_tdata_o  (acc_tdata_o),
-      .acc_tvalid_o (acc_tvalid_o),
-      .acc_tready_i (acc_tready_i),
-      .acc_tlast_o  (acc_tlast_o),
-      .rec_tdata_o  (rec_tdata_o),
-      .rec_tvalid_o (rec_tvalid_o),
-      .rec_tready_i (rec_tready_i),
-      .rec_tlast_o  (rec_tlast_o),
-      .fifo_full_o  (fifo_full),
-      .seq_o        (seq),
-      .msg_level_o  (msg_level),
-      .rec_level_o  (rec_level)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .accept_i       (accept),
+      .accept_info_i  (accept_info),
+      .epoch_i        (epoch),
+      .time_i         (tick_count),
+      .pile_done_i    (pile_done),
+      .pile_info_i    (pile_info),
+      .acc_tdata_o    (acc_tdata_o),
+      .acc_tvalid_o   (acc_tvalid_o),
+      .acc_tready_i   (acc_tready_i),
+      .acc_tlast_o    (acc_tlast_o),
+      .rec_tdata_o    (rec_tdata_o),
+      .rec_tvalid_o   (rec_tvalid_o),
+      .rec_tready_i   (rec_tready_i),
+      .rec_tlast_o    (rec_tlast_o),
+      .fifo_full_o    (fifo_full),
+      .seq_o          (seq),
+      .msg_level_o    (msg_level),
+      .rec_level_o    (rec_level),
+      .route_i        (spw_cfg.route),
+      .spw_enable_i   (spw_cfg.enable),
+      .spw_msg_valid_o(spw_msg_valid),
+      .spw_msg_o      (spw_msg),
+      .spw_msg_again_o(spw_msg_again),
+      .spw_start_i    (spw_msg_start),
+      .spw_sent_i     (spw_msg_sent),
+      .spw_finish_i   (spw_msg_finish),
+      .spw_rewind_i   (spw_msg_rewind),
+      .spw_abandon_o  (spw_abandon)
+  );
+
+  vt_spw u_spw (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cfg_i       (spw_cfg),
+      .status_o    (spw_status),
+      .events_o    (spw_events),
+      .msg_valid_i (spw_msg_valid),
+      .msg_i       (spw_msg),
+      .msg_again_i (spw_msg_again),
+      .msg_start_o (spw_msg_start),
+      .msg_sent_o  (spw_msg_sent),
+      .msg_finish_o(spw_msg_finish),
+      .msg_rewind_o(spw_msg_rewind),
+      .spw_d_i     (spw_d_i),
+      .spw_s_i     (spw_s_i),
+      .spw_d_o     (spw_d_o),
+      .spw_s_o     (spw_s_o)
   );
 
   vt_cfg u_cfg (
@@ -459,7 +505,11 @@ module vt_top
       .mon_rd_req_o       (mon_rd_req),
       .mon_rd_addr_o      (mon_rd_addr),
       .mon_rd_ready_i     (mon_rd_ready),
-      .mon_rd_data_i      (mon_rd_data)
+      .mon_rd_data_i      (mon_rd_data),
+      .spw_cfg_o          (spw_cfg),
+      .spw_status_i       (spw_status),
+      .spw_events_i       (spw_events),
+      .spw_abandon_i      (spw_abandon)
   );
 
   vt_mon u_mon (

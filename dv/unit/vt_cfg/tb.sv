@@ -527,7 +527,11 @@ module tb;
       .mon_rd_req_o(mon_rd_req),
       .mon_rd_addr_o(mon_rd_addr),
       .mon_rd_ready_i(mon_rd_ready),
-      .mon_rd_data_i(mon_rd_data)
+      .mon_rd_data_i(mon_rd_data),
+      .spw_cfg_o(),
+      .spw_status_i('0),
+      .spw_events_i('0),
+      .spw_abandon_i(1'b0)
   );
 
   vt_cfg u_cfg (

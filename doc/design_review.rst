@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second reading of the plan against the requirements added the cases S1 to S5, and writing the specification added F1. Each row gives the failing case, its severity, the fix (or the reason for none) and the test or run that covers it. Test names are those of ``dv/tests.list`` and the proofs those of ``make formal``.
+The architecture was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second reading of the plan against the requirements added the cases P1 to P5, and writing the specification added F1. Each row gives the failing case, its severity, the fix (or the reason for none) and the test or run that covers it. Test names are those of ``dv/tests.list`` and the proofs those of ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -62,27 +62,27 @@ The architecture was reviewed before design work by reviewers who had no part in
      - low
      - Corrected to 0.37% of the port in the target case and 16.7% of ready cycles at the 64-tick window.
      - ``tb_throughput_large``, ``tb_throughput_small`` (port occupancy printed)
-   * - S1
+   * - P1
      - A tracker stretch of 511 loaded before a switch to a stretch of 20 kept the pair active 200 ticks later, so three-in-a-row held under the new epoch where the new image would not trigger.
      - medium
      - Each line is driven by comparing the age since its last leading edge with the active image's stretch on every tick, so a switch re-evaluates running stretches at once.
      - ``tb_stretch_shrink_large``
-   * - S2
+   * - P2
      - A rollback restored a last-good word with an undetected double error, in-line decoding flagged it, and a fallback copied the same word again, every few ticks, so triggering stopped.
      - high
      - Every last-good ECC word is read and checked before a rollback or fallback is made pending. An uncorrectable word marks last-good invalid and cancels it, as does last-good turning invalid while the switch is pending.
      - ``vt_cfg`` (rollback over an uncorrectable last-good word)
-   * - S3
+   * - P3
      - A hold during a 60,000-tick window stopped request formation, so a second particle inside the window was never flagged as pile-up.
      - medium
      - During a hold rises still form pile-up requests, and only their decisions are blocked. The post-switch block forms neither.
      - ``tb_hold_pileup_large``
-   * - S4
+   * - P4
      - A tile unmasked by a commit had its hit cleared by the old input mask two ticks before the switch, so a proton arriving after the block was accepted under an image that would have vetoed it. A line high when unmasked gave a false edge.
      - medium
      - The mask acts only at the channel's outputs (line, edge and stale), so the stored history never depends on it.
      - ``tb_unmask_veto_large``
-   * - S5
+   * - P5
      - A PPS 50 ticks after a flywheel strobe overwrote a full second of captured counters before software could read it.
      - medium
      - Two snapshot sets, last and previous, and three rate monitor banks, so the earlier interval stays readable.

@@ -897,7 +897,7 @@ Link error during ``G``                           The message is not finished an
 Link enable cleared during a packet               The link goes to ErrorReset, the peer ends the packet with EEP, and the message and every other message waiting for the link are abandoned.
 FCT that would pass the credit limit              A credit error in Run, which takes the link to ErrorReset.
 Packet received while sending                     The received characters take receive credit and are discarded, and the packet is counted. Sending goes on.
-Link enable set again after abandons              Only messages accepted while the link is enabled, and not yet abandoned, are sent.
+Link enable set again after abandons              Abandoned messages are not sent. A message that was accepted while the enable was clear and not yet abandoned when it is set again is sent.
 ================================================  ====================================================================================
 
 Rate monitor

@@ -64,10 +64,10 @@ corner_locked_staging      large  Staging writes behind a 65,535-tick window get
 corner_active_dbe          large  A double-bit upset in the active map during a window falls back to last-good, with the status polled through the fallback
 corner_double_error        large  A double error in last-good and then in active: rollback refused, records flagged, a commit recovers, and the scrubber's count of uncorrectable reads lies in its range (R6)
 corner_scrub               large  A single-bit error is scrubbed and counted (R5)
-corner_stretch_shrink      large  A stretch started under the old image ends at the new, shorter length (S1)
-corner_hold_pileup         large  A hold inside a long window still flags in-window pile-up (S3)
-corner_unmask_veto         large  A tile unmasked by the new image vetoes a track right after the block (S4)
-corner_pps_flywheel        large  A PPS just after a flywheel strobe keeps both intervals, with the strobe interrupts polled across both (S5)
+corner_stretch_shrink      large  A stretch started under the old image ends at the new, shorter length (P1)
+corner_hold_pileup         large  A hold inside a long window still flags in-window pile-up (P3)
+corner_unmask_veto         large  A tile unmasked by the new image vetoes a track right after the block (P4)
+corner_pps_flywheel        large  A PPS just after a flywheel strobe keeps both intervals, with the strobe interrupts polled across both (P5)
 corner_commands            both   Refused commands leave their error codes and interrupts, a rollback then goes through, and a rollback over an upset last-good word is polled through its check
 corner_table_single        both   A single-bit error in the table word of a request is corrected in line, stays while the scrubber is off, and is then scrubbed and counted once
 corner_table_double        both   A double-bit error in the table word of a request: the stored entry selects the engine, the record is flagged, and the fallback lands when the window closes
@@ -117,8 +117,8 @@ Testbench                    What it shows
 ===========================  ==============================================================================================
 ``dv/unit/wrappers``         FIFO full, empty and back-pressure, the SEC-DED code on every single and double error, both RAMs, the image bank with one- and two-copy writes into every image, and the three-copy cell under 40,000 ticks of random full, one-copy and two-copy writes, loads and about 5,700 forced one-tick upsets of single copies (T1), and the asynchronous queue of the calorimeter input (see below)
 ``dv/unit/vt_in``            Random pulses against an independent channel model for every filter, delay and stretch, masks, and delay changes at commits and restores (R7, F1)
-``dv/unit/vt_cfg``           Every command in every state, the races of the specification, bound 0 and the largest bound, reset in every state, the lock, scrubbing across a switch (R5), rollback over a bad last-good word (S2), mask proposals, the monitor registers, and every class-limit word written and every word of every unit read back, the tower enable word included (L1). For the copy store: one copy of each of its cells forced for one tick in twelve states with every other output equal, tick by tick, to a run without the force (T2), a flag held high for 5,000 ticks that counts once while the rises of other flags count, two rises on one tick, saturation of the count at 65,535 (T3), injection copy masks 0 to 7, and one-copy injections at 13 offsets around a waiting proposal (T4)
-``dv/unit/vt_mon``           Exact counts at the maximum edge rate across strobes a few ticks apart (R8, S5), saturation and the detector
+``dv/unit/vt_cfg``           Every command in every state, the races of the specification, bound 0 and the largest bound, reset in every state, the lock, scrubbing across a switch (R5), rollback over a bad last-good word (P2), mask proposals, the monitor registers, and every class-limit word written and every word of every unit read back, the tower enable word included (L1). For the copy store: one copy of each of its cells forced for one tick in twelve states with every other output equal, tick by tick, to a run without the force (T2), a flag held high for 5,000 ticks that counts once while the rises of other flags count, two rises on one tick, saturation of the count at 65,535 (T3), injection copy masks 0 to 7, and one-copy injections at 13 offsets around a waiting proposal (T4)
+``dv/unit/vt_mon``           Exact counts at the maximum edge rate across strobes a few ticks apart (R8, P5), saturation and the detector
 ``dv/unit/vt_l2``            The filter class and the tower set on every tick against the testbench's own model, with random tower vectors and first pairs, settle spans of 0 to 15, random limits (minimum above, at and below maximum, at 0 and 15) for every distance class, read-back of all three images, and resets in traffic (L2)
 ``dv/unit/vt_cal``           Every output of vt_cal on every tick, its read data and its upset flags against the testbench's own model of the sum rules, written from the specification with each field read on its own tick. Calorimeter clocks of 125, 111, 50 and 10 MHz, and one phase above the limit (a 1500-unit period) in which the bench's model takes its samples from the queue's output, so that marked samples are checked. Parity errors, long gaps, frequent commits and restores, injections into every field, copy-mask writes, each reset alone, and a final section that saturates both counts. Each of ``vt_cal`` and ``vt_cal_small`` runs about 322,000 ticks, and together they reach every line of ``vt_cal.sv`` and ``vt_cal_port.sv``
 ===========================  ==============================================================================================

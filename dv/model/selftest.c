@@ -172,6 +172,10 @@ static int stray_reads;
  * never fill. Beat 2 and beat 7 are kept by accept tick.
  */
 static int collect, msg_owed, rec_owed;
+
+/* Last-beat handshakes of the message stream on chosen ticks only, while collect takes the records */
+static unsigned char stream_handshake[TICKS];
+static int hold_stream;
 static uint64_t beat2_at[TICKS], beat7_at[TICKS];
 static long long record_at[TICKS];
 static svBitVecVal last_record[16];
@@ -205,6 +209,8 @@ static void scenario(int small)
     memset(beat7_at, 0, sizeof beat7_at);
     memset(record_at, 0, sizeof record_at);
     memset(captures, 0, sizeof captures);
+    memset(stream_handshake, 0, sizeof stream_handshake);
+    hold_stream = 0;
 }
 
 /* A sample captured on tick k, with odd parity when good and even parity when bad */
@@ -271,6 +277,8 @@ static void advance(long long t)
         int msg_last = collect && msg_owed > 0, rec_last = collect && rec_owed > 0;
 
         now++;
+        if (hold_stream)
+            msg_last = stream_handshake[now];
         if (captures[now]) {
             unsigned sum = captures[now] & 0xFFFF;
             int parity = !(__builtin_popcount(sum) & 1) ^ !!(captures[now] & FLIPPED);
@@ -1159,7 +1167,7 @@ static void test_filter_image(void)
 
         scenario(small);
         advance(2);
-        check(reg(0x008) == 0x00000104u, small ? "small build: VERSION reads release 1.4" : "VERSION reads release 1.4");
+        check(reg(0x008) == 0x00000105u, small ? "small build: VERSION reads release 1.5" : "VERSION reads release 1.5");
         for (unsigned window = 0x1000; window <= 0x2000; window += 0x800) {
             defaults_ok &= reg(window + 4 * 0x004) == 0;
             for (int k = 0; k < classes; k++)
@@ -2098,6 +2106,263 @@ static void test_cal_saturation(void)
     check(reg_on(65570, CAL_ERRORS) == 0xFFFF, "65550 bad samples read 65535");
 }
 
+/* ---------------------------------------------------------------- SpaceWire port */
+
+enum {
+    SPW_CTRL = 0x120,
+    SPW_RATE = 0x124,
+    SPW_CREDIT_TO = 0x128,
+    SPW_STATUS = 0x12C,
+    SPW_ERRORS2 = 0x138,
+    SPW_RESENT = 0x13C,
+    SPW_PACKETS = 0x140,
+    EVT_LEVEL = 0x0E4,
+    IRQ_ENABLE = 0x0F4,
+    SPW_ENABLE = 1,
+    ROUTE_LINK = 2 << 16,
+    ROUTE_BOTH = 3 << 16
+};
+
+/* Requests on tower 0 every 1000 ticks from tick 20, so accepts come on 60, 1060, 2060 and so on */
+static void spw_requests(int count)
+{
+    for (int k = 0; k < count; k++)
+        tower_pulse(0, 20 + 1000 * k, 20 + 1000 * k);
+}
+
+static void spw_write(long long access, unsigned address, unsigned value)
+{
+    advance(access);
+    vt_model_apb_write((int)address, value, 0xF);
+}
+
+static int may_read_now(unsigned address, unsigned seen)
+{
+    unsigned value;
+
+    vt_model_apb_read((int)address, &value);
+    return vt_model_read_check((int)address, seen);
+}
+
+/* Both values allowed for a read now, found without pinning a span */
+static int allows_both(unsigned address, unsigned first, unsigned second)
+{
+    char one[16], two[16];
+    unsigned value;
+
+    vt_model_apb_read((int)address, &value);
+    vt_model_read_check((int)address, 0xDEADBEEFu);
+    snprintf(one, sizeof one, "%08x", first);
+    snprintf(two, sizeof two, "%08x", second);
+    return strstr(vt_model_allowed(), one) && strstr(vt_model_allowed(), two);
+}
+
+static void test_spw_registers(void)
+{
+    printf("SpaceWire registers\n");
+    scenario(0);
+    advance(2);
+    check(reg(SPW_CTRL) == 0 && reg(SPW_RATE) == 48 && reg(SPW_CREDIT_TO) == 48000,
+          "SPW_CTRL 0, SPW_RATE 48 and SPW_CREDIT_TO 48000 after reset");
+    check(reg(SPW_RESENT) == 0 && reg(SPW_PACKETS) == 0 && reg(0x008) == 0x105, "counts 0 and VERSION 0x105");
+    vt_model_apb_write(SPW_RATE, 0xFFFFFFFFu, 0xF);
+    vt_model_apb_write(SPW_CREDIT_TO, 0xFFFFFFFFu, 0xF);
+    advance(4);
+    check(reg(SPW_RATE) == 0xFF && reg(SPW_CREDIT_TO) == 0xFFFFFF, "rate and credit timeout keep [7:0] and [23:0]");
+    check(vt_model_apb_write(0x144, 1, 0xF) == 1, "0x144 is not mapped");
+
+    /* the link leaves ErrorReset after 3,072 ticks and ErrorWait after 6,144 more, each on its last tick */
+    advance(3072);
+    check(reg(SPW_STATUS) == 0, "ErrorReset on tick 3,071");
+    advance(3073);
+    check(reg(SPW_STATUS) == 1, "ErrorWait on tick 3,072");
+    advance(9216);
+    check(reg(SPW_STATUS) == 1, "ErrorWait on tick 9,215");
+    advance(9217);
+    check(reg(SPW_STATUS) == 2, "Ready with no credit on tick 9,216");
+    advance(9240);
+
+    /* the model leaves SPW_STATUS to the testbench once the link has been enabled */
+    vt_model_apb_write(SPW_CTRL, 0xFFFFFFFFu, 0xF);
+    advance(9242);
+    check(reg(SPW_CTRL) == 0x0003FF03u, "SPW_CTRL keeps [0], [1], [15:8] and [17:16]");
+    check(may_read_now(SPW_STATUS, 0x00383805u), "the link state is not judged once enabled");
+}
+
+static void test_spw_routes(void)
+{
+    svBitVecVal beat0[2], beat1[2], beat2[2];
+
+    printf("SpaceWire routes\n");
+    scenario(0);
+    spw_requests(4);
+    spw_write(50, SPW_CTRL, ROUTE_LINK);
+    spw_write(1060, SPW_CTRL, ROUTE_BOTH);
+    spw_write(1500, SPW_CTRL, 0);
+    advance(60);
+    check(vt_model_pop_msg(beat0, beat1, beat2) == 0 && vt_model_pop_link(beat0, beat1, beat2) == 2 && beat0[0] == 0,
+          "route written on 50: message 0 of tick 60 goes to the link alone");
+    advance(1060);
+    check(vt_model_pop_msg(beat0, beat1, beat2) == 0 && vt_model_pop_link(beat0, beat1, beat2) == 2 && beat0[0] == 1,
+          "a write on the accept tick 1060 leaves its message on the old route");
+    advance(2060);
+    check(vt_model_pop_msg(beat0, beat1, beat2) == 1 && beat0[0] == 2 && vt_model_pop_link(beat0, beat1, beat2) == 0,
+          "route 0 acts as 1: message 2 on the stream alone");
+    check(reg(SPW_CTRL) == 0, "SPW_CTRL reads 0");
+    advance(3060);
+    check(vt_model_pop_msg(beat0, beat1, beat2) == 1 && beat0[0] == 3, "message 3 on the stream");
+}
+
+/*
+ * Link finish at e + G and the release: accepts on 60 to 7060 fill the
+ * queue with route 2, so the request whose accept tick is 8060 is lost. The
+ * EOP of message 0 leaves on 8100, it is finished and released on 11556,
+ * and the Fifo test sees that release from tick 11558.
+ */
+static void release_scenario(long long pulse_tick)
+{
+    scenario(0);
+    collect = 1;
+    spw_requests(9);
+    tower_pulse(0, pulse_tick, pulse_tick);
+    spw_write(10, SPW_CTRL, SPW_ENABLE | ROUTE_LINK);
+    advance(8200);
+    vt_model_spw_packet(0, 8100);
+}
+
+static void test_spw_release(void)
+{
+    printf("SpaceWire release and the Fifo test\n");
+    release_scenario(11517);
+    pps_tick = 11600;
+    check(first_accept(9000, 13000) < 0, "accept tick 11557 is a Fifo tick");
+    check(vt_model_counter(0, 9) == 2, "and its request is lost, as is the one of 8060");
+    release_scenario(11518);
+    check(first_accept(9000, 13000) == 11558, "accept tick 11558, two ticks after the release, is live");
+
+    release_scenario(11518);
+    check((reg(EVT_LEVEL) & 0xF) == 8, "EVT_LEVEL 8 with eight messages waiting for the link");
+    advance(11557);
+    check((reg(EVT_LEVEL) & 0xF) == 8, "still 8 on tick 11556");
+    advance(11559);
+    check((reg(EVT_LEVEL) & 0xF) == 7, "7 on tick 11558");
+    check(vt_model_spw_next() == 1, "the link sends message 1 next");
+
+    /* one release a tick: message 0 waits for the stream, message 1 for the link */
+    scenario(0);
+    collect = 1;
+    hold_stream = 1;
+    stream_handshake[6000] = 1;
+    spw_requests(2);
+    spw_write(10, SPW_CTRL, SPW_ENABLE | ROUTE_BOTH);
+    spw_write(1000, SPW_CTRL, SPW_ENABLE | ROUTE_LINK);
+    advance(1500);
+    vt_model_spw_packet(0, 1400);
+    vt_model_spw_packet(1, 1401);
+    advance(6002);
+    check((reg(EVT_LEVEL) & 0xF) == 2, "both messages count on tick 6001");
+    advance(6003);
+    check((reg(EVT_LEVEL) & 0xF) == 1, "message 0 released on 6000 counts out on 6002");
+    advance(6004);
+    check((reg(EVT_LEVEL) & 0xF) == 0, "message 1, finished on 4857, released on 6001");
+    check(beat2_at[60] != 0 && beat2_at[1060] == 0, "only message 0 on the stream");
+
+    /* a link exit inside the guard time sends the message again */
+    scenario(0);
+    spw_requests(1);
+    spw_write(10, SPW_CTRL, SPW_ENABLE | ROUTE_LINK);
+    advance(2100);
+    vt_model_spw_packet(0, 2000);
+    check(vt_model_spw_next() == -1, "nothing left to send after the whole packet");
+    advance(3000);
+    vt_model_spw_down(2990, 3000);
+    check(vt_model_spw_next() == 0, "the link left Run on 2,990 to 3,000: message 0 is sent again");
+    advance(12100);
+    vt_model_spw_packet(0, 12000);
+    advance(15457);
+    check((reg(EVT_LEVEL) & 0xF) == 1, "not released on 5,456");
+    advance(15459);
+    check((reg(EVT_LEVEL) & 0xF) == 0, "released on 15,456");
+    check(vt_model_error()[0] == 0, "no model message");
+
+    scenario(0);
+    spw_requests(1);
+    spw_write(10, SPW_CTRL, SPW_ENABLE | ROUTE_LINK);
+    advance(2100);
+    vt_model_spw_packet(0, 2000);
+    vt_model_spw_down(5450, 5460);
+    check(vt_model_error()[0] != 0, "an exit that spans the end of a guard time is refused");
+}
+
+static void test_spw_abandon(void)
+{
+    printf("SpaceWire abandons\n");
+
+    /* three messages wait, the first in its guard time, when the enable clears on 3001 */
+    scenario(0);
+    spw_requests(3);
+    spw_write(10, SPW_CTRL, SPW_ENABLE | ROUTE_LINK);
+    spw_write(11, IRQ_ENABLE, 1u << 12);
+    advance(2600);
+    vt_model_spw_packet(0, 2500);
+    spw_write(3000, SPW_CTRL, ROUTE_LINK);
+    advance(3002);
+    check(vt_model_irq() == 0, "irq_o low on 3,002");
+    check(may_read_now(SPW_RESENT, 0) && !may_read_now(SPW_RESENT, 1u << 16), "abandon count 0 on tick 3,001");
+    advance(3003);
+    check(allows_both(SPW_RESENT, 0, 1u << 16), "0 or 1 on tick 3,002");
+    check(vt_model_irq() == 2, "irq_o may be high on 3,003");
+    advance(3006);
+    check(vt_model_irq() == 3, "and is high on 3,006");
+    advance(3008);
+    check(may_read_now(SPW_RESENT, 3u << 16) && !may_read_now(SPW_RESENT, 2u << 16), "three abandoned by 3,007");
+    check((reg(EVT_LEVEL) & 0xF) == 0, "released on 3,001, 3,002 and 3,003");
+    check(vt_model_spw_abandoned() == 0 && vt_model_spw_abandoned() == 1 && vt_model_spw_abandoned() == 2 &&
+              vt_model_spw_abandoned() == -1,
+          "messages 0, 1 and 2 abandoned in order");
+    advance(8000);
+    check(vt_model_error()[0] == 0, "the guard time of message 0 ends on nothing");
+
+    /* an accept while the enable is clear is abandoned on the tick after it */
+    scenario(0);
+    spw_requests(1);
+    spw_write(10, SPW_CTRL, ROUTE_LINK);
+    advance(61);
+    check((reg(EVT_LEVEL) & 0xF) == 0, "no message counts on tick 60");
+    advance(63);
+    check((reg(EVT_LEVEL) & 0xF) == 1, "the message of tick 60 counts on 61 and 62");
+    advance(64);
+    check((reg(EVT_LEVEL) & 0xF) == 0, "released on 61");
+    advance(70);
+    check(reg(SPW_RESENT) == 1u << 16, "and abandoned");
+
+    /* setting the enable again sends the messages not yet abandoned */
+    scenario(0);
+    spw_requests(4);
+    spw_write(10, SPW_CTRL, SPW_ENABLE | ROUTE_LINK);
+    spw_write(3500, SPW_CTRL, ROUTE_LINK);
+    spw_write(3501, SPW_CTRL, SPW_ENABLE | ROUTE_LINK);
+    advance(3600);
+    check(vt_model_spw_abandoned() == 0 && vt_model_spw_abandoned() == -1, "one tick clear abandons message 0");
+    check(vt_model_spw_next() == 1, "and the link sends message 1 next");
+    advance(3700);
+    check(reg(SPW_RESENT) == 1u << 16, "abandon count 1");
+
+    /* counts of events the testbench tells */
+    scenario(0);
+    advance(100);
+    vt_model_spw_event(5, 5000, 5004);
+    advance(5002);
+    check(may_read_now(SPW_ERRORS2, 0) && !may_read_now(SPW_ERRORS2, 1u << 16), "start timeout not shown on 5,000");
+    advance(5006);
+    check(allows_both(SPW_ERRORS2, 0, 1u << 16), "either on 5,005");
+    advance(5010);
+    check(!may_read_now(SPW_ERRORS2, 0) && may_read_now(SPW_ERRORS2, 1u << 16), "shown by 5,008");
+    vt_model_spw_event(9, 4000, 4100);
+    advance(5011);
+    check(reg(SPW_PACKETS) == 1u << 16, "a sent packet told after its span counts at once");
+}
+
 static void test_speed(void)
 {
     clock_t start;
@@ -2167,6 +2432,10 @@ int main(void)
     test_cal_energy();
     test_cal_monitor();
     test_cal_saturation();
+    test_spw_registers();
+    test_spw_routes();
+    test_spw_release();
+    test_spw_abandon();
     test_speed();
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;

@@ -121,7 +121,7 @@ enum { CLOSE_FIXED, CLOSE_PARENT, CLOSE_IDLE, CLOSE_NOMINAL, CLOSE_QUIET };
 
 /* Model events that name the tick of a span, as key = event * 4096 + image * 512 + address, or + injection number */
 enum { EVENT_LAND = 1, EVENT_SCRUB_FIX, EVENT_ACTIVE_FLAG, EVENT_LASTGOOD_LOST, EVENT_WALK_END, EVENT_SWITCH,
-       EVENT_UPSET_FLAG, EVENT_UPSET_COUNT };
+       EVENT_UPSET_FLAG, EVENT_UPSET_COUNT, EVENT_SPW };
 
 /* Ticks from a copy disagreement to its flag and to the count that shows the flag's rise */
 enum { UPSET_FLAG_LAG = 2, UPSET_COUNT_LAG = 3, UPSET_HISTORY = 8 };
@@ -136,7 +136,7 @@ enum { UPSET_FLAG_LAG = 2, UPSET_COUNT_LAG = 3, UPSET_HISTORY = 8 };
 #define VT_MON_PREV 0x6000u
 #endif
 #define MON_WINDOW_BYTES 0x2000u
-#define LOCAL_WORDS (VT_REG_MON_THRESHOLD / 4u + 4u)
+#define LOCAL_WORDS (VT_REG_SPW_PACKETS / 4u + 1u)
 #define REG_SNAP_WORDS VT_NUM_SNAP_WORDS
 #define WINDOW_BYTES (IMAGE_SIZE * 4u)
 
@@ -188,6 +188,23 @@ struct request {
 };
 
 struct message { uint64_t beat[3]; long long due; };
+
+/* SpaceWire port: guard time, count and interrupt lag, message queue and link timers after a reset */
+enum { SPW_GUARD = 3456, SPW_SHOW_LAG = 4, SPW_QUEUE = 64, SPW_CHANGES = 64, SPW_COUNT_MAX = 0xFFFF };
+enum { SPW_RESET_TICKS = 3072, SPW_WAIT_TICKS = 6144 };
+
+/* Counts of the port by the header's event codes, two to a word from SPW_ERRORS0, and interrupt bit 12 alone */
+enum { SPW_FIELDS = VT_SPW_NUM_COUNTS, SPW_IRQ_ONLY = -1 };
+
+/* A message from its accept to its release */
+struct queued {
+    uint32_t seq;
+    uint8_t route, stream_done, link_done, abandoned, sent;
+    long long accept, finish;
+};
+
+/* A count or interrupt change the model takes on its own tick inside the span */
+struct spw_change { int field, key; long long due; };
 
 /* One aligned tick of the sum chain, filled in stage by stage */
 struct cal_tick {
@@ -275,8 +292,7 @@ static struct model {
     unsigned prescale_count[ENGINES];
     uint16_t sample_count;
     uint8_t busy[8];
-    unsigned long long accepts, msg_handshakes, rec_handshakes;
-    unsigned long long msg_handshakes_prev, msg_handshakes_prev2;
+    unsigned long long accepts, rec_handshakes;
     unsigned long long rec_handshakes_prev, rec_handshakes_prev2;
     unsigned level_msg, level_rec;
     uint32_t seq_next, evt_seq;
@@ -351,10 +367,23 @@ static struct model {
     char error[ERROR_QUEUE][200];
     int error_head, error_count;
 
-    /* output queues */
+    /* SpaceWire port: queue, settings, counts and the changes still to show */
+    struct queued queue[SPW_QUEUE];
+    unsigned queue_head, queue_tail;
+    unsigned long long releases, releases_prev, releases_prev2;
+    uint32_t spw_ctrl, spw_rate, spw_credit_timeout;
+    uint32_t spw_count[SPW_FIELDS];
+    struct spw_change change[SPW_CHANGES];
+    int changes, spw_serial, spw_state_unknown, spw_enabled;
+    uint32_t abandon_seq[QUEUE_DEPTH];
+    unsigned abandon_head, abandon_tail;
+
+    /* output queues, the stream's and the link's messages apart */
     struct message msg[QUEUE_DEPTH];
+    struct message link[QUEUE_DEPTH];
+    uint8_t link_route[QUEUE_DEPTH];
     struct record rec[QUEUE_DEPTH];
-    unsigned msg_head, msg_tail, rec_head, rec_tail;
+    unsigned msg_head, msg_tail, link_head, link_tail, rec_head, rec_tail;
 } m;
 
 static unsigned window_base(int image);
@@ -2783,6 +2812,273 @@ static void request_stages(long long t)
     window_stage(t);
 }
 
+/* SpaceWire port */
+
+static int spw_irq_free(void)
+{
+    for (int i = 0; i < m.changes; i++)
+        if (m.change[i].field == SPW_IRQ_ONLY)
+            return 0;
+    return irq_free(VT_IRQ_SPW);
+}
+
+static void spw_apply(int field)
+{
+    if (field == SPW_IRQ_ONLY)
+        m.irq_status |= VT_IRQ_SPW;
+    else if (m.spw_count[field] < SPW_COUNT_MAX)
+        m.spw_count[field]++;
+}
+
+/*
+ * Count or interrupt change of an event on a tick from first to last. The
+ * register may show it from the tick after first and shows it by last +
+ * SPW_SHOW_LAG, where the model takes it. A change whose span has already
+ * passed is taken at once.
+ */
+static void spw_change(int field, const char *what, long long first, long long last)
+{
+    long long lo = first + 1, hi = last + SPW_SHOW_LAG;
+    unsigned shift;
+    int open = 0, span, key;
+
+    if (field == SPW_IRQ_ONLY && !spw_irq_free())
+        return;
+    if (field != SPW_IRQ_ONLY) {
+        for (int i = 0; i < m.changes; i++)
+            open += m.change[i].field == field;
+        if (m.spw_count[field] + (uint32_t)open >= SPW_COUNT_MAX)
+            return;
+    }
+    if (hi <= m.tick) {
+        spw_apply(field);
+        return;
+    }
+    if (m.changes == SPW_CHANGES) {
+        model_error("more than %d SpaceWire count and interrupt changes waiting", SPW_CHANGES);
+        return;
+    }
+
+    key = EVENT_SPW * 4096 + (m.spw_serial++ & 4095);
+    if (field == SPW_IRQ_ONLY)
+        span = span_new(what, VT_REG_IRQ_STATUS, VT_IRQ_SPW, 0, VT_IRQ_SPW, lo, hi);
+    else {
+        shift = VT_SPW_COUNT_SHIFT((unsigned)field);
+        span = span_new(what, VT_SPW_COUNT_REG((unsigned)field), (uint32_t)SPW_COUNT_MAX << shift, 0, 1u << shift, lo,
+                        hi);
+        m.span[span].kind = SPAN_ADD;
+        m.span[span].new_value = 1u << shift;
+    }
+    m.span[span].key = key;
+    m.change[m.changes++] = (struct spw_change){ field, key, hi };
+}
+
+/* Take the changes due on clock edge t */
+static void spw_changes_due(long long t)
+{
+    int kept = 0;
+
+    for (int i = 0; i < m.changes; i++) {
+        if (m.change[i].due <= t) {
+            spw_apply(m.change[i].field);
+            spans_key(m.change[i].key, t);
+        } else
+            m.change[kept++] = m.change[i];
+    }
+    m.changes = kept;
+}
+
+static struct queued *queue_at(unsigned k)
+{
+    return &m.queue[k % SPW_QUEUE];
+}
+
+static struct queued *queue_find(uint32_t seq)
+{
+    for (unsigned k = m.queue_head; k != m.queue_tail; k++)
+        if (queue_at(k)->seq == seq)
+            return queue_at(k);
+    return NULL;
+}
+
+/* Route of an accept on this tick, 0 acting as the stream port alone */
+static unsigned spw_route(void)
+{
+    unsigned route = (m.spw_ctrl & VT_SPW_ROUTE_MASK) >> VT_SPW_ROUTE_SHIFT;
+
+    return route == 0 ? VT_SPW_ROUTE_STREAM : route;
+}
+
+static void queue_accept(long long t, const struct message *msg)
+{
+    struct queued *q;
+
+    if (m.queue_tail - m.queue_head >= SPW_QUEUE) {
+        model_error("message queue overflow at tick %lld", t);
+        return;
+    }
+    q = queue_at(m.queue_tail++);
+    memset(q, 0, sizeof *q);
+    q->seq = (uint32_t)msg->beat[0];
+    q->route = (uint8_t)spw_route();
+    q->accept = t;
+    q->finish = -1;
+    if (q->route & VT_SPW_ROUTE_LINK) {
+        m.link_route[m.link_tail % QUEUE_DEPTH] = q->route;
+        m.link[m.link_tail++ % QUEUE_DEPTH] = *msg;
+    }
+}
+
+/* Finish the oldest stream message on a last-beat handshake of tick t */
+static void stream_finish(long long t)
+{
+    for (unsigned k = m.queue_head; k != m.queue_tail; k++) {
+        struct queued *q = queue_at(k);
+        if ((q->route & VT_SPW_ROUTE_STREAM) && !q->stream_done) {
+            q->stream_done = 1;
+            return;
+        }
+    }
+    model_error("last-beat handshake on tick %lld with no message routed to the stream", t);
+}
+
+/*
+ * Link finishes and abandons of tick t, then at most one release. A
+ * message waits from the tick after its accept. While the link enable is
+ * clear the oldest waiting message is abandoned on every tick, and no
+ * guard time ends.
+ */
+static void spw_tick(long long t)
+{
+    int enabled = (m.spw_ctrl & VT_SPW_ENABLE) != 0;
+    struct queued *q;
+
+    /* clearing the enable takes the link out of Run, so no guard time still running ends */
+    if (m.spw_enabled && !enabled)
+        for (unsigned k = m.queue_head; k != m.queue_tail; k++)
+            if (!queue_at(k)->link_done) {
+                queue_at(k)->finish = -1;
+                queue_at(k)->sent = 0;
+            }
+    m.spw_enabled = enabled;
+
+    for (unsigned k = m.queue_head; k != m.queue_tail; k++) {
+        q = queue_at(k);
+        if (!(q->route & VT_SPW_ROUTE_LINK) || q->link_done || q->accept >= t)
+            continue;
+        if (!enabled) {
+            trace("message %u abandoned", q->seq);
+            q->link_done = 1;
+            q->abandoned = 1;
+            q->finish = -1;
+            m.abandon_seq[m.abandon_tail++ % QUEUE_DEPTH] = q->seq;
+            spw_change(VT_SPW_ABANDONED, "abandoned count", t, t);
+            spw_change(SPW_IRQ_ONLY, "abandon interrupt", t, t);
+            break;
+        }
+        if (q->finish == t) {
+            trace("message %u finished by the link", q->seq);
+            q->link_done = 1;
+        }
+    }
+
+    if (m.queue_head == m.queue_tail)
+        return;
+    q = queue_at(m.queue_head);
+    if (q->accept < t && (!(q->route & VT_SPW_ROUTE_STREAM) || q->stream_done) &&
+        (!(q->route & VT_SPW_ROUTE_LINK) || q->link_done)) {
+        m.queue_head++;
+        m.releases++;
+    }
+}
+
+void vt_model_spw_event(int kind, long long first, long long last)
+{
+    static const char *const what[] = { "disconnect count", "parity count", "escape count", "credit count",
+                                        "sequence count", "start timeout count", "resent count", "abandoned count",
+                                        "received count", "sent count", "credit timeout" };
+
+    if (kind < 0 || kind > (int)VT_SPW_CREDIT_TIMEOUT || kind == (int)VT_SPW_ABANDONED || first > last) {
+        model_error("SpaceWire event %d from %lld to %lld cannot be taken", kind, first, last);
+        return;
+    }
+    trace("SpaceWire %s from %lld to %lld", what[kind], first, last);
+    if (kind == VT_SPW_START_TIMEOUT || kind == VT_SPW_CREDIT_TIMEOUT)
+        spw_change(SPW_IRQ_ONLY, kind == VT_SPW_START_TIMEOUT ? "start timeout interrupt" : "credit timeout interrupt",
+                   first, last);
+    if (kind != VT_SPW_CREDIT_TIMEOUT)
+        spw_change(kind, what[kind], first, last);
+}
+
+void vt_model_spw_packet(unsigned seq, long long eop)
+{
+    struct queued *q = queue_find(seq);
+
+    if (q == NULL || !(q->route & VT_SPW_ROUTE_LINK) || q->link_done) {
+        model_error("whole packet of message %u, which does not wait for the link", seq);
+        return;
+    }
+    if (eop + SPW_GUARD <= m.tick)
+        model_error("whole packet of message %u told after its guard time", seq);
+    trace("message %u sent whole, EOP on %lld", seq, eop);
+    q->sent = 1;
+    q->finish = eop + SPW_GUARD;
+}
+
+/*
+ * The link left Run on a tick from first to last. A message whose guard
+ * time ends inside that span cannot be judged, and one whose guard time
+ * ends later is sent again.
+ */
+void vt_model_spw_down(long long first, long long last)
+{
+    trace("link left Run between %lld and %lld", first, last);
+    for (unsigned k = m.queue_head; k != m.queue_tail; k++) {
+        struct queued *q = queue_at(k);
+        if (!(q->route & VT_SPW_ROUTE_LINK) || q->abandoned || q->finish < 0)
+            continue;
+        if (q->finish >= first && (q->finish <= last || q->link_done)) {
+            model_error("guard time of message %u ends on %lld, inside the link's exit from Run", q->seq, q->finish);
+            continue;
+        }
+        if (q->finish > last)
+            q->finish = -1;
+    }
+    for (unsigned k = m.queue_head; k != m.queue_tail; k++)
+        if (!queue_at(k)->link_done)
+            queue_at(k)->sent = 0;
+    spw_change(SPW_IRQ_ONLY, "link exit interrupt", first, last);
+}
+
+long long vt_model_spw_next(void)
+{
+    for (unsigned k = m.queue_head; k != m.queue_tail; k++) {
+        const struct queued *q = queue_at(k);
+        if ((q->route & VT_SPW_ROUTE_LINK) && !q->link_done && !q->sent)
+            return q->seq;
+    }
+    return -1;
+}
+
+long long vt_model_spw_abandoned(void)
+{
+    if (m.abandon_head == m.abandon_tail)
+        return -1;
+    return m.abandon_seq[m.abandon_head++ % QUEUE_DEPTH];
+}
+
+/*
+ * Link state of tick t while it has run from reset with the enable clear.
+ * Each timed state is left on its last tick, so ErrorReset holds on ticks
+ * 0 to 3,071 and ErrorWait on 3,072 to 9,215.
+ */
+static uint32_t spw_state_after_reset(long long t)
+{
+    if (t < SPW_RESET_TICKS)
+        return VT_SPW_STATE_ERROR_RESET;
+    return t < SPW_RESET_TICKS + SPW_WAIT_TICKS ? VT_SPW_STATE_ERROR_WAIT : VT_SPW_STATE_READY;
+}
+
 /* Accept stage, pile-up and events */
 
 static struct record *record_current(void)
@@ -2810,7 +3106,7 @@ static void event_accept(long long t, const struct request *r)
             pre = 1;
     }
 
-    msg = &m.msg[m.msg_tail++ % QUEUE_DEPTH];
+    msg = &m.msg[m.msg_tail % QUEUE_DEPTH];
     msg->beat[0] = m.seq_next | (uint64_t)(m.epoch & 0xFFFF) << 32 | (uint64_t)(r->engine & 0xF) << 48 |
                    (uint64_t)(r->mode & 0xF) << 52 | (uint64_t)r->word << 56;
     msg->beat[1] = (uint64_t)t;
@@ -2818,6 +3114,9 @@ static void event_accept(long long t, const struct request *r)
                    (uint64_t)(r->filter & 3) << VT_READOUT_CLASS_SHIFT | (r->sampled ? VT_READOUT_SAMPLE : 0) |
                    (cal_at(t - ACCEPT_LAG)->link_up ? 0 : VT_READOUT_CAL_DOWN);
     msg->due = t;
+    queue_accept(t, msg);
+    if (spw_route() & VT_SPW_ROUTE_STREAM)
+        m.msg_tail++;
 
     m.window_record = (int)(m.rec_tail % QUEUE_DEPTH);
     rec = &m.rec[m.rec_tail++ % QUEUE_DEPTH];
@@ -2888,8 +3187,8 @@ static int accept_stage(long long t)
     unsigned busy = t >= BUSY_LAG ? m.busy[(t - BUSY_LAG) & 7] : 0;
     int tick_class;
 
-    /* EVT_LEVEL shows the same count as the Fifo test */
-    m.level_msg = (unsigned)(m.accepts - m.msg_handshakes_prev2);
+    /* EVT_LEVEL shows the same counts as the Fifo test */
+    m.level_msg = (unsigned)(m.accepts - m.releases_prev2);
     m.level_rec = (unsigned)(m.accepts - m.rec_handshakes_prev2);
 
     if (window_open_at(t))
@@ -3002,8 +3301,9 @@ static void edge_update(long long t)
     m.evt_seq = m.seq_next;
     cal_count(t);
 
-    m.msg_handshakes_prev2 = m.msg_handshakes_prev;
-    m.msg_handshakes_prev = m.msg_handshakes;
+    m.releases_prev2 = m.releases_prev;
+    m.releases_prev = m.releases;
+    spw_changes_due(t);
     m.rec_handshakes_prev2 = m.rec_handshakes_prev;
     m.rec_handshakes_prev = m.rec_handshakes;
 
@@ -3074,7 +3374,8 @@ int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_h
     monitor_step(t);
 
     if (acc_last_hs)
-        m.msg_handshakes++;
+        stream_finish(t);
+    spw_tick(t);
     if (rec_last_hs)
         m.rec_handshakes++;
     return accept;
@@ -3181,6 +3482,19 @@ static int local_value(unsigned addr, uint32_t *data)
     case VT_REG_IRQ_ENABLE: *data = m.irq_enable; break;
     case VT_REG_MON_CTRL: *data = m.mon_ctrl; break;
     case VT_REG_MON_PROPOSALS: *data = m.mon_proposals; break;
+    case VT_REG_SPW_CTRL: *data = m.spw_ctrl; break;
+    case VT_REG_SPW_RATE: *data = m.spw_rate; break;
+    case VT_REG_SPW_CREDIT_TO: *data = m.spw_credit_timeout; break;
+    case VT_REG_SPW_STATUS: *data = spw_state_after_reset(m.tick); break;
+    case VT_REG_SPW_ERRORS0:
+    case VT_REG_SPW_ERRORS1:
+    case VT_REG_SPW_ERRORS2:
+    case VT_REG_SPW_RESENT:
+    case VT_REG_SPW_PACKETS: {
+        int field = (int)(addr - VT_REG_SPW_ERRORS0) / 2;
+        *data = m.spw_count[field] | m.spw_count[field + 1] << 16;
+        break;
+    }
     default: return 1;
     }
     return 0;
@@ -3323,6 +3637,13 @@ static int apb_write(int address, unsigned data, int strb)
     case VT_REG_MON_THRESHOLD + 4:
     case VT_REG_MON_THRESHOLD + 8:
     case VT_REG_MON_THRESHOLD + 12: m.mon_threshold[(addr - VT_REG_MON_THRESHOLD) >> 2] = data; break;
+    case VT_REG_SPW_CTRL:
+        m.spw_ctrl = data & (VT_SPW_ENABLE | VT_SPW_ADDR_ENABLE | VT_SPW_ADDR_MASK | VT_SPW_ROUTE_MASK);
+        if (data & VT_SPW_ENABLE)
+            m.spw_state_unknown = 1;
+        break;
+    case VT_REG_SPW_RATE: m.spw_rate = data & VT_SPW_RATE_MASK; break;
+    case VT_REG_SPW_CREDIT_TO: m.spw_credit_timeout = data & VT_SPW_CREDIT_TO_MASK; break;
     default: return 1;
     }
     return 0;
@@ -3398,6 +3719,19 @@ int vt_model_pop_rec(svBitVecVal *record)
     return 1;
 }
 
+int vt_model_pop_link(svBitVecVal *beat0, svBitVecVal *beat1, svBitVecVal *beat2)
+{
+    const struct message *msg;
+
+    if (m.link_head == m.link_tail)
+        return 0;
+    msg = &m.link[m.link_head % QUEUE_DEPTH];
+    put64(beat0, 0, msg->beat[0]);
+    put64(beat1, 0, msg->beat[1]);
+    put64(beat2, 0, msg->beat[2]);
+    return m.link_route[m.link_head++ % QUEUE_DEPTH];
+}
+
 unsigned vt_model_tower_read(void) { return m.tower_read; }
 
 /* Checks of values whose tick is bounded */
@@ -3442,6 +3776,8 @@ static int read_check(int address, unsigned seen)
     }
     if (addr == VT_REG_MON_PROPOSALS && detect_open(t))
         return detect_check_proposals(seen);
+    if (addr == VT_REG_SPW_STATUS && m.spw_state_unknown)
+        ignore = 0xFFFFFFFFu;
     if (addr == VT_REG_SCRUB_STATUS && m.slot[0].used) {
         long long low, high, failed = (m.last_read & VT_SCRUB_FAILED_MASK) >> VT_SCRUB_FAILED_SHIFT;
         long long got = (seen & VT_SCRUB_FAILED_MASK) >> VT_SCRUB_FAILED_SHIFT;
@@ -3553,6 +3889,8 @@ void vt_model_reset(void)
     m.cal_drop_from = NEVER;
     for (int p = 0; p < CAL_PRIMS; p++)
         m.cal_age[p] = CAL_AGE_MAX;
+    m.spw_rate = VT_SPW_RATE_RESET;
+    m.spw_credit_timeout = VT_SPW_CREDIT_TO_RESET;
     config_decode();
 
     /* fill the history, so every earlier tick reads the reset image */

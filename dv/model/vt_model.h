@@ -37,6 +37,26 @@ int vt_model_apb_read(int addr, unsigned *data);
 int vt_model_pop_msg(svBitVecVal *beat0, svBitVecVal *beat1, svBitVecVal *beat2);
 int vt_model_pop_rec(svBitVecVal *record);
 
+/* Messages routed to the link, in sequence order, from their accept tick. Returns the route, or 0 */
+int vt_model_pop_link(svBitVecVal *beat0, svBitVecVal *beat1, svBitVecVal *beat2);
+
+/*
+ * A SpaceWire event seen at the pins or in the peer, on a tick from first
+ * to last, with the event codes of the register header (VT_SPW_DISCONNECT
+ * to VT_SPW_CREDIT_TIMEOUT). Abandons the model finds itself.
+ */
+void vt_model_spw_event(int kind, long long first, long long last);
+
+/* A whole packet of message seq, whose EOP's last bit was first on the pins on tick eop */
+void vt_model_spw_packet(unsigned seq, long long eop);
+
+/* The link left Run on a tick from first to last */
+void vt_model_spw_down(long long first, long long last);
+
+/* Sequence number of the message the link sends next, and of the next message abandoned, or -1 */
+long long vt_model_spw_next(void);
+long long vt_model_spw_abandoned(void);
+
 /* Expected tower_read_o on the tick of the last step */
 unsigned vt_model_tower_read(void);
 

@@ -5,6 +5,7 @@ module tb_top;
   import vt_tb_pkg::*;
 
   vt_tb_if bus ();
+  vt_tb_peer_if peer ();
 
   vt_top dut (
     .clk_i        (bus.clk),
@@ -40,8 +41,75 @@ module tb_top;
     .cal_rst_ni   (bus.cal_rst_n),
     .cal_sum_i    (bus.cal_sum),
     .cal_par_i    (bus.cal_par),
-    .cal_valid_i  (bus.cal_valid)
+    .cal_valid_i  (bus.cal_valid),
+    .spw_d_o      (bus.spw_d_o),
+    .spw_s_o      (bus.spw_s_o),
+    .spw_d_i      (bus.spw_d_i),
+    .spw_s_i      (bus.spw_s_i)
   );
+
+  vt_tb_spw_node node (
+    .clk_i (bus.clk),
+    .rst_ni(bus.rst_n),
+    .d_i   (bus.spw_d_o),
+    .s_i   (bus.spw_s_o),
+    .d_o   (bus.spw_d_i),
+    .s_o   (bus.spw_s_i)
+  );
+
+  // Peer settings and commands, each taken once when its count moves on. A simulator may wake
+  // these blocks at time 0 without a change.
+  int settings_taken = 0;
+  int injections_taken = 0;
+  int sends_taken = 0;
+
+  always @(peer.settings) if (peer.settings != settings_taken) begin
+    settings_taken = peer.settings;
+    node.enable = peer.enable;
+    node.start_period_ps = peer.start_period_ps;
+    node.run_period_ps = peer.run_period_ps;
+    node.skew_ps = peer.skew_ps;
+    node.buffer_chars = peer.buffer_chars;
+    node.withhold_credit = peer.withhold_credit;
+    node.drain = peer.drain;
+    node.expect_run_ticks = peer.expect_run_ticks;
+  end
+
+  always @(peer.injections) if (peer.injections != injections_taken) begin
+    injections_taken = peer.injections;
+    node.inject(vt_tb_spw_pkg::spw_inject_e'(peer.inject_kind), peer.inject_at);
+  end
+
+  always @(peer.sends) if (peer.sends != sends_taken) begin
+    byte unsigned bytes[$];
+    sends_taken = peer.sends;
+    bytes = {};
+    for (int i = 0; i < peer.send_length; i++) bytes.push_back(peer.send_bytes[i]);
+    node.send_packet(bytes);
+  end
+
+  // peer observations
+  assign peer.state = node.state;
+  assign peer.nchars_received = node.nchars_received;
+  assign peer.rate_errors = node.rate_errors;
+  assign peer.errors_detected = node.errors_detected;
+
+  // Copy each packet into the ring. The node keeps every packet, so count the ones copied.
+  int packets_copied = 0;
+  always @(node.packet_ev) begin
+    while (packets_copied < node.received.size()) begin
+      automatic int slot = peer.received % PeerSlots;
+      automatic int length = node.received[packets_copied].bytes.size();
+      for (int i = 0; i < length && i < PeerMaxBytes; i++)
+        peer.rx_bytes[slot][i] = node.received[packets_copied].bytes[i];
+      peer.rx_length[slot] = length;
+      peer.rx_eep[slot] = node.received[packets_copied].eep;
+      peer.rx_eop[slot] = node.received[packets_copied].eop_tick;
+      peer.rx_start[slot] = node.received[packets_copied].start_tick;
+      peer.received++;
+      packets_copied++;
+    end
+  end
 
   // clock
   initial begin
@@ -65,10 +133,12 @@ module tb_top;
     bus.rst_n = 0;
     bus.cal_rst_n = 0;
     vt_model_init(int'(SmallBuild));
-    env = new(bus, longint'(seed));
+    env = new(bus, peer, longint'(seed));
     if ($value$plusargs("MAX_TICKS=%d", max_ticks)) env.max_ticks = longint'(max_ticks);
     env.check_header();
-    test = name.substr(0, 3) == "cal_" ? make_cal_test(env, name) : make_test(env, name);
+    if (name.substr(0, 3) == "cal_") test = make_cal_test(env, name);
+    else if (name.substr(0, 3) == "spw_") test = make_spw_test(env, name);
+    else test = make_test(env, name);
     $display("test %s, %s build, seed %0d", name, SmallBuild ? "small" : "large", seed);
 
     fork

@@ -33,6 +33,11 @@ package vt_tb_build_pkg;
   localparam int ChanHi = TrkLines + Tiles;
   localparam int ChanExt = TrkLines + 2 * Tiles;
 
+  // SpaceWire peer: slots of the packet ring, bytes a slot holds, and the kinds of error it counts
+  localparam int PeerSlots = 8;
+  localparam int PeerMaxBytes = 64;
+  localparam int PeerErrorKinds = 6;
+
 endpackage
 
 interface vt_tb_if;
@@ -72,4 +77,47 @@ interface vt_tb_if;
   logic [        15:0] cal_sum;
   logic                cal_par;
   logic                cal_valid;
+  logic                spw_d_o;
+  logic                spw_s_o;
+  logic                spw_d_i;
+  logic                spw_s_i;
+endinterface
+
+// SpaceWire peer: the node's settings and commands, and what it has seen. Packets arrive in a
+// ring that the testbench empties on every tick.
+interface vt_tb_peer_if;
+  import vt_tb_build_pkg::*;
+
+  // settings, handed to the node whenever `settings` changes
+  bit enable;
+  real start_period_ps;
+  real run_period_ps;
+  real skew_ps;
+  int unsigned buffer_chars;
+  bit withhold_credit;
+  bit drain;
+  int unsigned expect_run_ticks;
+  int settings = 0;
+
+  // commands, each taken when its count changes
+  int inject_kind;
+  int unsigned inject_at;
+  int injections = 0;
+  bit [7:0] send_bytes[PeerMaxBytes];
+  int send_length;
+  int sends = 0;
+
+  // observations
+  int unsigned state;
+  int unsigned nchars_received;
+  int unsigned rate_errors;
+  int unsigned errors_detected[PeerErrorKinds];
+
+  // packets received, each with its full length even when longer than the slot
+  bit [7:0] rx_bytes[PeerSlots][PeerMaxBytes];
+  int rx_length[PeerSlots];
+  bit rx_eep[PeerSlots];
+  longint unsigned rx_eop[PeerSlots];
+  longint unsigned rx_start[PeerSlots];
+  int received = 0;
 endinterface

@@ -35,6 +35,13 @@ package vt_tb_pkg;
   import "DPI-C" function string vt_model_error();
   import "DPI-C" function int unsigned vt_model_active_word_at(input int address, input longint tick);
   import "DPI-C" function void vt_model_cal_capture(input int sum, input int parity);
+  import "DPI-C" function int vt_model_pop_link(output bit [63:0] beat0, output bit [63:0] beat1,
+                                                output bit [63:0] beat2);
+  import "DPI-C" function void vt_model_spw_event(input int kind, input longint first, input longint last);
+  import "DPI-C" function void vt_model_spw_packet(input int unsigned seq, input longint eop);
+  import "DPI-C" function void vt_model_spw_down(input longint first, input longint last);
+  import "DPI-C" function longint vt_model_spw_next();
+  import "DPI-C" function longint vt_model_spw_abandoned();
 
   // constants of the software register header
   import "DPI-C" function int vt_tb_const(input string name);
@@ -622,6 +629,7 @@ package vt_tb_pkg;
 
   typedef class vt_env;
   typedef class vt_cal;
+  typedef class vt_spw;
 
   // Test base
   class vt_test;
@@ -640,6 +648,7 @@ package vt_tb_pkg;
   // Drivers, monitors and scoreboard around the model
   class vt_env;
     virtual vt_tb_if vif;
+    virtual vt_tb_peer_if peer;
     vt_rng rng;
     vt_lines lines;
     vt_sink acc;
@@ -648,6 +657,7 @@ package vt_tb_pkg;
     vt_image active;
     vt_image lastgood;
     vt_cal cal;
+    vt_spw spw;
 
     // time
     longint cyc;
@@ -675,8 +685,8 @@ package vt_tb_pkg;
     longint accepts;
     longint events;
     longint last_accept;
-    int unsigned next_msg_seq;
     int unsigned next_rec_seq;
+    longint stream_messages;
     item_t exp_msg[$];
     longint exp_msg_due[$];
     int exp_msg_span[$];
@@ -825,8 +835,9 @@ package vt_tb_pkg;
       }
     endgroup
 
-    function new(virtual vt_tb_if vif, longint unsigned seed);
+    function new(virtual vt_tb_if vif, virtual vt_tb_peer_if peer, longint unsigned seed);
       this.vif = vif;
+      this.peer = peer;
       rng = new(seed);
       lines = new(rng);
       acc = new("acc", MsgBeats, rng);
@@ -852,6 +863,7 @@ package vt_tb_pkg;
       cg_upset = new();
       cg_upset_flag = new();
       cal = new(this);
+      spw = new(this);
     endfunction
 
     // Coverage of the injections and of the upset flags read
@@ -919,7 +931,7 @@ package vt_tb_pkg;
                           "NUM_ECC_WORDS"};
       longint values[$] = '{'h020, 'h030, 'h040, 'h080, 'h100, 'h180, 'h600, 'h1F_F000, 'hE_0000, 'h10_0000,
                             8, 12, 16, 20, 24, 28, 32, 36, 40, 'h004, 'h006, 'hF_0000, 'hF00, 'h1E0_0000,
-                            'h104, 'h000, 'h005, 'hFFFF, 'hF_0000, 20, 'hFFF0_0000, 'h000F_03C0, 0,
+                            'h105, 'h000, 'h005, 'hFFFF, 'hF_0000, 20, 'hFFF0_0000, 'h000F_03C0, 0,
                             25, 'h600_0000, ScopeEnabled, ScopeSet, ScopeNeighbours, ScopeNone, MsgBeats, 0, 'hFFFF,
                             16, 'hFFFF_0000, 32, 'h3_0000_0000, 'h4_0000_0000,
                             // the C side does not see the Verilog defines, so these follow its own BUILD_SMALL
@@ -1040,6 +1052,7 @@ package vt_tb_pkg;
       if (vif.trig_accept !== 1'b0) err("trig_accept_o not low in reset");
       if (vif.tower_read !== '0) err($sformatf("tower_read_o %b in reset", vif.tower_read));
       if (vif.irq !== 1'b0) err("irq_o not low in reset");
+      if (vif.spw_d_o !== 1'b0 || vif.spw_s_o !== 1'b0) err("spw_d_o or spw_s_o not low in reset");
       // a transfer in progress across the reset is dropped
       if (apb_state != 0 && vif.rst_n !== 1'b1) begin
         apb_cur.done = 1;
@@ -1162,6 +1175,8 @@ package vt_tb_pkg;
 
       // expected stream contents
       while (vt_model_pop_msg(b0, b1, b2)) begin
+        stream_messages++;
+        spw.stream_seq.push_back(b0[31:0]);
         exp_msg.push_back({320'h0, b2, b1, b0});
         exp_msg_due.push_back(tick);
         exp_msg_span.push_back(model_span(b0, b1, b2));
@@ -1172,6 +1187,7 @@ package vt_tb_pkg;
         exp_rec.push_back(r);
         exp_rec_due.push_back(tick);
       end
+      spw.check();
 
       if (acc_start && exp_msg.size() == 0) err("accept message presented before it is due");
       if (rec_start && exp_rec.size() == 0) err("record presented before it is due");
@@ -1271,13 +1287,11 @@ package vt_tb_pkg;
       if (got[191:0] != want[191:0])
         err($sformatf("accept message %h_%h_%h, model %h_%h_%h", got[191:128], got[127:64], got[63:0],
                       want[191:128], want[127:64], want[63:0]));
-      if (got[31:0] != next_msg_seq) err($sformatf("message sequence %0d, next is %0d", got[31:0], next_msg_seq));
       if ((got[MsgTowersBit+:16] & ~AllTowers) != 0)
         err($sformatf("accept message %0d reads towers %h outside the build", got[31:0], got[MsgTowersBit+:16]));
       if (got[MsgWindowBit+:16] < 64)
         err($sformatf("accept message %0d gives window length %0d", got[31:0], got[MsgWindowBit+:16]));
       match_copy(got[31:0], got[191:0], 0);
-      next_msg_seq = got[31:0] + 1;
       last_msg = got;
       cov_cond = got[63:56];
       cov_engine = got[51:48];
@@ -1332,6 +1346,7 @@ package vt_tb_pkg;
         else if (vt_model_read_check(apb_cur.addr, vif.prdata) == 0)
           err($sformatf("APB read 0x%04h prdata %h, model %s", apb_cur.addr, vif.prdata, vt_model_allowed()));
       end
+      if (apb_cur.write && merr == 0) spw.note_write(apb_cur.addr, apb_cur.data);
       check_waits(merr != 0);
       if (trace)
         $display("[tick %0d] APB %s 0x%04h data %h err %b waits %0d, model %h err %0d", tick,
@@ -1392,8 +1407,8 @@ package vt_tb_pkg;
       exp_rec.delete();
       exp_rec_due.delete();
       exp_acc.delete();
-      next_msg_seq = 0;
       next_rec_seq = 0;
+      stream_messages = 0;
       msg_last_hs_tick = -1;
       rec_last_hs_tick = -1;
       accepts = 0;
@@ -1409,6 +1424,7 @@ package vt_tb_pkg;
       floor_from = -1;
       irq_prev = 0;
       cal.trigger_reset();
+      spw.trigger_reset();
       repeat (cycles) @(tick_ev);
       vif.rst_n = 1;
     endtask
@@ -1802,7 +1818,7 @@ package vt_tb_pkg;
       lines.noise_prob = 0.0;
       wait_ticks(80);
       while (vt_model_window_open() || exp_msg.size() != 0 || exp_rec.size() != 0 ||
-             acc.beats.size() != 0 || rec.beats.size() != 0) begin
+             acc.beats.size() != 0 || rec.beats.size() != 0 || spw.waiting()) begin
         wait_ticks(16);
         if (tick - start > limit) begin
           err("streams did not drain");
@@ -1811,9 +1827,11 @@ package vt_tb_pkg;
       end
       wait_ticks(16);
       if (exp_acc.size() != 0) err($sformatf("%0d testbench-predicted accepts never checked", exp_acc.size()));
-      if (acc.items != rec.items || longint'(next_msg_seq) != accepts || longint'(next_rec_seq) != accepts)
-        err($sformatf("accepts %0d, messages %0d (next %0d), records %0d (next %0d)", accepts,
-                      acc.items, next_msg_seq, rec.items, next_rec_seq));
+      if (acc.items != stream_messages || rec.items != accepts || longint'(next_rec_seq) != accepts ||
+          stream_messages + spw.link_alone != accepts)
+        err($sformatf("accepts %0d, messages %0d of %0d on the stream and %0d on the link alone, records %0d (next %0d)",
+                      accepts, acc.items, stream_messages, spw.link_alone, rec.items, next_rec_seq));
+      spw.final_check();
     endtask
 
     function void report(string name);
@@ -1821,6 +1839,7 @@ package vt_tb_pkg;
                name, tick, accepts, acc.items, rec.items, irq_rises, vt_model_bounded_reads(), errors);
       if (cal.samples != 0)
         $display("%s: %0d calorimeter samples captured, %0d of them bad", name, cal.samples, cal.bad_samples);
+      spw.report(name);
       if (errors == 0) $display("TEST PASSED");
       else begin
         $display("TEST FAILED");
@@ -1831,6 +1850,7 @@ package vt_tb_pkg;
 
   `include "vt_tb_tests.svh"
   `include "vt_tb_cal.svh"
+  `include "vt_tb_spw.svh"
 
 endpackage
 

@@ -382,7 +382,7 @@ Character  Bits in the order sent         Meaning
 data       ``P 0 d0 d1 d2 d3 d4 d5 d6 d7``  one byte of a packet
 FCT        ``P 1 0 0``                    flow control token, eight characters of credit
 EOP        ``P 1 0 1``                    end of packet
-EEP        ``P 1 1 0``                    error end of packet
+EEP        ``P 1 1 0``                    error end of packet, never sent
 ESC        ``P 1 1 1``                    escape
 NULL       ESC then FCT                   keeps the link alive, carries no credit
 time code  ESC then a data character      never sent

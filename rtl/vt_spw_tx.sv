@@ -37,7 +37,6 @@ module vt_spw_tx
   // Control codes as {c1, c0}
   localparam logic [1:0] CodeFct = 2'b00;
   localparam logic [1:0] CodeEop = 2'b10;
-  localparam logic [1:0] CodeEep = 2'b01;
   localparam logic [1:0] CodeEsc = 2'b11;
 
   typedef enum logic [1:0] {
@@ -53,7 +52,6 @@ module vt_spw_tx
   logic parity_d, parity_q;
   logic null_d, null_q;
   logic eop_d, eop_q;
-  logic run_q;
   logic d_d, d_q;
   logic s_d, s_q;
   logic null_sent_d, null_sent_q;
@@ -121,11 +119,6 @@ module vt_spw_tx
             pick_rest   = rest_t'({CodeEop, 1'b1});
             pick_parity = 1'b1;
           end
-          SpwCharEep: begin
-            first_bit   = parity_q;
-            pick_rest   = rest_t'({CodeEep, 1'b1});
-            pick_parity = 1'b1;
-          end
           default: begin
             first_bit   = ~parity_q;
             pick_rest   = {nchar_i.data, 1'b0};
@@ -172,12 +165,11 @@ module vt_spw_tx
   assign eop_out_d = bit_load && !pick && left_q == count_t'(1) && eop_q;
 
   // Time the bit
-  // A fall of run_i restarts the bit in progress at the start period.
+  // The link leaves Run only for ErrorReset, which disables the transmitter, so the reset
+  // below is what brings the bit timer back to the start period.
   always_comb begin
     if (bit_load) begin
       timer_d = period;
-    end else if (run_q && !run_i) begin
-      timer_d = StartPeriod;
     end else begin
       timer_d = timer_q - 1'b1;
     end
@@ -192,7 +184,6 @@ module vt_spw_tx
       parity_q    <= 1'b0;
       null_q      <= 1'b0;
       eop_q       <= 1'b0;
-      run_q       <= 1'b0;
       d_q         <= 1'b0;
       s_q         <= 1'b0;
       null_sent_q <= 1'b0;
@@ -204,7 +195,6 @@ module vt_spw_tx
       parity_q    <= 1'b0;
       null_q      <= 1'b0;
       eop_q       <= 1'b0;
-      run_q       <= 1'b0;
       d_q         <= 1'b0;
       s_q         <= 1'b0;
       null_sent_q <= 1'b0;
@@ -216,7 +206,6 @@ module vt_spw_tx
       parity_q    <= parity_d;
       null_q      <= null_d;
       eop_q       <= eop_d;
-      run_q       <= run_i;
       d_q         <= d_d;
       s_q         <= s_d;
       null_sent_q <= null_sent_d;
@@ -231,7 +220,7 @@ module vt_spw_tx
 
 `ifndef SYNTHESIS
   // Measure each bit on the pins
-  // A bit counts only if the transmitter stayed enabled and run_i did not fall under it.
+  // A bit counts only if the transmitter stayed enabled under it.
   period_t bit_ticks_q;
   period_t bit_period_q;
   logic    bit_whole_q;
@@ -247,7 +236,6 @@ module vt_spw_tx
       bit_whole_q  <= enable_i;
     end else begin
       bit_ticks_q <= bit_ticks_q + 1'b1;
-      bit_whole_q <= bit_whole_q && !(run_q && !run_i);
     end
   end
 `endif
@@ -257,6 +245,8 @@ module vt_spw_tx
   `VT_ASSERT(FctWhenDue, fct_sent_o |-> fct_allowed_i && fct_due_i)
   `VT_ASSERT(OneSendPerPick, !(nchar_take_o && fct_sent_o))
   `VT_ASSERT(PulsesOnlyEnabled, !enable_i |-> !nchar_take_o && !fct_sent_o)
+  `VT_ASSERT(OfferNeverEep, nchar_valid_i |-> nchar_i.kind != SpwCharEep)
+  `VT_ASSERT(RunFallsWithEnable, $fell(run_i) |-> !enable_i)
 
   // Check the pins
   `VT_ASSERT(PinsLowDisabled, !$past(enable_i) |-> !d_o && !s_o && !null_sent_o && !eop_out_o)
@@ -271,11 +261,9 @@ module vt_spw_tx
   `VT_COVER(SentFct, fct_sent_o)
   `VT_COVER(SentData, nchar_take_o && nchar_i.kind == SpwCharData)
   `VT_COVER(SentEop, nchar_take_o && nchar_i.kind == SpwCharEop)
-  `VT_COVER(SentEep, nchar_take_o && nchar_i.kind == SpwCharEep)
   `VT_COVER(NullOut, null_sent_o)
   `VT_COVER(EopOut, eop_out_o)
   `VT_COVER(FastestBit, bit_load && run_i && period == MinPeriod)
   `VT_COVER(SlowestBit, bit_load && run_i && period == MaxPeriod)
-  `VT_COVER(RunFellInBit, enable_i && run_q && !run_i && !bit_load)
 
 endmodule

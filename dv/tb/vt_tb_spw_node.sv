@@ -30,7 +30,9 @@ package vt_tb_spw_pkg;
     SpwInjNchar,
     SpwInjSilent,
     SpwInjTimeCode,
-    SpwInjEep
+    SpwInjEep,
+    SpwInjEscEsc,
+    SpwInjEscEep
   } spw_inject_e;
 
   typedef struct {
@@ -384,6 +386,14 @@ module vt_tb_spw_node (
         SpwInjParity: flip = 1'b1;
         SpwInjEscape: begin
           chars = '{'{CharEsc, 0}, '{CharEop, 0}};
+          return UnitEscape;
+        end
+        SpwInjEscEsc: begin
+          chars = '{'{CharEsc, 0}, '{CharEsc, 0}};
+          return UnitEscape;
+        end
+        SpwInjEscEep: begin
+          chars = '{'{CharEsc, 0}, '{CharEep, 0}};
           return UnitEscape;
         end
         SpwInjTimeCode: begin

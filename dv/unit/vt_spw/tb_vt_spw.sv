@@ -939,7 +939,7 @@ module tb_vt_spw;
     case (kind)
       SpwInjDisconnect: return EvDisconnect;
       SpwInjParity: return EvParity;
-      SpwInjEscape: return EvEscape;
+      SpwInjEscape, SpwInjEscEsc, SpwInjEscEep: return EvEscape;
       SpwInjCreditFct, SpwInjNchar: return (state == StRun) ? EvCredit : EvSequence;
       default: return EvSequence;
     endcase
@@ -1138,7 +1138,9 @@ module tb_vt_spw;
     spw_inject_e connecting[5] = '{
         SpwInjDisconnect, SpwInjParity, SpwInjEscape, SpwInjNchar, SpwInjTimeCode
     };
-    spw_inject_e running[4] = '{SpwInjDisconnect, SpwInjParity, SpwInjEscape, SpwInjCreditFct};
+    spw_inject_e running[6] = '{
+        SpwInjDisconnect, SpwInjParity, SpwInjEscape, SpwInjEscEsc, SpwInjEscEep, SpwInjCreditFct
+    };
     int unsigned prior;
     set_rate(8);
     foreach (early[i]) error_case(StErrorWait, early[i]);

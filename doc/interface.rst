@@ -410,7 +410,7 @@ Connecting    4     sends FCTs and NULLs                                   Run o
 Run           5     sends FCTs, data characters, EOPs and NULLs            ErrorReset on an error or when the link enable is cleared
 ============  ====  =====================================================  =====================================================
 
-From ErrorWait, Ready, Started and Connecting the link goes to ErrorReset on any error below, and from Started and Connecting also after 6,144 ticks without reaching the next state (a start timeout) and when the link enable is cleared. The link starts when ``SPW_CTRL`` enables it, and any error takes it to ErrorReset, from which it restarts on its own while it stays enabled. Because the transmitter is reset in ErrorReset, a peer sees every error of this end as a disconnection.
+From ErrorWait, Ready, Started and Connecting the link goes to ErrorReset on any error below, and from Started and Connecting also after 6,144 ticks without reaching the next state (a start timeout) and when the link enable is cleared. The link starts when ``SPW_CTRL`` enables it, and any error takes it to ErrorReset, from which it restarts on its own while it stays enabled. Because the transmitter is reset in ErrorReset, a peer sees every error of this end as a disconnection, or as a parity or escape error when the fall of the pins cuts a character.
 
 The timers keep the two ends apart after an error. ErrorReset (6.4 us) outlasts the peer's disconnect timeout (850 ns in the standard), so the peer has fallen silent and its characters in flight are lost before this end listens again, and ErrorWait (12.8 us) outlasts several NULLs, so a peer that is sending is heard before Ready. A stale FCT from before an error can therefore never start the next Run.
 
@@ -458,7 +458,7 @@ Reset and link enable
 Interrupt and counters
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The SpaceWire interrupt (bit 12) is set when the link leaves Run, when a start attempt times out in Started or Connecting, when a message is abandoned, and when the transmit credit has been 0 in Run for ``SPW_CREDIT_TO`` ticks in a row while a packet waits to be sent (0 turns this check off). It is set within 4 ticks of the event. Every count of the port is 16 bits wide, saturates and shows its event within 4 ticks.
+The SpaceWire interrupt (bit 12) is set when the link leaves Run, when a start attempt times out in Started or Connecting, when a message is abandoned, and when the transmit credit has been 0 in Run for ``SPW_CREDIT_TO`` ticks in a row while a packet waits to be sent, once for each such stretch (0 turns this check off). It is set within 4 ticks of the event. Every count of the port is 16 bits wide, saturates and shows its event within 4 ticks.
 
 Time and snapshots
 ------------------

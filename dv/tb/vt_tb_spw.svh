@@ -59,8 +59,8 @@ class vt_spw;
   bit [191:0] before_reset[int unsigned];
   bit cut_by_reset;
 
-  // pins of the port, the longest bit period since their last change, and whether the port is in
-  // Run as far as the pins and the peer show
+  // pins of the port, the longest bit period in Run since their last change, and whether the port is
+  // in Run as far as the pins and the peer show
   bit [1:0] pins;
   bit sending;
   int slowest;
@@ -177,10 +177,6 @@ class vt_spw;
     return rate < SpwMinPeriod ? SpwMinPeriod : (rate > SpwMaxPeriod ? SpwMaxPeriod : rate);
   endfunction
 
-  function int period();
-    return in_run ? run_period() : SpwStartPeriod;
-  endfunction
-
   // Writes to the port's settings. Clearing the enable in Run takes the link out of Run on the tick
   // after the access or soon after, so the model hears of it before it happens.
   function void note_write(int addr, bit [31:0] data);
@@ -251,11 +247,12 @@ class vt_spw;
   endfunction
 
   // The transmitter sends one bit every period while it runs, and its pins are low while it is reset.
-  // A bit period written while a bit is under way leaves that bit at the old period.
+  // The port can reach Run a character before the peer shows it, and a bit period written while a
+  // bit is under way leaves that bit at the old period, so a stop waits out the longest of them.
   function void watch_pins();
     bit [1:0] now = {vif.spw_d_o, vif.spw_s_o};
     int limit;
-    if (period() > slowest) slowest = period();
+    if (run_period() > slowest) slowest = run_period();
     limit = (slowest > SpwStartPeriod ? slowest : SpwStartPeriod) + SpwPinLag;
     if ($isunknown(now)) begin
       env.err($sformatf("spw_d_o, spw_s_o %b", now));
@@ -269,13 +266,13 @@ class vt_spw;
       end
       last_change = env.tick;
       pins = now;
-      slowest = period();
+      slowest = run_period();
       judge_peer_errors(0);
     end else if (sending && env.tick - last_change > limit) begin
       sending = 0;
       if (pins != 0) env.err($sformatf("transmitter stopped with its pins at %b", pins));
       judge_peer_errors(1);
-      transmitter_stopped(last_change - SpwPinLag, last_change + slowest);
+      transmitter_stopped(last_change - SpwPinLag, last_change + (in_run ? slowest : SpwStartPeriod));
     end
     if (peer.state != peer_state) begin
       peer_state = peer.state;
@@ -554,6 +551,14 @@ class vt_spw_test extends vt_base_test;
     bit [31:0] v[5];
     foreach (names[i]) env.reg_rd(names[i], v[i]);
     env.note($sformatf("SpaceWire counts: errors %h %h %h, resent %h, packets %h", v[0], v[1], v[2], v[3], v[4]));
+
+    // Write every read-only register of the port, which must be refused and change nothing
+    names.push_back("SPW_STATUS");
+    foreach (names[i]) begin
+      bit slverr;
+      env.wr(env.c(names[i]), '1, slverr);
+      if (!slverr) env.err($sformatf("write to read-only %s taken", names[i]));
+    end
   endtask
 
   // Link state and credits, which the testbench judges: the state one of the given codes, and
@@ -940,7 +945,15 @@ class vt_spw_test extends vt_base_test;
   endtask
 endclass
 
+`include "vt_tb_spw_sweep.svh"
+
 function automatic vt_test make_spw_test(vt_env env, string name);
-  vt_spw_test test = new(env, name);
+  vt_spw_test test;
+  vt_spw_error_test errors;
+  if (name inside {"spw_sweep", "spw_restart_rate", "spw_rate_limits", "spw_throughput_errors"}) begin
+    errors = new(env, name);
+    return errors;
+  end
+  test = new(env, name);
   return test;
 endfunction

@@ -39,9 +39,10 @@ set_input_delay -clock cal_clk -min 20 $cal_inputs
 set_output_delay -clock clk -max 600 [all_outputs]
 set_output_delay -clock clk -min 20 [all_outputs]
 
-# The detector, PPS and busy lines are asynchronous to clk_i and are taken only by
-# two-flop synchronizers, so no arrival time can be required of them.
+# The detector, PPS, busy and SpaceWire receive lines are asynchronous to clk_i and are
+# taken only by two-flop synchronizers, so no arrival time can be required of them.
 set_false_path -from [get_ports {trk_i[*] acd_lo_i[*] acd_hi_i[*] ext_i[*] pps_i fe_busy_i[*]}]
+set_false_path -from [get_ports {spw_d_i spw_s_i}]
 
 # rst_ni and cal_rst_ni reach only the asynchronous inputs of reset synchronizers, which
 # assert at once and release on their own clock, so the release is timed at their outputs.

@@ -47,6 +47,12 @@ if {[llength $raw_lines] > 0} {
   set_false_path -from $raw_lines
 }
 
+# The SpaceWire receive lines are asynchronous too and taken only by synchronizers
+set spw_lines [get_ports -quiet {spw_d_i spw_s_i}]
+if {[llength $spw_lines] > 0} {
+  set_false_path -from $spw_lines
+}
+
 # Calorimeter ports and queue crossings, as at the top level
 if {$cal_unit} {
   set_input_delay -clock cal_clk -max 600 $cal_inputs

@@ -504,7 +504,7 @@ class vt_spw_error_test extends vt_spw_test;
       // Set the window of the fall, in which the node has taken every character before the aimed one
       if (position >= 0) begin
         low = char_start(a_start, SpwPacketChars + position) - run_ticks + 3;
-        high = position < SpwPacketChars - 1 ? char_start(a_start, SpwPacketChars + position + 1) - run_ticks - 2 :
+        high = position < SpwPacketChars ? char_start(a_start, SpwPacketChars + position + 1) - run_ticks - 2 :
             low + 2 * SpwEopBits * run_ticks - 5;
       end else begin
         low = char_start(a_start, 2 * SpwPacketChars - 1) + (SpwEopBits - 1) * run_ticks + guard - 15;
@@ -575,10 +575,13 @@ class vt_spw_error_test extends vt_spw_test;
     int missing = 0;
     vt_image img = link_image(64);
 
+    // Start at 5 ticks a bit, the node at 4
     run_ticks = 5;
     env.configure(img);
     env.spw.run_period_ps = real'(SpwSweepNodeTicks * Period);
     start_link(run_ticks, 2);
+
+    // Sweep each kind
     foreach (kinds[i]) begin
       int kind = kinds[i];
       int order[$];
@@ -614,14 +617,15 @@ class vt_spw_error_test extends vt_spw_test;
       order = {};
       for (int g = 0; g < SpwGuardPoints; g++) order.push_back(g);
       for (int g = 0; g < guard_points && g < SpwGuardPoints; g++) begin
-        int pick = guard_points < SpwGuardPoints ? env.rng.range(g, SpwGuardPoints - 1) : g;
+        int j = guard_points < SpwGuardPoints ? env.rng.range(g, SpwGuardPoints - 1) : g;
         int t = order[g];
-        order[g] = order[pick];
-        order[pick] = t;
+        order[g] = order[j];
+        order[j] = t;
         trial(kind, -1, offsets[order[g]], got);
       end
     end
 
+    // Drain and report
     env.drain();
     read_counts();
     env.note($sformatf("%0d trials, %0d pairs let pass, %0d packets expected again, %0d repeats seen, %0d positions missed",
@@ -639,6 +643,8 @@ class vt_spw_error_test extends vt_spw_test;
     run_ticks = SpwMinPeriod;
     env.configure(img);
     start_link(run_ticks, 2);
+
+    // Cut a packet with each kind, then wait for Run
     foreach (kinds[i]) begin
       int unsigned chars0 = env.spw.nchars;
       int mid = env.rng.range(2, 3 * SpwPacketChars - 4);
@@ -653,6 +659,7 @@ class vt_spw_error_test extends vt_spw_test;
       if (run_segments != runs + 1) env.err("the transmitter run before the error was not in Run");
     end
 
+    // Drain and count the runs
     env.drain();
     read_counts();
     stop_link();
@@ -678,10 +685,12 @@ class vt_spw_error_test extends vt_spw_test;
       longint whole0 = env.spw.whole;
       bit [31:0] v;
 
+      // Write the rate and read it back
       env.note($sformatf("SPW_RATE %0d, bit period %0d ticks in Run", values[i], period));
       env.reg_wr("SPW_RATE", values[i]);
       env.reg_rd("SPW_RATE", v);
       if (v != values[i]) env.err($sformatf("SPW_RATE reads %0d after %0d was written", v, values[i]));
+
       // Start the link at the clamped period
       run_ticks = period;
       env.spw.peer_enable = 1;
@@ -690,6 +699,7 @@ class vt_spw_error_test extends vt_spw_test;
       env.reg_wr("SPW_CTRL", ctrl_word(1, 2));
       wait_run();
 
+      // Send packets and count their bits
       bits0 = run_bits_total + run_bits;
       void'(requests(packets, 100, 200));
       wait_for("whole", whole0 + packets, longint'(packets) * 300 * period + 20_000);
@@ -760,6 +770,7 @@ class vt_spw_error_test extends vt_spw_test;
     strobe_counts(dead, lost);
     start = env.tick;
 
+    // Inject beside the traffic
     fork
       inject_errors(gap_min, gap_max);
     join_none
@@ -767,6 +778,7 @@ class vt_spw_error_test extends vt_spw_test;
     traffic_done = 1;
     while (injector_busy) env.wait_ticks(16);
 
+    // Drain and report
     env.drain(400_000);
     strobe_counts(dead, lost);
     foreach (injected[k]) total += injected[k];

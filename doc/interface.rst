@@ -390,7 +390,7 @@ time code  ESC then a data character      never sent
 
 The parity bit ``P`` makes the data or control bits of the character before it, ``P`` and the flag that follows an odd number of ones. After the transmitter is reset the bits before its first character count as zeros, so a NULL that follows a reset, an FCT or another NULL is sent as ``0 1 1 1 0 1 0 0``. Data and strobe follow the standard: ``spw_d_o`` carries each bit, and ``spw_s_o`` changes on every bit on which ``spw_d_o`` does not. Both outputs are registered and low while the transmitter is reset.
 
-Each transmitted bit lasts ``P`` ticks. ``P`` is 48 ticks (10 Mb/s) for every bit that starts while the link is in any state but Run, and ``P_run`` (``SPW_RATE``) for every bit that starts in Run. ``P_run`` runs from 2 (240 Mb/s) to 240 (2 Mb/s), and values above 240 act as 240 and values below 2 as 2. Every start after a reset or an error therefore runs at 10 Mb/s.
+Each transmitted bit lasts ``P`` ticks. ``P`` is 48 ticks (10 Mb/s) for every bit that starts while the link is in any state but Run, and ``P_run`` (``SPW_RATE``) for every bit that starts in Run. ``P_run`` runs from 2 (240 Mb/s) to 240 (2 Mb/s), and values above 240 act as 240 and values below 2 as 2. Every start after a reset or an error therefore runs at 10 Mb/s. The port can reach Run, and change to ``P_run``, up to a character before the peer does.
 
 Both inputs pass a two-flop synchronizer. The receiver takes one bit on every tick on which the synchronized pair (``spw_d_i``, ``spw_s_i``) differs from its value on the tick before, and the bit is the synchronized ``spw_d_i``. It decodes bit periods of 4 ticks (8.3 ns, 120 Mb/s) and longer, with up to 1 tick (2.1 ns) of skew between data and strobe at the pins. Faster input is not decoded reliably and ends in a parity, escape or disconnect error.
 
@@ -439,7 +439,7 @@ A packet whose EOP has left can still be lost, because the peer does not acknowl
 
 The link moves on to the next message when the transmitter takes the EOP, before the message is finished, so the next packet can follow at once. A peer can also lose an EOP whose following character, which carries its parity, is damaged or never arrives, and it then ends the packet with EEP. ``G`` covers that case too.
 
-When the link leaves Run, every message routed to it that it has not finished is sent again, whole and in order, starting from the oldest, once the link is next in Run. Delivery over the link is therefore at least once: every message arrives whole, in sequence order apart from the repeats that follow an error, and you drop a sequence number that you already have. ``SPW_RESENT`` counts the packets started for a message that had started a packet before. A router beyond the link can still cut or lose a packet after this end has finished it, and the port cannot recover such a packet.
+When the link leaves Run, every message routed to it that it has not finished is sent again, whole and in order, starting from the oldest, once the link is next in Run. Delivery over the link is therefore at least once: every message arrives whole, in sequence order apart from the repeats that follow an error, and you drop a sequence number that you already have. ``SPW_RESENT`` counts the packets started for a message that had started a packet before, where a packet starts when the transmitter takes its first character. A router beyond the link can still cut or lose a packet after this end has finished it, and the port cannot recover such a packet.
 
 While the link enable is clear, the link counts as having finished every message routed to it. On every tick the oldest message that waits for the link is abandoned and counted in ``SPW_RESENT[31:16]``, so a missing peer or a dead cable never holds the queue once you clear the enable. Clearing the enable during a packet takes the link to ErrorReset, and the peer ends the packet with EEP.
 

@@ -376,17 +376,17 @@ Characters and bit rates
 
 Characters are sent with the first bit on the left and data bits least significant first.
 
-=========  =============================  =========================================
-Character  Bits in the order sent         Meaning
-=========  =============================  =========================================
-data       ``P 0 d0 d1 d2 d3 d4 d5 d6 d7``  one byte of a packet
-FCT        ``P 1 0 0``                    flow control token, eight characters of credit
-EOP        ``P 1 0 1``                    end of packet
-EEP        ``P 1 1 0``                    error end of packet, never sent
-ESC        ``P 1 1 1``                    escape
-NULL       ESC then FCT                   keeps the link alive, carries no credit
-time code  ESC then a data character      never sent
-=========  =============================  =========================================
+=========  =================================  ==============================================
+Character  Bits in the order sent             Meaning
+=========  =================================  ==============================================
+data       ``P 0 d0 d1 d2 d3 d4 d5 d6 d7``    one byte of a packet
+FCT        ``P 1 0 0``                        flow control token, eight characters of credit
+EOP        ``P 1 0 1``                        end of packet
+EEP        ``P 1 1 0``                        error end of packet, never sent
+ESC        ``P 1 1 1``                        escape
+NULL       ESC then FCT                       keeps the link alive, carries no credit
+time code  ESC then a data character          never sent
+=========  =================================  ==============================================
 
 The parity bit ``P`` makes the data or control bits of the character before it, ``P`` and the flag that follows an odd number of ones. After the transmitter is reset the bits before its first character count as zeros, so a NULL that follows a reset, an FCT or another NULL is sent as ``0 1 1 1 0 1 0 0``. Data and strobe follow the standard: ``spw_d_o`` carries each bit, and ``spw_s_o`` changes on every bit on which ``spw_d_o`` does not. Both outputs are registered and low while the transmitter is reset.
 

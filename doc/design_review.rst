@@ -202,3 +202,43 @@ The plan of the calorimeter sum input was reviewed in the same way, by a reviewe
      - low
      - The proof assumes a ``cal_clk_i`` period of at least three ``clk_i`` periods, as the specification allows, and shows that the queue never fills, that a drop always marks the next sample, and that every sample written while both sides are out of reset, and not in flight at a reset, is read once and in order. The unreachable full branch is excluded from coverage with the proof as its reason, and a unit test at a faster clock than allowed shows the mark.
      - ``make formal`` (the queue proofs), ``wrap_cdc_fifo_fast``
+
+SpaceWire-class readout port
+----------------------------
+
+The plan of the SpaceWire port was reviewed by one reviewer who had no part in it and who read the requirements, the whole plan and the specification of release 1.3, with the SpaceWire standard in mind. All five findings below changed the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A message counted as done once its EOP left the transmitter. A peer that finds a parity error in byte 20 falls silent, and this end sees the silence only 408 ticks later, after bytes 21 to 23 and the EOP have gone at ``P_run`` = 5. The peer ends the cut packet with EEP, nothing is sent again, and the message is lost. The planned model could not reach the case, because both ends saw each error at once.
+     - high
+     - A message stays queued for the guard time ``G`` (3,456 ticks) after its EOP with the link in Run, and a link error rewinds the link's pointer to the oldest message it has not finished. Delivery over the link is at least once, in order apart from repeats, and the specification says that a router beyond the link can still lose a finished packet. In the link model each end detects errors on its own.
+     - ``make model``, ``tb_spw_sweep_large``, ``tb_spw_sweep_small`` (parity, escape and disconnect errors at every character of a packet and inside ``G``), ``tb_spw_resend_*``, ``spw_unit_packets``
+   * - S2
+     - The Fifo class counted last-beat handshakes on ``acc_*``. With every message routed to the link nothing is handshaken, so after 8 accepts every tick was Fifo with the queue empty. With route 3 and a slow link, handshakes freed the count while 8 messages still waited for the link, and the ninth overwrote one.
+     - high
+     - The Fifo test counts releases: the accepts before ``t`` less the messages released up to ``t - 2``, against 8, where a message is released when every port in its route has finished it. ``EVT_LEVEL`` shows the same count.
+     - ``tb_spw_slow_large``, ``tb_spw_slow_small`` (``P_run`` = 240, routes 2 and 3, a stopped sink: Fifo ticks, lost-fifo counts and accepts equal to the model, no message lost), ``tb_spw_routes_*``, formal ``vt_evt queue`` and ``vt_evt same``
+   * - S3
+     - With the link enabled and no peer, the link looped between ErrorReset and Started and never reached Run. The interrupt (leaving Run) never fired, the queue filled, every tick was Fifo, and neither the link enable nor the route freed anything, because the messages kept their latched route. A peer in Run that never returns credit did the same.
+     - medium
+     - While the link enable is clear the link counts as having finished every message routed to it, and those messages are abandoned and counted. The interrupt is also set by a start timeout, by abandoned messages and by a credit timeout.
+     - ``tb_spw_no_peer_*``, ``tb_spw_withhold_*``, ``tb_spw_disable_*`` (the interrupt, the abandoned count and the trigger live again, as the model predicts)
+   * - S4
+     - The bit period of 48 ticks applied only until the link first reached Run. After an error in Run at ``P_run`` = 2 the link restarted at 240 Mb/s, which the standard forbids, and a peer limited to 200 Mb/s never saw a NULL.
+     - medium
+     - The bit period is 48 ticks in every state but Run, and the bit timer reloads 48 whenever the link leaves Run.
+     - ``tb_spw_restart_rate_large``, ``tb_spw_restart_rate_small``, ``spw_unit_restart`` (the node model times every bit until Run at 10 Mb/s)
+   * - S5
+     - ``P_run`` up to 255 gave rates down to 1.88 Mb/s, below the standard's 2 Mb/s.
+     - low
+     - ``P_run`` runs from 2 to 240, and larger values act as 240.
+     - ``tb_spw_rate_limits_large``, ``tb_spw_rate_limits_small``, ``spw_unit_rates`` (``P_run`` of 241 and 255 timed at 240 ticks a bit, 2 Mb/s)

@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is checked by a top-level testbench against a transaction-level reference model, by unit testbenches for the wrappers and the five hardest units, by formal proofs of the switch timing, the event streams, the tick counter, the three-copy store and the asynchronous queue of the calorimeter input, and by a table of deliberate one-line RTL faults. The model and the tests were written from ``doc/interface.rst`` and the top-level ports, not from the RTL. Where the two disagreed, the specification decided which side was changed.
+The block is checked by a top-level testbench against a transaction-level reference model, by unit testbenches for the wrappers and the five hardest units, by formal proofs of the switch timing, the event streams and the message queue's two readers, the tick counter, the three-copy store, the asynchronous queue of the calorimeter input and the SpaceWire credit, by a Murphi model of both ends of the SpaceWire link, and by a table of deliberate one-line RTL faults. The model and the tests were written from ``doc/interface.rst`` and the top-level ports, not from the RTL. Where the two disagreed, the specification decided which side was changed.
 
 Reference model
 ---------------
@@ -9,6 +9,8 @@ Reference model
 The model (``dv/model/vt_model.c``) is tick-accurate for both builds. The testbench steps it once per tick with the captured line vector, PPS, front-end busy and the last-beat handshakes of both streams, and hands it every APB transfer. It predicts ``trig_accept_o`` and ``irq_o`` on every tick, every accept message and record bit for bit, every register read and ``pslverr``, and the wait states of every APB access. It takes register offsets, fields and command codes from ``sw/vt_regs.h``, so a header that disagrees with the RTL fails a test. It holds three copies of every plain word of every image, applies one- and two-copy injections to the copies they name and reads the vote, and predicts the upset flags, ``CFG_UPSETS`` and the copy-disagreement interrupt. For injections into the active image it keeps the active images of its last eight changes with the tick each came into use, so each stage of a request in flight reads its word on its own read tick.
 
 The testbench hands the model every calorimeter sample through ``vt_model_cal_capture`` on the sample's capture tick, before that tick's step. The model runs the sum of ``doc/interface.rst`` section Calorimeter energy sum on every aligned tick, with each field read on the tick that section Injections into active words gives it. It predicts the link state, timeouts and link losses, the replacement of a bad sample by the last good one, the history cleared while the link is down, the saturated moving sum, the edges, ages and stretches of both sum primitives, the energy in record beat 7 [51:36] and the link-down bit in message beat 2 [35] and record beat 7 [35]. It also predicts ``CAL_STATUS``, ``CAL_ERRORS``, interrupt bit 11 and the two monitor counts of sum edges. Image words 0x014 and 0x015 are held like every other plain word, in three copies with their upset flags in ``CFG_UPSET_FLAGS[31:29]``, and the arm walk and the CRC take them in, over 321 words in the large build and 188 in the small one.
+
+The model also holds the SpaceWire port's side of the message queue. It latches each accept's route from ``SPW_CTRL``, passes the stream port over messages not routed to it, releases messages by the rule of ``doc/interface.rst`` section SpaceWire port, and counts the Fifo test of messages from releases. The link itself is not modelled bit by bit. The testbench tells the model of every whole packet that the node model takes, with the tick on which its EOP's last bit first showed on the pins (``vt_model_spw_packet``), and of every span in which the link left Run (``vt_model_spw_down``). The model then finishes each message ``G`` ticks after its EOP unless the link left Run in between, abandons one waiting message per tick while the link enable is clear, and predicts ``EVT_LEVEL``, ``SPW_RESENT[31:16]``, the interrupt bit of an abandon and every accept that the Fifo test decides. A link event whose tick is seen only within a span (an error, a start timeout, a credit timeout) is handed over with its span, and the count and the interrupt bit it sets are judged as bounded values.
 
 ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the tick of an injection and an injection restarted by a switch) and the track-direction filter (distance classes of chosen tower pairs in both builds, the class of hand-made tower sets and settle spans, the sample sequence for sample values of 0 to 3 and its restart at a switch, and the new image words with the CRC of the default image). It also covers the vote of the three copies, the ticks of the upset flags, count and interrupt, masks 0 to 7 on an active word, the count's saturation after 65,537 one-copy injections, the proposal rule T4, and the read tick of several fields of the active image for injections with requests in flight. For the calorimeter sum it checks hand-worked cases of ``K`` from 1 to 4 with saturation, ``W`` of 8, 256 and 0, thresholds of 0 and equal to the sum, ``S`` of 16, 4, 0 and 127, the four sources, the delay's restart at a switch, an injected ``d`` that gives one sample twice, the energy with ``X`` of 0, 7 and 63 and peaks on ``A + X`` and ``A + X + 1``, monitor strobes on ``a + 9`` and ``a + 10``, and the saturation of ``CAL_ERRORS``. The CRC of the default image is 0x9B6C79AC in the large build and 0x0B0B2183 in the small one, as zlib computes it. The saturation of the link-loss count and a link loss during a running sum stretch are not among the cases. ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
 
@@ -40,6 +42,8 @@ The ``clk_i`` period is 2080 time units (one unit stands for a picosecond), so t
 Unless a calorimeter test or ``+CAL_MHZ`` starts it, the calorimeter clock is stopped and ``cal_valid_i`` is low, so the earlier tests run as before. The calorimeter side still gets three clock edges inside the first reset, because in Verilator's two-state random start a flop whose reset is already low when the run starts sees no falling edge of it and is reset only by a clock edge.
 
 A digitizer model gives every generated event an energy: a shower for a gamma-like track, a minimum-ionizing deposit for a proton, a large deposit for a heavy ion or backsplash, and none for a noisy channel. It shapes each energy into a pulse of several samples after the digitizer's latency. It draws from a random generator of its own, so the trigger stimulus of the earlier tests is unchanged. ``+CAL_BAD_PER_MILLE`` sets the rate of parity errors. The testbench's cover points include each source select with a request formed through it, a bad sample, a link loss, each reset alone with traffic, and a record whose peak falls on the last aligned tick of its span with ``X`` above 0.
+
+The SpaceWire node model (``dv/tb/vt_tb_spw_node.sv``) was written from the standard and the specification and plays the peer on the port's pins. It runs in continuous time with a bit period of its own and a settable skew between data and strobe, decodes the port's pins edge by edge, times every bit of the port (48 ticks before Run, ``P_run`` in Run), keeps its own link state machine and both credits, ends a cut packet with EEP, and records every packet with the tick of its EOP. On command it injects a disconnection, a parity error, an escape error (ESC followed by EOP, ESC or EEP), a time code, an EEP, too many FCTs or data without credit at a chosen character, withholds credit, falls silent or sends packets to the port. The link scoreboard checks every packet against the model's message of its sequence number, and that every message routed to the link arrives whole at least once and in order apart from the repeats that follow a link error.
 
 =========================  =====  ==================================================================================
 Test                       Build  What it shows
@@ -107,6 +111,18 @@ cal_commit                 both   Commits that change every field of 0x014, 0x01
 cal_upset                  both   One-copy and copy-mask injections into 0x014 and 0x015 in every image, with ``CFG_UPSET_FLAGS[31:29]`` and ``CFG_UPSETS`` read
 cal_monitor                both   The two monitor counts of sum edges after strobes, against the testbench's own count of threshold crossings
 cal_random                 both   Random sum settings and traffic of every generator with a drifting calorimeter clock, a few commits, front-end busy and backpressure
+spw_routes                 both   Routes 1, 2 and 3 and route changes under traffic, with and without the address byte. Each port carries exactly the messages of its route, and releases, ``EVT_LEVEL`` and every accept equal the model's
+spw_slow                   both   A link at ``P_run`` = 240 with route 2 and with route 3 and a stopped stream sink. The Fifo ticks, the lost-fifo count and every accept equal the model's, and no message is lost (S2)
+spw_no_peer                both   The link enabled with no peer: start timeouts and their interrupt, and once the enable is cleared every waiting message is abandoned and counted and the trigger is live again (S3)
+spw_withhold               both   A peer that grants no credit: the credit timeout and its interrupt, then the abandons once the enable is cleared (S3)
+spw_reset                  both   ``rst_ni`` in mid-packet, with the pins low at once, the peer's EEP and an APB access on the first tick after reset
+spw_disable                both   The link enable cleared in mid-packet: the peer ends the packet with EEP and the message is abandoned
+spw_receive                both   Packets from the peer while the port sends are discarded and counted, the receive credit is never passed, and sending goes on
+spw_resend                 both   A parity error in mid-packet and a disconnection inside a guard time. Every message that the link had not finished is sent again in order, and ``SPW_RESENT`` counts the packets
+spw_throughput             both   250 kHz Poisson requests with a 2 us window and every message on the link at ``P_run`` = 2 (large) or 5 (small): no packet repeated or cut while the link stays up, sequence order, no record lost, and the Fifo dead time reported
+spw_sweep                  both   Parity errors, escape errors and disconnections at character positions of a packet, after its EOP and at points inside and just after ``G``. Every message arrives whole at least once and in order apart from repeats, messages finished before the error are not sent again, and the rest are (S1). The CI rows take a few positions drawn by seed, and ``make long`` takes every one
+spw_restart_rate           both   An error in Run at ``P_run`` = 2. The node model times every bit until Run again at 48 ticks and every bit in Run at 2 (S4)
+spw_rate_limits            both   ``SPW_RATE`` written 241, 255, 0 and 1 reads back as written, and the node model times the bits at 240, 240, 2 and 2 ticks (S5)
 =========================  =====  ==================================================================================
 
 Unit testbenches
@@ -118,9 +134,10 @@ Testbench                    What it shows
 ``dv/unit/wrappers``         FIFO full, empty and back-pressure, the SEC-DED code on every single and double error, both RAMs, the image bank with one- and two-copy writes into every image, and the three-copy cell under 40,000 ticks of random full, one-copy and two-copy writes, loads and about 5,700 forced one-tick upsets of single copies (T1), and the asynchronous queue of the calorimeter input (see below)
 ``dv/unit/vt_in``            Random pulses against an independent channel model for every filter, delay and stretch, masks, and delay changes at commits and restores (R7, F1)
 ``dv/unit/vt_cfg``           Every command in every state, the races of the specification, bound 0 and the largest bound, reset in every state, the lock, scrubbing across a switch (R5), rollback over a bad last-good word (P2), mask proposals, the monitor registers, and every class-limit word written and every word of every unit read back, the tower enable word included (L1). For the copy store: one copy of each of its cells forced for one tick in twelve states with every other output equal, tick by tick, to a run without the force (T2), a flag held high for 5,000 ticks that counts once while the rises of other flags count, two rises on one tick, saturation of the count at 65,535 (T3), injection copy masks 0 to 7, and one-copy injections at 13 offsets around a waiting proposal (T4)
-``dv/unit/vt_mon``           Exact counts at the maximum edge rate across strobes a few ticks apart (R8, P5), saturation and the detector
+``dv/unit/vt_mon``           Exact counts at the maximum edge rate across strobes a few ticks apart (R8, P5), saturation and the detector, and the two counts of sum-primitive edges at every rate up to one edge a tick
 ``dv/unit/vt_l2``            The filter class and the tower set on every tick against the testbench's own model, with random tower vectors and first pairs, settle spans of 0 to 15, random limits (minimum above, at and below maximum, at 0 and 15) for every distance class, read-back of all three images, and resets in traffic (L2)
 ``dv/unit/vt_cal``           Every output of vt_cal on every tick, its read data and its upset flags against the testbench's own model of the sum rules, written from the specification with each field read on its own tick. Calorimeter clocks of 125, 111, 50 and 10 MHz, and one phase above the limit (a 1500-unit period) in which the bench's model takes its samples from the queue's output, so that marked samples are checked. Parity errors, long gaps, frequent commits and restores, injections into every field, copy-mask writes, each reset alone, and a final section that saturates both counts. Each of ``vt_cal`` and ``vt_cal_small`` runs about 322,000 ticks, and together they reach every line of ``vt_cal.sv`` and ``vt_cal_port.sv``
+``dv/unit/vt_spw``           vt_spw against the node model, with the testbench's own model of the queue's link pointer: the start at 10 Mb/s and every ``P_run`` from 0 to 255 timed bit by bit (S5), a restart at 10 Mb/s after an error at ``P_run`` = 2 (S4), every error kind in every state where it can arise with one count per trip to ErrorReset, the timers of every state, receive periods down to 4 ticks with a tick of skew, received packets discarded and counted, packets with and without the address byte, every guard finish exactly ``G`` after its EOP, rewinds, and the credit and start timeouts
 ===========================  ==============================================================================================
 
 The image bank test (``wrap_img_bank``) runs six benches of ``vt_img_bank`` side by side, each against its own model of the staging, active and last-good images. They cover the held and the look-ahead active view, the registered and the same-tick read, 32-bit words with undefined bits, 39-bit words as the shield map holds them, a single word at address 0, and five words that end at the last image address. Every bench drives seeded random writes and reads of all three images, commits, restores, addresses outside the bank and random read data from the unit's other words on every tick that reads no word of the bank, and compares ``active_o`` and ``cfg_rdata_o`` with the model on every tick. Directed steps put a commit or a restore right after a write to each image, read a word right after a write to active and right after every switch, and reset the bank in mid-traffic with an access on the first tick out of reset. The benches take the simulator's seed unless you give one with ``+seed=N``.
@@ -196,6 +213,22 @@ Formal proofs
      - A word read on its tick under the period assumption, so the assumption is not vacuous
      - BMC
      - 30
+   * - vt_evt queue
+     - Against a model of its entries, the message queue releases the oldest message only when both its ports have finished it, at most one a tick, keeps the count of the Fifo test at or below 8 and equal to ``EVT_LEVEL``, gives the stream port its messages in order, and gives the link its messages in order after every rewind, with the started flag and every abandon (S2)
+     - k-induction
+     - unbounded
+   * - vt_evt queue_cover
+     - A skip by each reader, a rewind, an abandon, a release that waits on the link and a full queue with route 2
+     - BMC
+     - 24
+   * - vt_evt same
+     - With every route at 1, the new queue and the queue of release 1.4 give the same stream, full flag and count on every tick
+     - k-induction
+     - unbounded
+   * - vt_spw_credit prove
+     - With every input of the port free, no data character or EOP is taken without transmit credit or outside Run, and both credits stay within 0 to 56
+     - PDR
+     - unbounded
 
 The vt_cfg proofs assume that the menu's busy flag falls once formation has been stopped for 28 ticks, and that a window opens only if formation was stopped for fewer than 29 ticks before. They take bounds up to 3 and windows up to 63 ticks, and leave every other input free, mask proposals included. The SEC-DED decoder inside vt_cfg is cut out and its outputs left free. The vt_evt proofs assume that accepts come only while ``fifo_full_o`` is low and never inside a window, and their induction needs an added invariant on the slots of the record queue to hold each record's energy. ``formal/run --slow`` also shows that the bound is tight: a switch at B + 29 + W is found.
 
@@ -205,6 +238,17 @@ In the vt_cdc harness both clocks are free inputs with multiclock on, so a step 
 
 The same properties are written as concurrent assertions in ``formal/*_check.sv``, and ``formal/vt_bind.sv`` binds them into vt_cfg, vt_evt and vt_time, and into every instance of ``vt_tmr_cell`` and ``vt_img_word``. ``formal/vt_cdc_bind.sv`` binds the queue's checker into every instance of ``vt_cdc_fifo``. The top-level testbench's file list takes in ``formal/sva.f``, so every top-level test runs them in both builds, in Verilator and in the simulator. The checkers state the general case. Only the proof harnesses (``formal/*_formal.sv``) limit the bound and the window length or pin the reset, and in simulation the checkers' own assumptions are checked like assertions. Of the unit tests, only the queue test takes a checker, through the same bind file.
 
+The SpaceWire credit proof needs three more facts to close, each proved with it: the state code is always legal, the transmit credit is 0 outside Run, and the receive credit is 0 outside Connecting and Run. The transmitter reads and lowers the credit on one tick, so no cycle-level model of its pipeline is needed. A counterexample reaches Run only after about 9,800 ticks, beyond any bounded search, so the proof has no cover task, and the unit and top-level tests reach every state instead.
+
+Link model
+----------
+
+``make model`` checks the link rules of the SpaceWire port with Rumur, outside CI, and fails on any error, on a run that does not finish within 5 minutes, or when a tool is missing. You need the Debian package ``rumur``. ``formal/spw_link.m`` holds both ends of a link at the exchange and packet levels. One end is the port, with two messages of a data character and an EOP each, the link pointer that moves on at the EOP, the guard time and the rewind. The other is a standard peer that takes a character once the next one shows good parity, grants one character per FCT up to 2 and ends a cut packet with EEP. Each wire holds two characters, and up to two parity errors, escape errors or silent transmitters are injected at any step. Each end detects its own errors, and an end sees the other's error only as a disconnection.
+
+The guard time is a rule of the model: the port finishes its oldest message only while both ends are in Run and the peer has taken its EOP. The timers are steps in any order, with two timing rules that the specification gives: an end leaves ErrorReset only after the other end has seen its silence and the wire is empty, and ErrorWait ends only once a NULL has been received while the peer is sending. Without the second rule the model found a peer that missed every NULL, and without the first a stale FCT that started the next Run. Both are stated in the specification. The model leaves out the link enable and abandons, routes, the release rule and the Fifo test, the address byte and the message bytes, time codes, counters and the interrupt, and packets sent by the peer. These are checked by the tests.
+
+All 11,645 reachable states are checked in about a second: the peer delivers whole messages in order apart from the repeats that follow an error, no character is sent beyond the credit granted, neither end takes a character that its state does not expect, no state is a deadlock, and from every state both messages can still be delivered and finished. Larger sizes (up to four messages, credit 4, a buffer of 5, wires of 4 and four errors, 514,519 states in 43 s) also passed when run once by hand. Deliberate faults in the model (finishing at the EOP, no rewind, no credit check) each failed. The model found no counterexample against the specification's rules, so it added no test.
+
 Simulator run
 -------------
 
@@ -213,6 +257,8 @@ The tests also run in the simulator, which is four-state, so every register star
 Every test of ``dv/tests.list`` passed in the simulator on release 1.3's RTL and testbench (commit ``a9ef3f3``), with the property checkers bound into the top-level tests, the checkers of every three-copy cell and three-image word among them, and so did the model's self-test, which ``make test`` runs first. The unit tests of that run took no checkers. Times are wall-clock seconds per test, elaboration included, on a shared 8-core machine. The table remains the record of release 1.3, whose tests were not run in the simulator again on release 1.4.
 
 On the tree of commit ``5b877bb``, whose RTL is that of release 1.4, the new tests ran in the simulator with the property checkers bound, one at a time, and all 29 passed: the nine ``tb_cal_*`` tests and ``tb_inject_arm_*`` in both builds, ``tb_latency_small``, ``vt_cal`` and ``vt_cal_small``, and the six ``wrap_cdc_fifo_*`` tests. Each took 0.1 s to 12.4 s, elaboration included. The model's self-test did not run in that pass.
+
+The new tests of release 1.5 ran in the simulator as they were written, each passing: the eight ``spw_unit_*`` tests (1 s to 3 s each) and the 18 rows of the first nine top-level SpaceWire tests in both builds (3 s to 9 s each) on the RTL before commit ``e8f032d`` removed the transmitter's unreachable EEP code and reload, and the six rows of ``tb_spw_sweep_*``, ``tb_spw_restart_rate_*`` and ``tb_spw_rate_limits_*`` (6 s to 30 s each) on the final RTL. The tests of release 1.4 and earlier, and the two vt_mon tests that now drive the sum edges, were not run in the simulator again.
 
 ==============================  =====  =======  ========
 Test                            Build  Outcome  Time (s)
@@ -334,9 +380,30 @@ throughput_long_small    small  at least 10,000 requests at 250 kHz, a 960-tick 
 throughput_long_large    large  the same with at least 2,000 requests and a calorimeter clock drifting between 40 and 60 MHz
 commits1000_large        large  1,000 random commits under 100 kHz traffic, calorimeter clock at 125 MHz with a parity error rate of 1 in 1,000
 commits1000_long_small   small  1,000 random commits under 100 kHz traffic with another seed, calorimeter clock at 10 MHz and no bad samples
+spw_throughput_2_small   small  at least 10,000 requests at 250 kHz, a 960-tick window, every message on the link at ``P_run`` = 2
+spw_throughput_5_small   small  the same at ``P_run`` = 5
+spw_throughput_2_large   large  at least 2,000 requests, every message on the link at ``P_run`` = 2
+spw_throughput_5_large   large  the same at ``P_run`` = 5
+spw_sweep_small          small  parity, escape and disconnect errors at all 26 character positions of a packet and at 5 points around the end of ``G`` (S1)
+spw_sweep_large          large  the same with another seed
+spw_throughput_errors_*  both   the link throughput runs with a random link error every 50 to 200 packets (``P_run`` = 2 small, 5 large)
 =======================  =====  ===============================================================
 
-The results below are those of release 1.3, and the long runs of release 1.4 are reported in ``README.md``.
+The results below are those of release 1.3, and the long runs of releases 1.4 and 1.5 are reported in ``README.md``. In release 1.5 every run of ``dv/long.list`` passed. The twelve runs ran in three groups through ``dv/run_tests`` with the list's rows, as ``make long`` runs them, while the link tests were still being added, not in one call of ``make long``. The four earlier runs ran again on the RTL of commit ``754b496`` and gave the same requests and accepts as in release 1.4: 10,552 requests and 7,026 accepts (small) and 2,221 and 1,447 (large) in the throughput runs, and 147 and 113 accepts around the 1,000 commits. In the four link throughput runs every message arrived whole, once and in order, no packet was cut, and no tick was a Fifo tick.
+
+=======================  ==========  ========  =======  ========
+Run                      Ticks       Requests  Accepts  Run time
+=======================  ==========  ========  =======  ========
+spw_throughput_2_small   20,173,044  10,442    7,000    1,667 s
+spw_throughput_5_small   20,173,153  10,469    6,984    1,648 s
+spw_throughput_2_large   4,231,148   2,122     1,461    925 s
+spw_throughput_5_large   4,234,793   2,246     1,514    989 s
+spw_throughput_errors_2  20,170,395  10,507    7,039    1,784 s
+spw_throughput_errors_5  4,236,612   2,142     1,440    835 s
+=======================  ==========  ========  =======  ========
+
+The runs under link errors are ``spw_throughput_errors_2_small`` (53 random link errors) and ``spw_throughput_errors_5_large`` (10). Every message arrived whole at least once and in order apart from repeats, and no record was lost. Each sweep (``spw_sweep_small`` in 166 s and ``spw_sweep_large`` in 318 s, each over 1,729,252 ticks) made 93 errors, every one of the 78 positions and the 15 guard points, and saw the 99 repeats that it predicted. The sweeps and the runs under errors ran on the final RTL. The port left Run 4 to 9 ticks after the node's bad character for a parity error, 28 to 33 for an escape error and 404 to 409 for a disconnection.
+
 
 Every run of release 1.3 passed (commit ``a033921``, whose RTL is that of the release), with as many messages and records as accepts and no error. No run injects, so the three copies never differ, and the runs drew the same requests and gave the same accepts as in releases 1.1 and 1.2. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.11% (large) and 0.12% (small). The runs took 30 minutes side by side with ``JOBS=2``, on a machine that was also running the layout, the mutants and the test list.
 
@@ -352,9 +419,11 @@ commits1000_long_small   937,572     182       92       1,000    83 s
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 67 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 39 of them in control logic and 28 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Release 1.3 added M50 to M56: two from the new unit vt_tmr (the copy and the cell, against ``wrap_tmr_cell``), two from vt_img (the image bank and word, against ``wrap_img_bank``), two from vt_cfg and one from vt_regs (against ``vt_cfg_small``), the units whose files the store changed most. The draw asked for three rows from vt_tmr and found only one line of control logic there, so it gave two. Rows whose lines moved in release 1.3 were moved with them. In the CI runs of release 1.3 (commits ``3d25767`` and ``2ae63b7``) 51 rows were killed and the 2 waived rows survived as their reasons say.
+``dv/mutants/mutants.tsv`` holds 87 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 49 of them in control logic and 38 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Release 1.3 added M50 to M56: two from the new unit vt_tmr (the copy and the cell, against ``wrap_tmr_cell``), two from vt_img (the image bank and word, against ``wrap_img_bank``), two from vt_cfg and one from vt_regs (against ``vt_cfg_small``), the units whose files the store changed most. The draw asked for three rows from vt_tmr and found only one line of control logic there, so it gave two. Rows whose lines moved in release 1.3 were moved with them. In the CI runs of release 1.3 (commits ``3d25767`` and ``2ae63b7``) 51 rows were killed and the 2 waived rows survived as their reasons say.
 
 Release 1.4 added M57 to M70: four from the queue (unit vt_cdc, against ``wrap_cdc_fifo_drift``), six from vt_cal (against ``vt_cal_small``), and four from the lines that the calorimeter input changed in vt_menu, vt_pu, vt_mon_engine and vt_regs (unit vt_calsum). The last four were drawn with the script's ``--since`` option, which draws only from lines changed since a given revision, and each runs against the small calorimeter test that exercises its line (``tb_cal_latency_small``, ``tb_cal_sweep_small``, ``tb_cal_monitor_small`` or ``tb_cal_link_small``). Rows whose lines moved in release 1.4 were moved with them (M07 to M10, M12 to M15, M22, M29, M30, M49 and M54 to M56).
+
+Release 1.5 added M71 to M90. M71 to M82 were drawn from the SpaceWire port (unit vt_spw, every ``rtl/vt_spw*.sv`` file) and run against ``spw_unit_errors``, which kills all twelve. One of them (M82, a credit timeout raised on any tick without credit) first survived, and the unit testbench now checks the tick of every credit timeout against ``SPW_CREDIT_TO``. M83 to M90 were drawn with ``--since`` from the lines that the port changed in the message queue, vt_evt and vt_regs (unit vt_queue) and run against the small SpaceWire tests. Three of them first survived their unit's default test and name the test that kills them: M88 (a write to ``SPW_STATUS`` taken) runs against ``tb_spw_routes_small``, which now writes every read-only register of the port and expects ``pslverr``, M89 (an unmapped address answered) against ``vt_cfg_small``, and M90 (the started flag never set, so no packet counts as sent again) against ``tb_spw_resend_small``. Rows whose lines moved in release 1.5 were moved with them (M14, M15, M22, M49, M56, M63, M73, M77, M79 and M81).
 
 The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Each row is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
 

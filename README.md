@@ -170,3 +170,4 @@ The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in b
 - Mutant M80 (the receiver's escape error flag set in reset) is caught by the receiver's own assertion and not by a check of the testbench, because the link ignores receiver reports in ErrorReset and the ports never change.
 - The Murphi model leaves out the link enable and abandons, routes, the release rule and the Fifo test, the message bytes, time codes, counters and the interrupt, and packets sent by the peer. The tests cover these.
 - The tests of release 1.4 and earlier were not run in the simulator on release 1.5's RTL, only the new ones. Verilator runs every test with the property checkers bound.
+- vt_evt_msg's stream output register repeats the one in vt_evt_stream, which the record stream still uses, and vt_spw_rx clears the same registers in its reset branch and its disabled branch. One shared output-register module and one clear signal would remove the repetition. They were left as they are because the release's CI, synthesis and layout figures are of this RTL.

@@ -128,7 +128,7 @@ Sample input and capture
 
 ``cal_clk_i`` runs at 10 to 125 MHz and is asynchronous to ``clk_i``. On every rising edge of ``cal_clk_i`` at which ``cal_valid_i`` is high the digitizer presents a sample: the sum ``cal_sum_i`` in ADC counts (unsigned) and ``cal_par_i``, set so that the 17 bits of ``cal_sum_i`` and ``cal_par_i`` hold an odd number of ones. A bus stuck at zero therefore shows as a parity error. While ``cal_valid_i`` is low, ``cal_sum_i`` and ``cal_par_i`` are ignored.
 
-The calorimeter side of the block is an input register and the write side of a queue of 4 samples that crosses into the ``clk_i`` domain. A sample presented on ``cal_clk_i`` edge ``e`` is taken by the input register on ``e`` and written into the queue on edge ``e + 1``. Its capture tick ``k`` is the first ``clk_i`` rising edge after edge ``e + 1``, counted as a tick as for every other input. The testbench keeps the edges of the two clocks apart, so ``k`` is exact. The trigger reads at most one sample per tick, and at 125 MHz or below every sample is captured on a tick of its own, at least 3 ticks after the one before.
+The calorimeter side of the block is an input register and the write side of a queue of 4 samples that crosses into the ``clk_i`` domain. A sample presented on ``cal_clk_i`` edge ``e`` is taken by the input register on ``e`` and written into the queue on edge ``e + 1``. Its capture tick ``k`` is the first ``clk_i`` rising edge after edge ``e + 1``, counted as a tick as for every other input. When edge ``e + 1`` falls in the capture window of a ``clk_i`` rising edge, from 100 ps before that edge up to and including the edge itself, the write pointer may reach the first synchronizer flop after that edge, and the capture falls on the next tick instead. The window allows for the setup time of the synchronizer flop and a short crossing delay. In an RTL simulation only edges that meet exactly fall one tick later. Outside the window ``k`` is exact. The trigger reads at most one sample per tick, and at 125 MHz or below every sample is captured on a tick of its own, at least 3 ticks after the one before.
 
 A ``cal_clk_i`` above 125 MHz is outside the specification. Samples can then be captured on consecutive ticks and later than the rule above, and the queue can fill. A sample presented while the queue is full is dropped, and the next sample written carries a mark, so it counts as a bad sample. No counter crosses between the clocks.
 
@@ -385,7 +385,7 @@ EOP        ``P 1 0 1``                        end of packet
 EEP        ``P 1 1 0``                        error end of packet, never sent
 ESC        ``P 1 1 1``                        escape
 NULL       ESC then FCT                       keeps the link alive, carries no credit
-time code  ESC then a data character          never sent
+time code  ESC then a data character          sent and received, see Time codes
 =========  =================================  ==============================================
 
 The parity bit ``P`` makes the data or control bits of the character before it, ``P`` and the flag that follows an odd number of ones. After the transmitter is reset the bits before its first character count as zeros, so a NULL that follows a reset, an FCT or another NULL is sent as ``0 1 1 1 0 1 0 0``. Data and strobe follow the standard: ``spw_d_o`` carries each bit, and ``spw_s_o`` changes on every bit on which ``spw_d_o`` does not. Both outputs are registered and low while the transmitter is reset.
@@ -428,7 +428,7 @@ The receiver looks for the first NULL after it is enabled and decodes characters
 
 The transmit credit counts the characters that the peer has room for. Each FCT received in Connecting or Run adds 8, up to 56, and each data character or EOP sent takes one. An FCT is a credit error when the credit before that tick's character is above 48. The transmitter sends a data character or EOP only with credit, and it reads and lowers the credit on the same tick, so no character can leave on a credit that was already used. The receive credit counts the characters that this end has granted: each FCT sent adds 8 and each data character, EOP or EEP received takes one. The port sends an FCT in Connecting and Run whenever the receive credit is 48 or less, since it has room for every character. Among the characters it may send, the transmitter picks an FCT first, then a character of a packet, then a NULL.
 
-The port discards every packet that it receives and counts those ended by EOP or EEP in Run, but not an EOP or EEP that raises a credit error. Time codes received in Run are ignored. The port sends no time codes and ignores the time codes it receives, so it cannot distribute time on the link.
+The port discards every packet that it receives and counts those ended by EOP or EEP in Run, but not an EOP or EEP that raises a credit error. Time codes are described in Time codes below.
 
 Packets
 ~~~~~~~
@@ -459,6 +459,48 @@ Interrupt and counters
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The SpaceWire interrupt (bit 12) is set when the link leaves Run, when a start attempt times out in Started or Connecting, when a message is abandoned, and when the transmit credit has been 0 in Run for ``SPW_CREDIT_TO`` ticks in a row while a packet waits to be sent, once for each such stretch (0 turns this check off). It is set within 4 ticks of the event. Every count of the port is 16 bits wide, saturates and shows its event within 4 ticks.
+
+Time codes
+~~~~~~~~~~
+
+Time codes spread one time base over a SpaceWire network (ECSS-E-ST-50-12C, clause 7 for the time-code as a control code and clause 8 for the time-code interface of the exchange level). A time code is an ESC followed by one data character whose bits 5:0 hold a time value and bits 7:6 two control flags. Only flags 00 make a time code. The other flag values are reserved (later revisions of the standard use them for broadcast codes), so a code with reserved flags is counted and changes nothing else. The port receives time codes in Run and, as the link's time master, sends them. Time codes take no credit and change no packet, and a time code between two characters of a packet, sent or received, leaves the packet as it is.
+
+Receiving
+^^^^^^^^^
+
+The port keeps a 6-bit receive counter, cleared by ``rst_ni`` and by nothing else. A code received in any state but Run is the character sequence error of the table of errors. A code received in Run is taken only once the parity bit of the character after it has been checked, because that bit is the only one that covers the code's data bits. Let ``k`` be the tick on which the first synchronizer flop first holds the level that carries the last bit of the code's data character, and ``f`` the tick on which it first holds the flag of the next character, two bit periods later. The code is taken on tick ``m = f + 3`` when that flag shows no parity error and the link is in Run on every tick from the code to ``m``. Otherwise it changes nothing, and a parity error takes the link to ErrorReset as for any character.
+
+===========================  =============================================================================================
+Code taken on ``m``          Effect from tick ``m``
+===========================  =============================================================================================
+flags 00, value ``c + 1``    valid: a tick. The counter takes the value, and the capture holds the code and the tick count of tick ``k + 2``. Counted as a valid tick.
+flags 00, any other value    out of step: the counter takes the value, and nothing else changes. Counted as out of step.
+flags 01, 10 or 11           reserved: counted and shown in ``SPW_TC_RX[15:8]``. The counter, the capture and the interrupt do not change.
+===========================  =============================================================================================
+
+Here ``c`` is the counter before ``m`` and ``c + 1`` is taken modulo 64. ``SPW_TC_RX[5:0]`` shows the counter and ``SPW_TC_RX[15:8]`` the last code taken, whatever its flags. The capture is read like ``TIME_LO``: a read of ``SPW_TC_TIME_LO`` returns bits 31:0 of the capture and latches bits 63:32 into ``SPW_TC_TIME_HI`` and the code into ``SPW_TC_CODE``, so a tick that arrives between the reads never tears the pair. Because the pins are asynchronous, ``k`` has the uncertainty of one tick that every asynchronous input has. Every tick sets the time-code interrupt (bit 13) with its event on ``m``.
+
+Sending
+^^^^^^^
+
+With ``SPW_TC_CTRL[0]`` set the port is the time master. On every snapshot strobe ``s`` (see Time and snapshots) the 6-bit transmit counter steps by one, shows the new value in ``SPW_TC_TX`` from tick ``s + 1``, and a time code with that value and flags 00 waits from tick ``s + 1``. A PPS strobe is late when the strobe before it came from the flywheel, on tick ``s'``, and ``2 (s - s') < W``, where ``W`` is ``FLY_PERIOD`` as it reads on tick ``s - 1``. A late strobe is the second that the flywheel has already marked, arriving late, so it neither steps the counter nor queues a code. While ``SPW_TC_CTRL[0]`` is clear the counter does not step and no code is queued, and a code that already waits is still sent. You can write ``SPW_TC_TX`` at any time, and the next step starts from the value written. A write whose access tick is a strobe tick wins over that step, and the code queued by the strobe keeps the stepped value.
+
+The transmitter sends a time code as one unit of 14 bits: the ESC and the data character back to back, with the parity chained as for any two characters. Its NULL is one unit of 8 bits as well, so nothing ever stands between the ESC and the FCT of a NULL, or between the ESC and the data character of a time code. When the unit on the wire ends, the transmitter starts a waiting time code ahead of an FCT, an N-character and a NULL, provided that:
+
+* the link is in Run,
+* this end has started an FCT since it last entered Connecting, because the peer may still be in Connecting, where a time code is an error, and
+* the last unit started was not a time code, so at least one other character (NULL, FCT or N-character) leaves between two time codes.
+
+A waiting code is dropped on every tick on which the link is not in Run, and a strobe on a tick on which a code still waits steps the counter and replaces that code. Both count as lost in ``SPW_TC_COUNT2``. A code counts as sent when its first bit starts.
+
+The longest wait of a code follows from the units that can stand before it. In Run, after the first FCT, a time code that has just started (14 bits) and one other character after it (at most the 10 bits of a data character) can stand before it. Just after Run is entered, the rest of a bit of 48 ticks that started before Run, the rest of a NULL (7 bits) and the first FCT (4 bits) can stand before it. With ``P_run`` unchanged during the wait, the first bit of the code's ESC therefore shows on the pins no later than tick ``s + 3 + max(24 P_run, 48 + 11 P_run)``. At ``P_run`` = 2 that is 73 ticks after the strobe, and at 240 it is 5,763 ticks.
+
+Time codes do not move the guard time, which starts at each EOP as described in Packets.
+
+Counts and reset
+^^^^^^^^^^^^^^^^
+
+Each count of time codes is 16 bits wide, saturates and shows its event within 4 ticks, as every other count of the port. ``rst_ni`` clears both counters, the capture, the counts and any waiting code. A link error clears neither counter.
 
 Time and snapshots
 ------------------
@@ -586,6 +628,8 @@ Commands
 ~~~~~~~~
 
 A command written in the APB access phase on tick ``w`` takes effect on tick ``w + 1``, the command tick. Commands are written to ``CFG_CMD`` (arm, disarm, rollback) or ``CFG_KEY`` (commit). A command that is refused changes nothing else, sets ``CFG_STATUS.error`` and raises the command-error interrupt. It still completes on APB without an error response.
+
+``CFG_STATUS`` shows a command from tick ``w + 2``, the tick after its command tick: the state it starts (arming, verifying, pending, staging locked) or, for a refused command, its error code. A read whose setup tick is the command tick ``w + 1`` therefore still returns the status from before the command.
 
 ===========  ===================================================================================================
 Command      Effect
@@ -827,6 +871,15 @@ Offset   Name             Access  Reset         Fields
 0x138    SPW_ERRORS2      RO      0             [15:0] character sequence errors, [31:16] start timeouts
 0x13C    SPW_RESENT       RO      0             [15:0] packets sent again, [31:16] messages abandoned
 0x140    SPW_PACKETS      RO      0             [15:0] packets received, [31:16] packets sent (EOP sent)
+0x144    SPW_TC_CTRL      RW      0             [0] time master enable, see Time codes
+0x148    SPW_TC_TX        RW      0             [5:0] transmit counter, stepped by each strobe while the master is enabled
+0x14C    SPW_TC_RX        RO      0             [5:0] receive counter, [15:8] last code taken
+0x150    SPW_TC_TIME_LO   RO      0             capture tick count [31:0]; the read latches [63:32] into SPW_TC_TIME_HI and the code into SPW_TC_CODE
+0x154    SPW_TC_TIME_HI   RO      0             latched capture tick count [63:32]
+0x158    SPW_TC_CODE      RO      0             [7:0] latched code of the capture
+0x15C    SPW_TC_COUNT0    RO      0             [15:0] valid ticks, [31:16] out-of-step codes
+0x160    SPW_TC_COUNT1    RO      0             [15:0] codes with reserved flags, [31:16] codes sent
+0x164    SPW_TC_COUNT2    RO      0             [15:0] codes lost (dropped or replaced)
 0x1000   IMG_STAGING      RW                    512 words, staging image word ``(offset - 0x1000) / 4``
 0x1800   IMG_ACTIVE       RO                    512 words, active image
 0x2000   IMG_LASTGOOD     RO                    512 words, last-good image
@@ -843,7 +896,7 @@ Image window reads return the stored 32 data bits of ECC words without correctio
 Interrupts
 ~~~~~~~~~~
 
-Each source sets its ``IRQ_STATUS`` bit for one event. Writing 1 clears a bit, and a set on the same tick as the clear wins. ``irq_o`` is the OR of the bits set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, so it is high on tick ``t + 1`` when some bit is set in both registers on tick ``t``. A status bit is set two ticks after its event, and ``irq_o`` follows one tick later. The event of a command error is its command tick, of a switch or fallback its decision tick ``D``, of an arm result the tick before ``CFG_STATUS`` shows it, of a strobe the strobe tick, of a copy disagreement the tick before ``CFG_UPSETS`` shows the new count, and of a bad sample or a link loss on aligned tick ``a`` the tick ``a + 6``.
+Each source sets its ``IRQ_STATUS`` bit for one event. Writing 1 clears a bit, and a set on the same tick as the clear wins. ``irq_o`` is the OR of the bits set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, so it is high on tick ``t + 1`` when some bit is set in both registers on tick ``t``. A status bit is set two ticks after its event, and ``irq_o`` follows one tick later. The event of a command error is its command tick, of a switch or fallback its decision tick ``D``, of an arm result the tick before ``CFG_STATUS`` shows it, of a strobe the strobe tick, of a copy disagreement the tick before ``CFG_UPSETS`` shows the new count, and of a bad sample or a link loss on aligned tick ``a`` the tick ``a + 6``, and of a time-code tick the tick ``m`` on which the code is taken.
 
 ===  =================  ======================================================
 Bit  Source             Set when
@@ -861,6 +914,7 @@ Bit  Source             Set when
 10   copy disagreement  some upset flag rose
 11   calorimeter        a bad sample or a calorimeter link loss
 12   SpaceWire          the link left Run, a start timed out, a message was abandoned, or the credit timed out
+13   time code          a valid time code was taken (a tick)
 ===  =================  ======================================================
 
 Requests that meet
@@ -898,6 +952,13 @@ Link enable cleared during a packet               The link goes to ErrorReset, t
 FCT that would pass the credit limit              A credit error in Run, which takes the link to ErrorReset.
 Packet received while sending                     The received characters take receive credit and are discarded, and the packet is counted. Sending goes on.
 Link enable set again after abandons              Abandoned messages are not sent. A message that was accepted while the enable was clear and not yet abandoned when it is set again is sent.
+Tick between reads of ``SPW_TC_TIME_LO`` and HI    ``SPW_TC_TIME_HI`` and ``SPW_TC_CODE`` return what the ``SPW_TC_TIME_LO`` read latched, so the three words belong to one tick.
+Strobe while a time code waits                    The counter steps, the new code replaces the waiting one, and the replaced code counts as lost.
+Link leaving Run with a time code waiting         The code is dropped on the first tick that is not in Run and counts as lost. The counter keeps its value.
+``SPW_TC_TX`` written while a time code waits     The waiting code keeps its value. The next strobe steps from the written value.
+``SPW_TC_TX`` write on a strobe's access tick     The write wins, and the code queued by the strobe keeps the stepped value.
+Time code between two characters of a packet      Sent: the code goes between two N-characters, takes no credit and changes neither the packet nor its guard time. Received: the packet and its count are unchanged.
+Time code followed by a parity error              The code changes nothing. The parity error is counted and takes the link to ErrorReset.
 ================================================  ====================================================================================
 
 Rate monitor

@@ -700,10 +700,11 @@ package vt_pkg;
     IrqFlywheel    = 9,
     IrqUpset       = 10,
     IrqCal         = 11,
-    IrqSpw         = 12
+    IrqSpw         = 12,
+    IrqTimeCode    = 13
   } irq_bit_e;
 
-  localparam int unsigned NumIrq = 13;
+  localparam int unsigned NumIrq = 14;
 
   // SpaceWire port
   localparam int unsigned SpwStartPeriod = 48;
@@ -784,6 +785,38 @@ package vt_pkg;
     logic received;
     logic sent;
   } spw_events_t;
+
+  // Time codes of the SpaceWire port
+  localparam int unsigned SpwTimeWidth = 6;
+
+  typedef logic [SpwTimeWidth-1:0] spw_time_t;
+
+  // A code as sent: control flags [7:6], time value [5:0]
+  typedef logic [7:0] spw_code_t;
+
+  // Time-master settings, plain registers; the counter write is a pulse on the access tick
+  typedef struct packed {
+    logic      master;
+    logic      tx_write;
+    spw_time_t tx_value;
+  } spw_tc_cfg_t;
+
+  typedef struct packed {
+    spw_time_t rx_time;
+    spw_code_t last_code;
+    spw_time_t tx_time;
+    time_t     capture_time;
+    spw_code_t capture_code;
+  } spw_tc_status_t;
+
+  // Counted time-code events, each high for one tick
+  typedef struct packed {
+    logic tick;
+    logic out_of_step;
+    logic reserved;
+    logic sent;
+    logic lost;
+  } spw_tc_events_t;
 
   // Register window to the images
   typedef struct packed {

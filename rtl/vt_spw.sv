@@ -5,22 +5,29 @@
 module vt_spw
   import vt_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  spw_cfg_t    cfg_i,
-    output spw_status_t status_o,
-    output spw_events_t events_o,
-    input  logic        msg_valid_i,
-    input  msg_beats_t  msg_i,
-    input  logic        msg_again_i,
-    output logic        msg_start_o,
-    output logic        msg_sent_o,
-    output logic        msg_finish_o,
-    output logic        msg_rewind_o,
-    input  logic        spw_d_i,
-    input  logic        spw_s_i,
-    output logic        spw_d_o,
-    output logic        spw_s_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  spw_cfg_t                       cfg_i,
+    output spw_status_t                    status_o,
+    output spw_events_t                    events_o,
+    input  logic                           msg_valid_i,
+    input  msg_beats_t                     msg_i,
+    input  logic                           msg_again_i,
+    output logic                           msg_start_o,
+    output logic                           msg_sent_o,
+    output logic                           msg_finish_o,
+    output logic                           msg_rewind_o,
+    input  logic                           spw_d_i,
+    input  logic                           spw_s_i,
+    output logic                           spw_d_o,
+    output logic                           spw_s_o,
+    input  spw_tc_cfg_t                    tc_cfg_i,
+    input  time_t                          time_i,
+    input  logic                           strobe_i,
+    input  logic                           flywheel_i,
+    input  logic           [DataWidth-1:0] fly_period_i,
+    output spw_tc_status_t                 tc_status_o,
+    output spw_tc_events_t                 tc_events_o
 );
 
   logic       rx_enable;
@@ -29,8 +36,10 @@ module vt_spw
   logic       got_nchar;
   spw_nchar_t rx_nchar;
   logic       got_time;
+  spw_code_t  rx_code;
   logic       err_disconnect;
   logic       err_parity;
+  logic       parity_ok;
   logic       err_escape;
 
   logic       tx_enable;
@@ -57,8 +66,10 @@ module vt_spw
       .got_nchar_o     (got_nchar),
       .nchar_o         (rx_nchar),
       .got_time_o      (got_time),
+      .code_o          (rx_code),
       .err_disconnect_o(err_disconnect),
       .err_parity_o    (err_parity),
+      .parity_ok_o     (parity_ok),
       .err_escape_o    (err_escape)
   );
 
@@ -92,8 +103,11 @@ module vt_spw
       .got_nchar_i        (got_nchar),
       .got_time_i         (got_time),
       .nchar_i            (rx_nchar),
+      .code_i             (rx_code),
+      .time_i             (time_i),
       .err_disconnect_i   (err_disconnect),
       .err_parity_i       (err_parity),
+      .parity_ok_i        (parity_ok),
       .err_escape_i       (err_escape),
       .tx_enable_o        (tx_enable),
       .run_o              (run),
@@ -105,6 +119,10 @@ module vt_spw
       .null_sent_i        (null_sent),
       .packet_waiting_i   (packet_waiting),
       .status_o           (status_o),
+      .rx_time_o          (tc_status_o.rx_time),
+      .last_code_o        (tc_status_o.last_code),
+      .capture_time_o     (tc_status_o.capture_time),
+      .capture_code_o     (tc_status_o.capture_code),
       .ev_disconnect_o    (events_o.disconnect),
       .ev_parity_o        (events_o.parity),
       .ev_escape_o        (events_o.escape),
@@ -113,7 +131,10 @@ module vt_spw
       .ev_start_timeout_o (events_o.start_timeout),
       .ev_credit_timeout_o(events_o.credit_timeout),
       .ev_left_run_o      (events_o.left_run),
-      .ev_received_o      (events_o.received)
+      .ev_received_o      (events_o.received),
+      .ev_tick_o          (tc_events_o.tick),
+      .ev_out_of_step_o   (tc_events_o.out_of_step),
+      .ev_reserved_o      (tc_events_o.reserved)
   );
 
   vt_spw_pkt u_pkt (
@@ -138,6 +159,13 @@ module vt_spw
       .ev_resent_o     (events_o.resent),
       .ev_sent_o       (events_o.sent)
   );
+
+  // Send no time codes yet
+  logic unused_master;
+  assign unused_master       = ^{tc_cfg_i, strobe_i, flywheel_i, fly_period_i};
+  assign tc_status_o.tx_time = '0;
+  assign tc_events_o.sent    = 1'b0;
+  assign tc_events_o.lost    = 1'b0;
 
   // The route is latched by the message queue, not here
   logic unused_route;

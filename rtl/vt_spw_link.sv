@@ -15,8 +15,11 @@ module vt_spw_link
     input  logic                              got_nchar_i,
     input  logic                              got_time_i,
     input  spw_nchar_t                        nchar_i,
+    input  spw_code_t                         code_i,
+    input  time_t                             time_i,
     input  logic                              err_disconnect_i,
     input  logic                              err_parity_i,
+    input  logic                              parity_ok_i,
     input  logic                              err_escape_i,
     output logic                              tx_enable_o,
     output logic                              run_o,
@@ -28,6 +31,10 @@ module vt_spw_link
     input  logic                              null_sent_i,
     input  logic                              packet_waiting_i,
     output spw_status_t                       status_o,
+    output spw_time_t                         rx_time_o,
+    output spw_code_t                         last_code_o,
+    output time_t                             capture_time_o,
+    output spw_code_t                         capture_code_o,
     output logic                              ev_disconnect_o,
     output logic                              ev_parity_o,
     output logic                              ev_escape_o,
@@ -36,7 +43,10 @@ module vt_spw_link
     output logic                              ev_start_timeout_o,
     output logic                              ev_credit_timeout_o,
     output logic                              ev_left_run_o,
-    output logic                              ev_received_o
+    output logic                              ev_received_o,
+    output logic                              ev_tick_o,
+    output logic                              ev_out_of_step_o,
+    output logic                              ev_reserved_o
 );
 
   localparam int unsigned TimerWidth = $clog2(SpwWaitTicks);
@@ -57,6 +67,9 @@ module vt_spw_link
   localparam int unsigned KindSequence = 4;
 
   typedef logic [NumKinds-1:0] kinds_t;
+
+  // Control flags of a time code
+  localparam logic [1:0] TimeFlags = 2'b00;
 
   // Length of a timed state less one, as the timer loads on entry
   function automatic timer_t timer_load(spw_state_e state);
@@ -297,6 +310,76 @@ module vt_spw_link
 
   assign status_o            = '{state: state_q, tx_credit: tx_credit_q, rx_credit: rx_credit_q};
 
+  // Hold a received code until the flag after it
+  // The receiver keeps the code until its next time code, which cannot end before that flag,
+  // so only the tick count is held here.
+  logic  code_wait_q;
+  time_t code_time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_wait_q <= 1'b0;
+      code_time_q <= '0;
+    end else begin
+      code_wait_q <= in_run && (got_time_i || (code_wait_q && !parity_ok_i && !err_parity_i));
+      if (in_run && got_time_i) begin
+        code_time_q <= time_i;
+      end
+    end
+  end
+
+  // Take the code once its parity is checked
+  // The take also needs Run on the next tick, so the code's effects never show outside Run.
+  spw_time_t rx_time_q;
+  spw_code_t last_code_q;
+  time_t     capture_time_q;
+  spw_code_t capture_code_q;
+  logic      tick_q;
+  logic      out_of_step_q;
+  logic      reserved_q;
+
+  logic      code_take;
+  logic      code_reserved;
+  logic      code_in_step;
+
+  assign code_take     = code_wait_q && parity_ok_i && in_run && state_d == SpwRun;
+  assign code_reserved = code_i[7:6] != TimeFlags;
+  assign code_in_step  = !code_reserved && spw_time_t'(code_i) == rx_time_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_time_q      <= '0;
+      last_code_q    <= '0;
+      capture_time_q <= '0;
+      capture_code_q <= '0;
+      tick_q         <= 1'b0;
+      out_of_step_q  <= 1'b0;
+      reserved_q     <= 1'b0;
+    end else begin
+      if (code_take) begin
+        last_code_q <= code_i;
+      end
+      if (code_take && !code_reserved) begin
+        rx_time_q <= spw_time_t'(code_i);
+      end
+      if (code_take && code_in_step) begin
+        capture_time_q <= code_time_q;
+        capture_code_q <= code_i;
+      end
+      tick_q        <= code_take && code_in_step;
+      out_of_step_q <= code_take && !code_reserved && !code_in_step;
+      reserved_q    <= code_take && code_reserved;
+    end
+  end
+
+  assign rx_time_o        = rx_time_q;
+  assign last_code_o      = last_code_q;
+  assign capture_time_o   = capture_time_q;
+  assign capture_code_o   = capture_code_q;
+  assign ev_tick_o        = tick_q;
+  assign ev_out_of_step_o = out_of_step_q;
+  assign ev_reserved_o    = reserved_q;
+
   // Discard the received data
   logic unused_data;
   assign unused_data = ^nchar_i.data;
@@ -358,7 +441,25 @@ module vt_spw_link
   `VT_ASSERT(CauseLeaves, counted != '0 || timed_out |-> state_d == SpwErrorReset)
   `VT_ASSERT(NoCauseInReset, state_q == SpwErrorReset |-> counted == '0 && !timed_out)
   `VT_ASSERT(EventsKnown, !$isunknown({errors_q, start_timeout_q, credit_timeout_q, left_run_q,
-                                       received_q, status_o}))
+                                       received_q, status_o, tick_q, out_of_step_q, reserved_q}))
+
+  // Check the received time codes
+  `VT_ASSERT(CodeHeld, code_wait_q |-> $stable(code_i))
+  `VT_ASSERT(TakeAfterCheck, code_take |-> parity_ok_i && !err_parity_i && in_run)
+  `VT_ASSERT(TakeKeepsRun, code_take |=> in_run)
+  `VT_ASSERT(CounterOnlyOnTake, rx_time_q != $past(rx_time_q) |-> $past(code_take))
+  `VT_ASSERT(CaptureOnlyOnTick, capture_time_q != $past(capture_time_q) |-> tick_q)
+  `VT_ASSERT(OneCodeEvent, $onehot0({tick_q, out_of_step_q, reserved_q}))
+  `VT_ASSERT(CodeEventOneWide,
+             tick_q || out_of_step_q || reserved_q |=> !tick_q && !out_of_step_q && !reserved_q)
+
+  // Cover every kind of received code
+  `VT_COVER(ValidTick, tick_q)
+  `VT_COVER(OutOfStep, out_of_step_q)
+  `VT_COVER(ReservedFlags01, code_take && code_i[7:6] == 2'b01)
+  `VT_COVER(ReservedFlags10, code_take && code_i[7:6] == 2'b10)
+  `VT_COVER(ReservedFlags11, code_take && code_i[7:6] == 2'b11)
+  `VT_COVER(CodeThenParityError, code_wait_q && err_parity_i)
 
   // Cover every state, error kind and timeout
   `VT_COVER(InErrorReset, state_q == SpwErrorReset)

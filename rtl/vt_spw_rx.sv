@@ -15,8 +15,10 @@ module vt_spw_rx
     output logic       got_nchar_o,
     output spw_nchar_t nchar_o,
     output logic       got_time_o,
+    output spw_code_t  code_o,
     output logic       err_disconnect_o,
     output logic       err_parity_o,
+    output logic       parity_ok_o,
     output logic       err_escape_o
 );
 
@@ -67,7 +69,10 @@ module vt_spw_rx
   logic got_nchar_d, got_nchar_q;
   spw_nchar_t nchar_d, nchar_q;
   logic got_time_d, got_time_q;
+  spw_code_t code_d, code_q;
+  logic flag_checked;
   logic err_parity_d, err_parity_q;
+  logic parity_ok_d, parity_ok_q;
   logic err_escape_d, err_escape_q;
   logic err_disconnect_q;
 
@@ -162,6 +167,7 @@ module vt_spw_rx
     got_nchar_d  = 1'b0;
     nchar_d      = nchar_q;
     got_time_d   = 1'b0;
+    code_d       = code_q;
     err_escape_d = 1'b0;
     escape_d     = escape_q;
     if (found_null) begin
@@ -188,14 +194,18 @@ module vt_spw_rx
       got_time_d  = escape_q;
       got_nchar_d = !escape_q;
       nchar_d     = '{kind: SpwCharData, data: byte_value};
+      if (escape_q) begin
+        code_d = byte_value;
+      end
     end
   end
 
   // Check parity on the flag
   // The check bit has gathered the previous character's data or control bits and this
   // character's parity bit, so with the flag it must make an odd count.
-  assign err_parity_d = bit_valid && null_seen_q && position_q == FlagPosition &&
-      !(check_q ^ bit_value);
+  assign flag_checked = bit_valid && null_seen_q && position_q == FlagPosition;
+  assign err_parity_d = flag_checked && !(check_q ^ bit_value);
+  assign parity_ok_d  = flag_checked && (check_q ^ bit_value);
 
   // Hold everything in reset while disabled
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -213,7 +223,9 @@ module vt_spw_rx
       got_nchar_q      <= 1'b0;
       nchar_q          <= '0;
       got_time_q       <= 1'b0;
+      code_q           <= '0;
       err_parity_q     <= 1'b0;
+      parity_ok_q      <= 1'b0;
       err_escape_q     <= 1'b0;
       err_disconnect_q <= 1'b0;
     end else if (!enable_i) begin
@@ -230,7 +242,9 @@ module vt_spw_rx
       got_nchar_q      <= 1'b0;
       nchar_q          <= '0;
       got_time_q       <= 1'b0;
+      code_q           <= '0;
       err_parity_q     <= 1'b0;
+      parity_ok_q      <= 1'b0;
       err_escape_q     <= 1'b0;
       err_disconnect_q <= 1'b0;
     end else begin
@@ -246,7 +260,9 @@ module vt_spw_rx
       got_nchar_q      <= got_nchar_d;
       nchar_q          <= nchar_d;
       got_time_q       <= got_time_d;
+      code_q           <= code_d;
       err_parity_q     <= err_parity_d;
+      parity_ok_q      <= parity_ok_d;
       err_escape_q     <= err_escape_d;
       err_disconnect_q <= disconnect;
       if (bit_valid && !null_seen_q) begin
@@ -260,8 +276,10 @@ module vt_spw_rx
   assign got_nchar_o      = got_nchar_q;
   assign nchar_o          = nchar_q;
   assign got_time_o       = got_time_q;
+  assign code_o           = code_q;
   assign err_disconnect_o = err_disconnect_q;
   assign err_parity_o     = err_parity_q;
+  assign parity_ok_o      = parity_ok_q;
   assign err_escape_o     = err_escape_q;
 
 `ifndef SYNTHESIS
@@ -278,6 +296,8 @@ module vt_spw_rx
   `VT_ASSERT(QuietAfterDisconnect, err_disconnect_o |-> quiet_q == QuietLimit)
   `VT_ASSERT(OutputsLowDisabled, !$past(enable_i)
                                  |-> !null_seen_o && !err_disconnect_o && char_reports == '0)
+  `VT_ASSERT(FlagCheckedOnce, !(err_parity_o && parity_ok_o))
+  `VT_ASSERT(CodeOnlyWithTime, code_o != $past(code_o) |-> got_time_o || !$past(enable_i))
   `VT_ASSERT(NullSeenHeld, $past(enable_i) && enable_i && $past(null_seen_o) |-> null_seen_o)
   `VT_ASSERT(KindKnown, got_nchar_o |-> nchar_o.kind inside {SpwCharData, SpwCharEop, SpwCharEep})
 

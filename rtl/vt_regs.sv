@@ -94,8 +94,6 @@ module vt_regs
   localparam int unsigned InjGoBit = 31;
   localparam int unsigned InjCopiesLsb = 16;
   localparam int unsigned StatusLockedBit = 7;
-  localparam logic [7:0] SpwRateReset = 8'd48;
-  localparam logic [SpwTimeoutWidth-1:0] SpwCreditTimeoutReset = 24'd48_000;
 
   // Word offsets of the local registers
   localparam int unsigned LocalShift = 9;
@@ -132,11 +130,7 @@ module vt_regs
     RegIrqStatus     = 7'h3C,
     RegIrqEnable     = 7'h3D,
     RegMonCtrl       = 7'h40,
-    RegMonProposals  = 7'h41,
-    RegSpwCtrl       = 7'h48,
-    RegSpwRate       = 7'h49,
-    RegSpwCreditTo   = 7'h4A,
-    RegSpwStatus     = 7'h4B
+    RegMonProposals  = 7'h41
   } reg_e;
 
   localparam word_t SnapLastBase = 7'h18;
@@ -145,27 +139,6 @@ module vt_regs
   localparam word_t MonThresholdBase = 7'h44;
   localparam word_t MonThresholdWords = word_t'(NumInClasses);
   localparam int unsigned ClassWidth = $clog2(NumInClasses);
-
-  // Counters of the SpaceWire port, two to a word from SPW_ERRORS0 to SPW_PACKETS, low half first
-  typedef enum int unsigned {
-    SpwCountDisconnect,
-    SpwCountParity,
-    SpwCountEscape,
-    SpwCountCredit,
-    SpwCountSequence,
-    SpwCountStartTimeout,
-    SpwCountResent,
-    SpwCountAbandoned,
-    SpwCountReceived,
-    SpwCountSent,
-    NumSpwCounts
-  } spw_count_e;
-
-  typedef logic [SpwCountWidth-1:0] spw_count_t;
-
-  localparam word_t SpwCountBase = 7'h4C;
-  localparam word_t SpwCountWords = word_t'(NumSpwCounts / 2);
-  localparam int unsigned SpwWordWidth = $clog2(NumSpwCounts / 2);
 
   // Image windows sit at 0x1000, 0x1800 and 0x2000, 2 KiB each
   localparam int unsigned WindowShift = 11;
@@ -200,12 +173,6 @@ module vt_regs
     return value;
   endfunction
 
-  // Read two counters of the SpaceWire port as one word
-  function automatic logic [DataWidth-1:0] spw_count_word(spw_count_t [NumSpwCounts-1:0] counts,
-                                                          logic [SpwWordWidth-1:0] index);
-    return {counts[2*index+1], counts[2*index]};
-  endfunction
-
   // Local registers
   logic [DataWidth-1:0] crc_expected_q;
   logic [BoundWidth-1:0] bound_q;
@@ -225,8 +192,6 @@ module vt_regs
   logic [DataWidth-1:0] cmd_q, key_q;
   logic mon_detect_enable_q;
   logic [NumInClasses-1:0][CounterWidth-1:0] mon_threshold_q;
-  spw_cfg_t spw_cfg_q;
-  spw_count_t [NumSpwCounts-1:0] spw_count_q;
 
   // Decode the address in the setup phase
   logic setup, access;
@@ -239,6 +204,11 @@ module vt_regs
   img_sel_e img_sel;
   logic inj_start_ok;
   logic [DataWidth-1:0] read_value;
+
+  // SpaceWire port registers
+  logic spw_known, spw_read_only;
+  logic [DataWidth-1:0] spw_read_value;
+  logic spw_irq;
 
   // Transfer state
   logic ready_q, slverr_q;
@@ -293,9 +263,6 @@ module vt_regs
       read_value = snap_word(snap_prev_i, word - SnapPrevBase);
     end else if (word >= MonThresholdBase && word < MonThresholdBase + MonThresholdWords) begin
       read_value = mon_threshold_q[ClassWidth'(word-MonThresholdBase)];
-    end else if (word >= SpwCountBase && word < SpwCountBase + SpwCountWords) begin
-      read_only  = 1'b1;
-      read_value = spw_count_word(spw_count_q, SpwWordWidth'(word - SpwCountBase));
     end else begin
       unique case (word)
         RegId: begin
@@ -384,25 +351,11 @@ module vt_regs
           read_only  = 1'b1;
           read_value = mon_prop_count_i;
         end
-        RegSpwCtrl: begin
-          read_value[0]     = spw_cfg_q.enable;
-          read_value[1]     = spw_cfg_q.addr_enable;
-          read_value[15:8]  = spw_cfg_q.addr;
-          read_value[17:16] = spw_cfg_q.route;
+        default: begin
+          known = spw_known;
+          read_only = spw_read_only;
+          read_value = spw_read_value;
         end
-        RegSpwRate: begin
-          read_value[7:0] = spw_cfg_q.rate;
-        end
-        RegSpwCreditTo: begin
-          read_value[SpwTimeoutWidth-1:0] = spw_cfg_q.credit_timeout;
-        end
-        RegSpwStatus: begin
-          read_only         = 1'b1;
-          read_value[2:0]   = spw_status_i.state;
-          read_value[13:8]  = spw_status_i.tx_credit;
-          read_value[21:16] = spw_status_i.rx_credit;
-        end
-        default:      known = 1'b0;
       endcase
     end
   end
@@ -504,12 +457,6 @@ module vt_regs
       key_q <= '0;
       mon_detect_enable_q <= 1'b0;
       mon_threshold_q <= '0;
-      spw_cfg_q.enable <= 1'b0;
-      spw_cfg_q.addr_enable <= 1'b0;
-      spw_cfg_q.addr <= '0;
-      spw_cfg_q.route <= '0;
-      spw_cfg_q.rate <= SpwRateReset;
-      spw_cfg_q.credit_timeout <= SpwCreditTimeoutReset;
     end else begin
       cmd_valid_q <= 1'b0;
       key_valid_q <= 1'b0;
@@ -538,18 +485,6 @@ module vt_regs
           RegFlyPeriod: fly_period_q <= pwdata_i;
           RegIrqEnable: irq_enable_q <= pwdata_i[NumIrq-1:0];
           RegMonCtrl:   mon_detect_enable_q <= pwdata_i[0];
-          RegSpwCtrl: begin
-            spw_cfg_q.enable      <= pwdata_i[0];
-            spw_cfg_q.addr_enable <= pwdata_i[1];
-            spw_cfg_q.addr        <= pwdata_i[15:8];
-            spw_cfg_q.route       <= pwdata_i[17:16];
-          end
-          RegSpwRate: begin
-            spw_cfg_q.rate <= pwdata_i[7:0];
-          end
-          RegSpwCreditTo: begin
-            spw_cfg_q.credit_timeout <= pwdata_i[SpwTimeoutWidth-1:0];
-          end
           default:      ;
         endcase
         for (int unsigned class_index = 0; class_index < NumInClasses; class_index++) begin
@@ -560,6 +495,23 @@ module vt_regs
       end
     end
   end
+
+  vt_regs_spw u_spw (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .word_i       (word),
+      .known_o      (spw_known),
+      .read_only_o  (spw_read_only),
+      .rdata_o      (spw_read_value),
+      .write_i      (write_now),
+      .write_word_i (local_word_q),
+      .wdata_i      (pwdata_i),
+      .spw_cfg_o    (spw_cfg_o),
+      .spw_status_i (spw_status_i),
+      .spw_events_i (spw_events_i),
+      .spw_abandon_i(spw_abandon_i),
+      .spw_irq_o    (spw_irq)
+  );
 
   // Latch the high half of the tick count when the low half is read
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -587,38 +539,6 @@ module vt_regs
     end
   end
 
-  // Count the SpaceWire events
-  // The events are registered at the port's edge, so a count shows two ticks after its event,
-  // and the interrupt is set on the same tick as the other sources would set theirs.
-  logic [NumSpwCounts-1:0] spw_count_event_q;
-  logic spw_irq_event_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      spw_count_event_q <= '0;
-      spw_irq_event_q   <= 1'b0;
-      spw_count_q       <= '0;
-    end else begin
-      spw_count_event_q[SpwCountDisconnect] <= spw_events_i.disconnect;
-      spw_count_event_q[SpwCountParity] <= spw_events_i.parity;
-      spw_count_event_q[SpwCountEscape] <= spw_events_i.escape;
-      spw_count_event_q[SpwCountCredit] <= spw_events_i.credit;
-      spw_count_event_q[SpwCountSequence] <= spw_events_i.char_sequence;
-      spw_count_event_q[SpwCountStartTimeout] <= spw_events_i.start_timeout;
-      spw_count_event_q[SpwCountResent] <= spw_events_i.resent;
-      spw_count_event_q[SpwCountAbandoned] <= spw_abandon_i;
-      spw_count_event_q[SpwCountReceived] <= spw_events_i.received;
-      spw_count_event_q[SpwCountSent] <= spw_events_i.sent;
-      spw_irq_event_q <= spw_events_i.left_run || spw_events_i.start_timeout ||
-          spw_events_i.credit_timeout || spw_abandon_i;
-      for (int unsigned count = 0; count < NumSpwCounts; count++) begin
-        if (spw_count_event_q[count] && spw_count_q[count] != '1) begin
-          spw_count_q[count] <= spw_count_q[count] + 1'b1;
-        end
-      end
-    end
-  end
-
   // Interrupt status
   // A new event wins over a clear on the same tick.
   logic [NumIrq-1:0] irq_set, irq_clear;
@@ -629,7 +549,7 @@ module vt_regs
     irq_set[IrqStrobe] = strobe_event_q;
     irq_set[IrqFlywheel] = flywheel_event_q;
     irq_set[IrqCal] = cal_event_q;
-    irq_set[IrqSpw] = spw_irq_event_q;
+    irq_set[IrqSpw] = spw_irq;
     irq_clear = (write_now && local_word_q == RegIrqStatus) ? pwdata_i[NumIrq-1:0] : '0;
     irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
   end
@@ -662,7 +582,6 @@ module vt_regs
   assign inj_copies_o = inj_copies_q;
   assign mon_detect_enable_o = mon_detect_enable_q;
   assign mon_threshold_o = mon_threshold_q;
-  assign spw_cfg_o = spw_cfg_q;
 
   // APB protection bits carry no meaning here
   logic unused_pprot;
@@ -690,6 +609,6 @@ module vt_regs
   `VT_ASSERT(OneCommandPerTick, !(cmd_valid_q && key_valid_q))
   `VT_ASSERT(KnownResponse, !$isunknown({pready_o, irq_o}))
   `VT_ASSERT(CalIrqTwoTicksLate, $past(cal_event_i, 2) |-> irq_status_q[IrqCal])
-  `VT_ASSERT(SpwIrqAfterEvent, spw_irq_event_q |=> irq_status_q[IrqSpw])
+  `VT_ASSERT(SpwIrqAfterEvent, spw_irq |=> irq_status_q[IrqSpw])
 
 endmodule

@@ -42,6 +42,29 @@ package vt_tb_spw_pkg;
     longint unsigned start_tick;
   } spw_packet_t;
 
+  // Time code received from the DUT, with the ticks its pins first carry the ESC's parity
+  // bit and the last bit of the data character
+  typedef struct {
+    byte unsigned    code;
+    longint unsigned first_tick;
+    longint unsigned last_tick;
+    int unsigned     state;
+  } spw_tc_rx_t;
+
+  // Time code sent by the node. Ticks are those on which a flop clocked at the DUT's pins
+  // first holds a bit (first: the ESC's parity bit, last: the last data bit, flag: the flag
+  // of the character after it, -1 until sent). Exact is clear when some of these edges fell
+  // on a clock edge.
+  typedef struct {
+    byte unsigned code;
+    longint       first_tick;
+    longint       last_tick;
+    longint       flag_tick;
+    bit           exact;
+    bit           bad_parity;
+    int unsigned  state;
+  } spw_tc_tx_t;
+
 endpackage
 
 module vt_tb_spw_node (
@@ -75,7 +98,7 @@ module vt_tb_spw_node (
   } char_kind_e;
 
   typedef struct {
-    char_kind_e kind;
+    char_kind_e   kind;
     byte unsigned data;
   } char_t;
 
@@ -99,6 +122,7 @@ module vt_tb_spw_node (
   bit withhold_credit = 1'b0;
   bit drain = 1'b1;
   int unsigned expect_run_ticks = 0;
+  bit tc_gap_check = 1'b1;
 
   // Observations
   int unsigned state = SpwNodeErrorReset;
@@ -167,6 +191,35 @@ module vt_tb_spw_node (
   bit rx_packet_open = 1'b0;
   spw_packet_t rx_packet;
 
+  // Time codes to send: code, tick of the first bit (-1 for the next boundary), a wrong
+  // parity bit on the next character, and a place between two N-characters of a packet
+  typedef struct {
+    byte unsigned code;
+    longint       at_tick;
+    bit           bad_parity;
+    bit           in_packet;
+  } tc_request_t;
+
+  tc_request_t tc_requests[$];
+  spw_tc_tx_t tc_sent[$];
+  spw_tc_rx_t tc_received[$];
+  event tc_ev;
+  event tc_sent_ev;
+  int unsigned tc_rule_errors = 0;
+  int unsigned tc_missed = 0;
+  bit tc_flip_next = 1'b0;
+  longint tc_at_tick = -1;
+  bit tc_flag_open = 1'b0;
+  bit tc_last_nchar = 1'b0;
+  bit tc_hold_fct = 1'b0;
+  bit rx_fct_seen = 1'b0;
+  int unsigned rx_since_code = 1;
+  longint unsigned rx_esc_tick = 0;
+  longint unsigned rx_bit_tick = 0;
+  longint rx_esc_bit_ticks = -1;
+  longint rx_esc_end_tick = -1;
+  bit rx_code_gap_check = 1'b0;
+
   // Bit period measurement
   longint rate_edge[2] = '{-1, -1};
   bit rate_run = 1'b0;
@@ -195,6 +248,30 @@ module vt_tb_spw_node (
   function automatic bit tx_on();
     return state inside {SpwNodeStarted, SpwNodeConnecting, SpwNodeRun} && !muted && !silent;
   endfunction
+
+  // Tick on which a flop at the DUT's pins first holds a change made at time t, and whether
+  // the change missed every clock edge
+  function automatic longint sample_tick(longint t, output bit exact);
+    longint since;
+    since = t - last_clk_time;
+    exact = (since % tick_ps) != 0;
+    return longint'(tick) + since / tick_ps + 1;
+  endfunction
+
+  // Time of the middle of the tick before tick t, so that a change made then is first held
+  // on tick t
+  function automatic longint tick_time(longint t);
+    return last_clk_time + (t - longint'(tick) - 1) * tick_ps + tick_ps / 2;
+  endfunction
+
+  // Queue a time code. With at_tick at 0 or above its first bit is first held on that tick,
+  // otherwise it goes at the next character boundary. With bad_parity the character after it
+  // carries a wrong parity bit. With in_packet it waits for a packet of send_packet and goes
+  // between two of its N-characters.
+  task automatic send_time_code(byte unsigned code, longint at_tick = -1, bit bad_parity = 1'b0,
+                                bit in_packet = 1'b0);
+    tc_requests.push_back('{code, at_tick, bad_parity, in_packet});
+  endtask
 
   // Arm an error on the at_char-th character sent from now. A NULL counts as one character,
   // and a new call replaces an injection that has not gone out yet.
@@ -365,10 +442,31 @@ module vt_tb_spw_node (
   endfunction
 
   // Choose what goes out next, and account for it
+  function automatic bit tc_due();
+    if (tc_requests.size() == 0) return 1'b0;
+    if (tc_requests[0].in_packet)
+      return state == SpwNodeRun && tc_last_nchar && send_queue.size() != 0 && send_pos != 0 &&
+          tx_credit > 0;
+    return tc_requests[0].at_tick < 0 || longint'(tick) + 1 >= tc_requests[0].at_tick;
+  endfunction
+
   function automatic unit_e pick(output char_t chars[$], output bit flip);
     char_t c;
-    flip = 1'b0;
+    flip = tc_flip_next;
+    tc_flip_next = 1'b0;
     chars = {};
+
+    // Send a time code that is due
+    if (!(inject_armed && inject_countdown == 0) && !flip && tc_due()) begin
+      tc_request_t request;
+      if (inject_armed) inject_countdown--;
+      request = tc_requests.pop_front();
+      tc_at_tick = request.at_tick;
+      chars = '{'{CharEsc, 0}, '{CharData, request.code}};
+      tc_flip_next = request.bad_parity;
+      tc_hold_fct = request.in_packet;
+      return UnitTimeCode;
+    end
 
     // Fire an armed injection
     if (inject_armed && inject_countdown == 0) begin
@@ -398,6 +496,7 @@ module vt_tb_spw_node (
         end
         SpwInjTimeCode: begin
           chars = '{'{CharEsc, 0}, '{CharData, 8'h15}};
+          tc_at_tick = -1;
           return UnitTimeCode;
         end
         SpwInjEep: begin
@@ -439,7 +538,7 @@ module vt_tb_spw_node (
       return UnitNchar;
     end
 
-    if (state inside {SpwNodeConnecting, SpwNodeRun} && !withhold_credit &&
+    if (state inside {SpwNodeConnecting, SpwNodeRun} && !withhold_credit && !tc_hold_fct &&
         rx_credit + FctCredit <= fct_room()) begin
       rx_credit += FctCredit;
       chars = '{'{CharFct, 0}};
@@ -456,10 +555,12 @@ module vt_tb_spw_node (
         void'(send_queue.pop_front());
         send_pos = 0;
       end
+      tc_hold_fct = 1'b0;
       chars = '{c};
       return UnitNchar;
     end
 
+    tc_hold_fct = 1'b0;
     chars = '{'{CharEsc, 0}, '{CharFct, 0}};
     return UnitNull;
   endfunction
@@ -473,17 +574,33 @@ module vt_tb_spw_node (
     alive = tx_on() && generation == tx_generation;
   endtask
 
+  // Ticks to the first bit of a timed code at the head of the queue, or -1
+  function automatic longint tc_target();
+    if (tc_requests.size() == 0 || tc_requests[0].in_packet || tc_requests[0].at_tick < 0)
+      return -1;
+    return tick_time(tc_requests[0].at_tick);
+  endfunction
+
   initial begin : transmitter
     char_t chars[$];
     bit flip;
     bit bits[$];
     unit_e unit;
     bit alive;
+    bit exact;
     longint slot;
     longint period;
     longint delay;
     longint d_delay;
     longint s_delay;
+    longint target;
+    longint gap;
+    longint unit_start;
+    longint unit_span;
+    longint held;
+    int unsigned unit_bits;
+    int unsigned bit_index;
+    int unsigned code_index;
     bit next_d;
     bit next_s;
     forever begin
@@ -496,15 +613,44 @@ module vt_tb_spw_node (
       s_o = 1'b0;
       slot = $time;
       alive = 1'b1;
+      tc_flag_open = 1'b0;
+      tc_last_nchar = 1'b0;
       while (alive) begin
+        period = longint'((state == SpwNodeRun) ? run_period_ps : start_period_ps);
+
+        // Hold the lines still up to a timed code that is too close for another character
+        target = tc_target();
+        gap = target - slot;
+        if (target >= 0 && gap > 0 && gap < 10 * period && gap <= 300 * tick_ps) begin
+          wait_until(target, alive);
+          if (!alive) break;
+          slot = target;
+        end
+
         unit = pick(chars, flip);
         if (unit == UnitNone) break;
         chars_sent++;
         ->char_ev;
+
+        // Stretch or shrink this character to end on a timed code that follows it
+        unit_bits = 0;
+        foreach (chars[n]) unit_bits += (chars[n].kind == CharData) ? 10 : 4;
+        target = tc_target();
+        gap = target - slot;
+        unit_start = slot;
+        unit_span = 0;
+        if (unit != UnitTimeCode && target >= 0 && gap > 0 &&
+            gap - longint'(unit_bits) * period < 10 * period)
+          unit_span = gap;
+        if (unit == UnitTimeCode) begin
+          tc_sent.push_back('{chars[1].data, -1, -1, -1, 1'b1, tc_flip_next, state});
+          code_index = tc_sent.size() - 1;
+        end
+        bit_index = 0;
         foreach (chars[n]) begin
           char_bits(chars[n], flip && n == 0, bits, tx_ones);
           foreach (bits[i]) begin
-            period = longint'((state == SpwNodeRun) ? run_period_ps : start_period_ps);
+            period  = longint'((state == SpwNodeRun) ? run_period_ps : start_period_ps);
             d_delay = (skew_ps < 0) ? longint'(-skew_ps) : 0;
             s_delay = (skew_ps > 0) ? longint'(skew_ps) : 0;
 
@@ -512,18 +658,41 @@ module vt_tb_spw_node (
             tx_count++;
             next_d = bits[i];
             next_s = bits[i] ^ tx_count[0];
-            delay = (next_d == tx_d) ? s_delay : d_delay;
+            delay  = (next_d == tx_d) ? s_delay : d_delay;
             wait_until(slot + delay, alive);
             if (!alive) break;
             tx_d = next_d;
             tx_s = next_s;
             d_o  = tx_d;
             s_o  = tx_s;
-            slot += period;
+
+            // Note the ticks of a code's bits and of the flag after it
+            held = sample_tick($time, exact);
+            if (tc_flag_open && bit_index == 1) begin
+              tc_sent[$].flag_tick = held;
+              tc_sent[$].exact &= exact;
+              tc_flag_open = 1'b0;
+              ->tc_sent_ev;
+            end
+            if (unit == UnitTimeCode && (bit_index == 0 || bit_index == 13)) begin
+              if (bit_index == 0) tc_sent[code_index].first_tick = held;
+              else tc_sent[code_index].last_tick = held;
+              tc_sent[code_index].exact &= exact;
+              if (bit_index == 0 && tc_at_tick >= 0 && held != tc_at_tick) begin
+                tc_missed++;
+                $display("[tick %0d] node: time code %0h timed for tick %0d starts on tick %0d",
+                         tick, tc_sent[code_index].code, tc_at_tick, held);
+              end
+            end
+            bit_index++;
+            if (unit_span != 0) slot = unit_start + (unit_span * bit_index) / unit_bits;
+            else slot += period;
           end
           if (!alive) break;
         end
         if (!alive) break;
+        if (unit == UnitTimeCode) tc_flag_open = 1'b1;
+        tc_last_nchar = (unit == UnitNchar);
 
         // Note the last bit of a NULL or an FCT leaving
         if (unit == UnitNull && state == SpwNodeStarted) tx_null_done = 1'b1;
@@ -539,6 +708,8 @@ module vt_tb_spw_node (
   // Receiver
 
   task automatic rx_enable();
+    rx_fct_seen = 1'b0;
+    rx_since_code = 1;
     rx_on = 1'b1;
     rx_timing = 1'b0;
     rx_null_seen = 1'b0;
@@ -558,7 +729,7 @@ module vt_tb_spw_node (
     bit run_bit;
     if (rate_edge[0] >= 0 && now - rate_edge[1] < DisconnectPs &&
         rate_edge[1] - rate_edge[0] < DisconnectPs) begin
-      length = rate_edge[1] - rate_edge[0];
+      length  = rate_edge[1] - rate_edge[0];
       run_bit = 1'b0;
       if (fct_end_time >= 0 && rate_edge[0] > fct_end_time) begin
         if (rate_run || (length - longint'(StartTicks) * tick_ps) > tick_ps / 2 ||
@@ -590,8 +761,9 @@ module vt_tb_spw_node (
   task automatic rate_error(longint length, longint expect_ticks);
     rate_errors++;
     if (rate_errors <= MaxRateReports)
-      $display("[tick %0d] node: DUT bit of %0d ps, expected %0d ticks", tick, length,
-               expect_ticks);
+      $display(
+          "[tick %0d] node: DUT bit of %0d ps, expected %0d ticks", tick, length, expect_ticks
+      );
   endtask
 
   // Decode 1 ps after a change, so that data and strobe changing together make no bit in
@@ -644,8 +816,20 @@ module vt_tb_spw_node (
       return;
     end
 
-    if (rx_bits.size() == 0) rx_char_tick = tick;
+    if (rx_bits.size() == 0) begin
+      rx_char_tick = tick;
+      if (rx_code_gap_check) begin
+        rx_code_gap_check = 1'b0;
+        if (tc_gap_check && rx_esc_bit_ticks >= 0 && tick - rx_esc_end_tick > rx_esc_bit_ticks + 1)
+          tc_rule_error(
+              $sformatf(
+              "%0d ticks between the ESC of a code and its data character", tick - rx_esc_end_tick
+              ));
+      end
+    end
     rx_bits.push_back(b);
+    if (rx_bits.size() == 4 && rx_bits[1]) rx_esc_bit_ticks = longint'(tick - rx_bit_tick);
+    rx_bit_tick = tick;
     if (rx_bits.size() == 2 && ((rx_ones + rx_bits[0] + rx_bits[1]) % 2) != 1) begin
       link_error(SpwErrParity);
       return;
@@ -655,10 +839,12 @@ module vt_tb_spw_node (
       rx_ones = 0;
       for (int i = 2; i < rx_bits.size(); i++) rx_ones += rx_bits[i];
       if (rx_bits[1]) begin
-        case ({rx_bits[2], rx_bits[3]})
-          2'b00: c.kind = CharFct;
-          2'b01: c.kind = CharEop;
-          2'b10: c.kind = CharEep;
+        case ({
+          rx_bits[2], rx_bits[3]
+        })
+          2'b00:   c.kind = CharFct;
+          2'b01:   c.kind = CharEop;
+          2'b10:   c.kind = CharEep;
           default: c.kind = CharEsc;
         endcase
         c.data = 0;
@@ -674,15 +860,21 @@ module vt_tb_spw_node (
   task automatic got_char(char_t c);
     if (rx_esc) begin
       rx_esc = 1'b0;
+      rx_code_gap_check = 1'b0;
       case (c.kind)
-        CharFct: got_null();
-        CharData: got_time();
-        default: link_error(SpwErrEscape);
+        CharFct:  got_null();
+        CharData: got_time(c.data);
+        default:  link_error(SpwErrEscape);
       endcase
       return;
     end
     case (c.kind)
-      CharEsc: rx_esc = 1'b1;
+      CharEsc: begin
+        rx_esc = 1'b1;
+        rx_esc_tick = rx_char_tick;
+        rx_esc_end_tick = longint'(tick);
+        rx_code_gap_check = 1'b1;
+      end
       CharFct: got_fct();
       default: got_nchar(c);
     endcase
@@ -690,15 +882,30 @@ module vt_tb_spw_node (
 
   task automatic got_null();
     nulls_seen++;
+    rx_since_code++;
   endtask
 
-  task automatic got_time();
+  task automatic tc_rule_error(string text);
+    tc_rule_errors++;
+    $display("[tick %0d] node: %s", tick, text);
+  endtask
+
+  // Check the rules of a received code and log it
+  task automatic got_time(byte unsigned code);
     time_codes_seen++;
+    if (!rx_fct_seen) tc_rule_error($sformatf("time code %0h before the first FCT", code));
+    if (rx_since_code == 0)
+      tc_rule_error($sformatf("time code %0h with no other character after the last one", code));
+    rx_since_code = 0;
+    tc_received.push_back('{code, rx_esc_tick, tick, state});
+    ->tc_ev;
     if (state != SpwNodeRun) link_error(SpwErrSequence);
   endtask
 
   task automatic got_fct();
     fcts_seen++;
+    rx_fct_seen = 1'b1;
+    rx_since_code++;
     case (state)
       SpwNodeConnecting: begin
         tx_credit += FctCredit;
@@ -714,6 +921,7 @@ module vt_tb_spw_node (
 
   task automatic got_nchar(char_t c);
     nchars_received++;
+    rx_since_code++;
     ->nchar_ev;
     if (state != SpwNodeRun) begin
       link_error(SpwErrSequence);

@@ -3,14 +3,19 @@
 module vt_spw_credit_formal
   import vt_pkg::*;
 (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input spw_cfg_t   cfg_i,
-    input logic       msg_valid_i,
-    input msg_beats_t msg_i,
-    input logic       msg_again_i,
-    input logic       spw_d_i,
-    input logic       spw_s_i
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input spw_cfg_t                    cfg_i,
+    input logic                        msg_valid_i,
+    input msg_beats_t                  msg_i,
+    input logic                        msg_again_i,
+    input logic                        spw_d_i,
+    input logic                        spw_s_i,
+    input spw_tc_cfg_t                 tc_cfg_i,
+    input time_t                       time_i,
+    input logic                        strobe_i,
+    input logic                        flywheel_i,
+    input logic        [DataWidth-1:0] fly_period_i
 );
 
   spw_status_t status;
@@ -40,7 +45,14 @@ module vt_spw_credit_formal
       .spw_d_i,
       .spw_s_i,
       .spw_d_o     (),
-      .spw_s_o     ()
+      .spw_s_o     (),
+      .tc_cfg_i,
+      .time_i,
+      .strobe_i,
+      .flywheel_i,
+      .fly_period_i,
+      .tc_status_o (),
+      .tc_events_o ()
   );
 
   vt_spw_credit_check u_check (

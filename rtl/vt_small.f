@@ -43,6 +43,7 @@ rtl/vt_spw_tx.sv
 rtl/vt_spw_rx.sv
 rtl/vt_spw_link.sv
 rtl/vt_spw_pkt.sv
+rtl/vt_spw_time.sv
 rtl/vt_spw.sv
 rtl/vt_evt_stream.sv
 rtl/vt_evt_msg.sv

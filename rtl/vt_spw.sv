@@ -54,6 +54,9 @@ module vt_spw
   logic       null_sent;
   logic       eop_out;
   logic       packet_waiting;
+  logic       time_valid;
+  spw_code_t  time_code;
+  logic       time_take;
 
   vt_spw_rx u_rx (
       .clk_i           (clk_i),
@@ -84,7 +87,10 @@ module vt_spw
       .nchar_valid_i(nchar_valid),
       .nchar_i      (tx_nchar),
       .credit_ok_i  (credit_ok),
+      .time_valid_i (time_valid),
+      .time_code_i  (time_code),
       .nchar_take_o (nchar_take),
+      .time_take_o  (time_take),
       .fct_sent_o   (fct_sent),
       .null_sent_o  (null_sent),
       .eop_out_o    (eop_out),
@@ -160,12 +166,21 @@ module vt_spw
       .ev_sent_o       (events_o.sent)
   );
 
-  // Send no time codes yet
-  logic unused_master;
-  assign unused_master       = ^{tc_cfg_i, strobe_i, flywheel_i, fly_period_i};
-  assign tc_status_o.tx_time = '0;
-  assign tc_events_o.sent    = 1'b0;
-  assign tc_events_o.lost    = 1'b0;
+  vt_spw_time u_time (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (tc_cfg_i),
+      .strobe_i    (strobe_i),
+      .flywheel_i  (flywheel_i),
+      .fly_period_i(fly_period_i),
+      .run_i       (run),
+      .take_i      (time_take),
+      .valid_o     (time_valid),
+      .code_o      (time_code),
+      .tx_time_o   (tc_status_o.tx_time),
+      .ev_sent_o   (tc_events_o.sent),
+      .ev_lost_o   (tc_events_o.lost)
+  );
 
   // The route is latched by the message queue, not here
   logic unused_route;
@@ -175,6 +190,44 @@ module vt_spw
   `VT_ASSERT(OutputsKnown, !$isunknown({status_o, events_o, msg_start_o, msg_sent_o, msg_finish_o,
                                         msg_rewind_o, spw_d_o, spw_s_o}))
   `VT_ASSERT(NoSendWithoutCredit, nchar_take |-> status_o.tx_credit != '0)
+
+`ifndef SYNTHESIS
+  // Follow what the transmitter has started
+  // A NULL is marked on its last bit, which still comes before the next unit starts.
+  logic fct_since_connect_q;
+  logic other_since_time_q;
+  logic in_packet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fct_since_connect_q <= 1'b0;
+      other_since_time_q  <= 1'b1;
+      in_packet_q         <= 1'b0;
+    end else begin
+      fct_since_connect_q <= status_o.state inside {SpwConnecting, SpwRun} &&
+          (fct_since_connect_q || fct_sent);
+      if (time_take) begin
+        other_since_time_q <= 1'b0;
+      end else if (fct_sent || nchar_take || null_sent) begin
+        other_since_time_q <= 1'b1;
+      end
+      if (!run || (nchar_take && tx_nchar.kind == SpwCharEop)) begin
+        in_packet_q <= 1'b0;
+      end else if (nchar_take) begin
+        in_packet_q <= 1'b1;
+      end
+    end
+  end
+`endif
+
+  // Check the time codes sent
+  `VT_ASSERT(TimeCodeInRun, time_take |-> run)
+  `VT_ASSERT(TimeCodeAfterFct, time_take |-> fct_since_connect_q)
+  `VT_ASSERT(TimeCodesApart, time_take |-> other_since_time_q)
+  `VT_ASSERT(TimeEventsOneWide, tc_events_o.sent |=> !tc_events_o.sent)
+  `VT_ASSERT(TimeOutputsKnown, !$isunknown({tc_status_o, tc_events_o}))
+
+  `VT_COVER(TimeCodeInPacket, time_take && in_packet_q)
 
   `VT_COVER(PacketFinished, msg_finish_o)
   `VT_COVER(LinkRewound, msg_rewind_o)

@@ -15,7 +15,10 @@ module vt_spw_tx
     input  logic             nchar_valid_i,
     input  spw_nchar_t       nchar_i,
     input  logic             credit_ok_i,
+    input  logic             time_valid_i,
+    input  spw_code_t        time_code_i,
     output logic             nchar_take_o,
+    output logic             time_take_o,
     output logic             fct_sent_o,
     output logic             null_sent_o,
     output logic             eop_out_o,
@@ -24,11 +27,12 @@ module vt_spw_tx
 );
 
   localparam int unsigned CharBits = 10;
-  localparam int unsigned CountWidth = $clog2(CharBits);
+  localparam int unsigned UnitBits = 14;
+  localparam int unsigned CountWidth = $clog2(UnitBits);
 
   typedef logic [7:0] period_t;
   typedef logic [CountWidth-1:0] count_t;
-  typedef logic [CharBits-2:0] rest_t;
+  typedef logic [UnitBits-2:0] rest_t;
 
   localparam period_t StartPeriod = period_t'(SpwStartPeriod);
   localparam period_t MinPeriod = period_t'(SpwMinPeriod);
@@ -42,7 +46,8 @@ module vt_spw_tx
   typedef enum logic [1:0] {
     SendNull,
     SendFct,
-    SendNchar
+    SendNchar,
+    SendTime
   } send_e;
 
   period_t timer_d, timer_q;
@@ -56,10 +61,13 @@ module vt_spw_tx
   logic s_d, s_q;
   logic null_sent_d, null_sent_q;
   logic eop_out_d, eop_out_q;
+  logic fct_started_d, fct_started_q;
+  logic after_time_d, after_time_q;
 
   logic   bit_end;
   logic   bit_load;
   logic   pick;
+  logic   time_ok;
   send_e  send;
   logic   first_bit;
   rest_t  pick_rest;
@@ -85,9 +93,15 @@ module vt_spw_tx
   assign bit_load = enable_i && bit_end;
   assign pick     = bit_load && left_q == '0;
 
-  // Choose the next character
+  // Choose the next unit
+  // A time code waits for the first FCT, because the peer may still be in Connecting, and
+  // never follows another time code.
+  assign time_ok  = run_i && time_valid_i && fct_started_q && !after_time_q;
+
   always_comb begin
-    if (fct_allowed_i && fct_due_i) begin
+    if (time_ok) begin
+      send = SendTime;
+    end else if (fct_allowed_i && fct_due_i) begin
       send = SendFct;
     end else if (run_i && nchar_valid_i && credit_ok_i) begin
       send = SendNchar;
@@ -98,10 +112,12 @@ module vt_spw_tx
 
   assign nchar_take_o = pick && send == SendNchar;
   assign fct_sent_o   = pick && send == SendFct;
+  assign time_take_o  = pick && send == SendTime;
 
-  // Encode the chosen character
+  // Encode the chosen unit
   // The parity history holds the XOR of the previous character's data or control bits. The
-  // FCT half of a NULL always sends parity 0, because the ESC before it has control bits 11.
+  // FCT half of a NULL always sends parity 0, and the data half of a time code parity 1,
+  // because the ESC before them has control bits 11.
   always_comb begin
     first_bit   = 1'b0;
     pick_rest   = '0;
@@ -121,11 +137,17 @@ module vt_spw_tx
           end
           default: begin
             first_bit   = ~parity_q;
-            pick_rest   = {nchar_i.data, 1'b0};
+            pick_rest   = rest_t'({nchar_i.data, 1'b0});
             pick_left   = count_t'(CharBits - 1);
             pick_parity = ^nchar_i.data;
           end
         endcase
+      end
+      SendTime: begin
+        first_bit   = parity_q;
+        pick_rest   = {time_code_i, 1'b0, 1'b1, CodeEsc, 1'b1};
+        pick_left   = count_t'(UnitBits - 1);
+        pick_parity = ^time_code_i;
       end
       default: begin
         first_bit = parity_q;
@@ -157,6 +179,10 @@ module vt_spw_tx
     end
   end
 
+  // Follow the first FCT and the last unit started
+  assign fct_started_d = fct_started_q || fct_sent_o;
+  assign after_time_d = pick ? send == SendTime : after_time_q;
+
   // Toggle the strobe when the data bit repeats
   assign s_d = (bit_load && d_d == d_q) ? ~s_q : s_q;
 
@@ -178,38 +204,44 @@ module vt_spw_tx
   // Hold everything in reset while disabled
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timer_q     <= period_t'(1);
-      left_q      <= '0;
-      rest_q      <= '0;
-      parity_q    <= 1'b0;
-      null_q      <= 1'b0;
-      eop_q       <= 1'b0;
-      d_q         <= 1'b0;
-      s_q         <= 1'b0;
-      null_sent_q <= 1'b0;
-      eop_out_q   <= 1'b0;
+      timer_q       <= period_t'(1);
+      left_q        <= '0;
+      rest_q        <= '0;
+      parity_q      <= 1'b0;
+      null_q        <= 1'b0;
+      eop_q         <= 1'b0;
+      d_q           <= 1'b0;
+      s_q           <= 1'b0;
+      null_sent_q   <= 1'b0;
+      eop_out_q     <= 1'b0;
+      fct_started_q <= 1'b0;
+      after_time_q  <= 1'b0;
     end else if (!enable_i) begin
-      timer_q     <= period_t'(1);
-      left_q      <= '0;
-      rest_q      <= '0;
-      parity_q    <= 1'b0;
-      null_q      <= 1'b0;
-      eop_q       <= 1'b0;
-      d_q         <= 1'b0;
-      s_q         <= 1'b0;
-      null_sent_q <= 1'b0;
-      eop_out_q   <= 1'b0;
+      timer_q       <= period_t'(1);
+      left_q        <= '0;
+      rest_q        <= '0;
+      parity_q      <= 1'b0;
+      null_q        <= 1'b0;
+      eop_q         <= 1'b0;
+      d_q           <= 1'b0;
+      s_q           <= 1'b0;
+      null_sent_q   <= 1'b0;
+      eop_out_q     <= 1'b0;
+      fct_started_q <= 1'b0;
+      after_time_q  <= 1'b0;
     end else begin
-      timer_q     <= timer_d;
-      left_q      <= left_d;
-      rest_q      <= rest_d;
-      parity_q    <= parity_d;
-      null_q      <= null_d;
-      eop_q       <= eop_d;
-      d_q         <= d_d;
-      s_q         <= s_d;
-      null_sent_q <= null_sent_d;
-      eop_out_q   <= eop_out_d;
+      timer_q       <= timer_d;
+      left_q        <= left_d;
+      rest_q        <= rest_d;
+      parity_q      <= parity_d;
+      null_q        <= null_d;
+      eop_q         <= eop_d;
+      d_q           <= d_d;
+      s_q           <= s_d;
+      null_sent_q   <= null_sent_d;
+      eop_out_q     <= eop_out_d;
+      fct_started_q <= fct_started_d;
+      after_time_q  <= after_time_d;
     end
   end
 
@@ -238,6 +270,19 @@ module vt_spw_tx
       bit_ticks_q <= bit_ticks_q + 1'b1;
     end
   end
+
+  // Count the bits of each unit
+  int unsigned unit_bits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_bits_q <= 0;
+    end else if (pick) begin
+      unit_bits_q <= 1;
+    end else if (bit_load) begin
+      unit_bits_q <= unit_bits_q + 1;
+    end
+  end
 `endif
 
   // Check the handshakes
@@ -247,6 +292,12 @@ module vt_spw_tx
   `VT_ASSERT(PulsesOnlyEnabled, !enable_i |-> !nchar_take_o && !fct_sent_o)
   `VT_ASSERT(OfferNeverEep, nchar_valid_i |-> nchar_i.kind != SpwCharEep)
   `VT_ASSERT(RunFallsWithEnable, $fell(run_i) |-> !enable_i)
+
+  // Check the time codes
+  `VT_ASSERT(TimeOnlyInRun, time_take_o |-> run_i && time_valid_i)
+  `VT_ASSERT(TimeAfterFct, time_take_o |-> fct_started_q)
+  `VT_ASSERT(TimeNotTwice, time_take_o |-> !after_time_q)
+  `VT_ASSERT(TimeUnitWhole, pick && after_time_q |-> unit_bits_q == UnitBits)
 
   // Check the pins
   `VT_ASSERT(PinsLowDisabled, !$past(enable_i) |-> !d_o && !s_o && !null_sent_o && !eop_out_o)
@@ -261,6 +312,8 @@ module vt_spw_tx
   `VT_COVER(SentFct, fct_sent_o)
   `VT_COVER(SentData, nchar_take_o && nchar_i.kind == SpwCharData)
   `VT_COVER(SentEop, nchar_take_o && nchar_i.kind == SpwCharEop)
+  `VT_COVER(SentTime, time_take_o)
+  `VT_COVER(TimeWaitsOneUnit, pick && run_i && time_valid_i && after_time_q)
   `VT_COVER(NullOut, null_sent_o)
   `VT_COVER(EopOut, eop_out_o)
   `VT_COVER(FastestBit, bit_load && run_i && period == MinPeriod)

@@ -11,77 +11,80 @@ module vt_regs
     localparam int unsigned LevelWidth = 4,
     localparam int unsigned MonAddrWidth = 12
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
     // APB4 slave
-    input  logic         [      AddrWidth-1:0]                   paddr_i,
-    input  logic                                                 psel_i,
-    input  logic                                                 penable_i,
-    input  logic                                                 pwrite_i,
-    input  logic         [      DataWidth-1:0]                   pwdata_i,
-    input  logic         [                3:0]                   pstrb_i,
-    input  logic         [                2:0]                   pprot_i,
-    output logic                                                 pready_o,
-    output logic         [      DataWidth-1:0]                   prdata_o,
-    output logic                                                 pslverr_o,
-    output logic                                                 irq_o,
+    input  logic           [      AddrWidth-1:0]                   paddr_i,
+    input  logic                                                   psel_i,
+    input  logic                                                   penable_i,
+    input  logic                                                   pwrite_i,
+    input  logic           [      DataWidth-1:0]                   pwdata_i,
+    input  logic           [                3:0]                   pstrb_i,
+    input  logic           [                2:0]                   pprot_i,
+    output logic                                                   pready_o,
+    output logic           [      DataWidth-1:0]                   prdata_o,
+    output logic                                                   pslverr_o,
+    output logic                                                   irq_o,
     // Time and snapshots
-    input  time_t                                                time_i,
-    input  logic                                                 flywheel_i,
-    input  logic         [      DataWidth-1:0]                   snap_count_i,
-    input  logic                                                 strobe_i,
-    input  logic                                                 flywheel_strobe_i,
-    output logic         [      DataWidth-1:0]                   fly_period_o,
-    input  snapshot_t                                            snap_last_i,
-    input  snapshot_t                                            snap_prev_i,
+    input  time_t                                                  time_i,
+    input  logic                                                   flywheel_i,
+    input  logic           [      DataWidth-1:0]                   snap_count_i,
+    input  logic                                                   strobe_i,
+    input  logic                                                   flywheel_strobe_i,
+    output logic           [      DataWidth-1:0]                   fly_period_o,
+    input  snapshot_t                                              snap_last_i,
+    input  snapshot_t                                              snap_prev_i,
     // Events
-    input  seq_t                                                 seq_i,
-    input  logic         [     LevelWidth-1:0]                   msg_level_i,
-    input  logic         [     LevelWidth-1:0]                   rec_level_i,
+    input  seq_t                                                   seq_i,
+    input  logic           [     LevelWidth-1:0]                   msg_level_i,
+    input  logic           [     LevelWidth-1:0]                   rec_level_i,
     // Configuration
-    output img_access_t                                          img_req_o,
-    input  logic                                                 img_ack_i,
-    input  logic                                                 img_err_i,
-    input  logic         [      DataWidth-1:0]                   img_rdata_i,
-    output logic                                                 cmd_valid_o,
-    output logic         [      DataWidth-1:0]                   cmd_o,
-    output logic                                                 key_valid_o,
-    output logic         [      DataWidth-1:0]                   key_o,
-    output logic         [      DataWidth-1:0]                   crc_expected_o,
-    output logic         [     BoundWidth-1:0]                   bound_o,
-    output logic                                                 scrub_enable_o,
-    output logic                                                 inj_start_o,
-    output logic         [      DataWidth-1:0]                   inj_data_o,
-    output logic         [     CheckWidth-1:0]                   inj_check_o,
-    output img_addr_t                                            inj_addr_o,
-    output img_sel_e                                             inj_img_o,
-    output copy_mask_t                                           inj_copies_o,
-    input  logic                                                 inj_busy_i,
-    input  logic         [      DataWidth-1:0]                   cfg_status_i,
-    input  logic         [      DataWidth-1:0]                   cfg_last_crc_i,
-    input  logic         [      DataWidth-1:0]                   scrub_status_i,
-    input  logic         [      NumCfgIrq-1:0]                   cfg_irq_i,
-    input  upset_flags_t                                         upset_flags_i,
-    input  logic         [UpsetCountWidth-1:0]                   upset_count_i,
+    output img_access_t                                            img_req_o,
+    input  logic                                                   img_ack_i,
+    input  logic                                                   img_err_i,
+    input  logic           [      DataWidth-1:0]                   img_rdata_i,
+    output logic                                                   cmd_valid_o,
+    output logic           [      DataWidth-1:0]                   cmd_o,
+    output logic                                                   key_valid_o,
+    output logic           [      DataWidth-1:0]                   key_o,
+    output logic           [      DataWidth-1:0]                   crc_expected_o,
+    output logic           [     BoundWidth-1:0]                   bound_o,
+    output logic                                                   scrub_enable_o,
+    output logic                                                   inj_start_o,
+    output logic           [      DataWidth-1:0]                   inj_data_o,
+    output logic           [     CheckWidth-1:0]                   inj_check_o,
+    output img_addr_t                                              inj_addr_o,
+    output img_sel_e                                               inj_img_o,
+    output copy_mask_t                                             inj_copies_o,
+    input  logic                                                   inj_busy_i,
+    input  logic           [      DataWidth-1:0]                   cfg_status_i,
+    input  logic           [      DataWidth-1:0]                   cfg_last_crc_i,
+    input  logic           [      DataWidth-1:0]                   scrub_status_i,
+    input  logic           [      NumCfgIrq-1:0]                   cfg_irq_i,
+    input  upset_flags_t                                           upset_flags_i,
+    input  logic           [UpsetCountWidth-1:0]                   upset_count_i,
     // Calorimeter sum
-    input  logic                                                 cal_link_up_i,
-    input  cal_sum_t                                             cal_sum_i,
-    input  logic         [  CalErrorWidth-1:0]                   cal_bad_count_i,
-    input  logic         [  CalErrorWidth-1:0]                   cal_loss_count_i,
-    input  logic                                                 cal_event_i,
+    input  logic                                                   cal_link_up_i,
+    input  cal_sum_t                                               cal_sum_i,
+    input  logic           [  CalErrorWidth-1:0]                   cal_bad_count_i,
+    input  logic           [  CalErrorWidth-1:0]                   cal_loss_count_i,
+    input  logic                                                   cal_event_i,
     // Rate monitor
-    output logic                                                 mon_detect_enable_o,
-    output logic         [   NumInClasses-1:0][CounterWidth-1:0] mon_threshold_o,
-    input  logic         [   CounterWidth-1:0]                   mon_prop_count_i,
-    output logic                                                 mon_rd_req_o,
-    output logic         [   MonAddrWidth-1:0]                   mon_rd_addr_o,
-    input  logic                                                 mon_rd_ready_i,
-    input  logic         [      DataWidth-1:0]                   mon_rd_data_i,
+    output logic                                                   mon_detect_enable_o,
+    output logic           [   NumInClasses-1:0][CounterWidth-1:0] mon_threshold_o,
+    input  logic           [   CounterWidth-1:0]                   mon_prop_count_i,
+    output logic                                                   mon_rd_req_o,
+    output logic           [   MonAddrWidth-1:0]                   mon_rd_addr_o,
+    input  logic                                                   mon_rd_ready_i,
+    input  logic           [      DataWidth-1:0]                   mon_rd_data_i,
     // SpaceWire port
-    output spw_cfg_t                                             spw_cfg_o,
-    input  spw_status_t                                          spw_status_i,
-    input  spw_events_t                                          spw_events_i,
-    input  logic                                                 spw_abandon_i
+    output spw_cfg_t                                               spw_cfg_o,
+    input  spw_status_t                                            spw_status_i,
+    input  spw_events_t                                            spw_events_i,
+    input  logic                                                   spw_abandon_i,
+    output spw_tc_cfg_t                                            spw_tc_cfg_o,
+    input  spw_tc_status_t                                         spw_tc_status_i,
+    input  spw_tc_events_t                                         spw_tc_events_i
 );
 
   localparam logic [DataWidth-1:0] IdValue = 32'h5654_4731;
@@ -194,7 +197,7 @@ module vt_regs
   logic [NumInClasses-1:0][CounterWidth-1:0] mon_threshold_q;
 
   // Decode the address in the setup phase
-  logic setup, access;
+  logic setup, access, local_read;
   word_t word;
   logic [AddrWidth-WindowShift-1:0] window;
   logic is_local, is_window, is_monitor, window_write_ok;
@@ -208,7 +211,7 @@ module vt_regs
   // SpaceWire port registers
   logic spw_known, spw_read_only;
   logic [DataWidth-1:0] spw_read_value;
-  logic spw_irq;
+  logic spw_irq, tc_irq;
 
   // Transfer state
   logic ready_q, slverr_q;
@@ -226,6 +229,7 @@ module vt_regs
   assign transfer_pending = ready_q || img_req_q.req || mon_wait_q;
   assign setup = psel_i && !transfer_pending;
   assign access = psel_i && penable_i;
+  assign local_read = setup && is_local && !pwrite_i;
   assign word = paddr_i[LocalShift-1:2];
   assign window = paddr_i[AddrWidth-1:WindowShift];
   assign is_local = paddr_i[AddrWidth-1:LocalShift] == '0;
@@ -500,6 +504,7 @@ module vt_regs
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .word_i       (word),
+      .read_i       (local_read),
       .known_o      (spw_known),
       .read_only_o  (spw_read_only),
       .rdata_o      (spw_read_value),
@@ -510,14 +515,18 @@ module vt_regs
       .spw_status_i (spw_status_i),
       .spw_events_i (spw_events_i),
       .spw_abandon_i(spw_abandon_i),
-      .spw_irq_o    (spw_irq)
+      .spw_irq_o    (spw_irq),
+      .tc_cfg_o     (spw_tc_cfg_o),
+      .tc_status_i  (spw_tc_status_i),
+      .tc_events_i  (spw_tc_events_i),
+      .tc_irq_o     (tc_irq)
   );
 
   // Latch the high half of the tick count when the low half is read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       time_hi_q <= '0;
-    end else if (setup && is_local && !pwrite_i && word == RegTimeLo) begin
+    end else if (local_read && word == RegTimeLo) begin
       time_hi_q <= time_i[63:32];
     end
   end
@@ -550,6 +559,7 @@ module vt_regs
     irq_set[IrqFlywheel] = flywheel_event_q;
     irq_set[IrqCal] = cal_event_q;
     irq_set[IrqSpw] = spw_irq;
+    irq_set[IrqTimeCode] = tc_irq;
     irq_clear = (write_now && local_word_q == RegIrqStatus) ? pwdata_i[NumIrq-1:0] : '0;
     irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
   end
@@ -610,5 +620,6 @@ module vt_regs
   `VT_ASSERT(KnownResponse, !$isunknown({pready_o, irq_o}))
   `VT_ASSERT(CalIrqTwoTicksLate, $past(cal_event_i, 2) |-> irq_status_q[IrqCal])
   `VT_ASSERT(SpwIrqAfterEvent, spw_irq |=> irq_status_q[IrqSpw])
+  `VT_ASSERT(TimeCodeIrqTwoTicksLate, $past(spw_tc_events_i.tick, 2) |-> irq_status_q[IrqTimeCode])
 
 endmodule

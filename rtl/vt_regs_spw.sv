@@ -1,4 +1,4 @@
-// SpaceWire port registers
+// SpaceWire port and time-code registers
 
 `include "vt_assert.svh"
 
@@ -7,22 +7,28 @@ module vt_regs_spw
 #(
     localparam int unsigned WordWidth = 7
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // Register access
-    input  logic        [WordWidth-1:0] word_i,
-    output logic                        known_o,
-    output logic                        read_only_o,
-    output logic        [DataWidth-1:0] rdata_o,
-    input  logic                        write_i,
-    input  logic        [WordWidth-1:0] write_word_i,
-    input  logic        [DataWidth-1:0] wdata_i,
+    input  logic           [WordWidth-1:0] word_i,
+    input  logic                           read_i,
+    output logic                           known_o,
+    output logic                           read_only_o,
+    output logic           [DataWidth-1:0] rdata_o,
+    input  logic                           write_i,
+    input  logic           [WordWidth-1:0] write_word_i,
+    input  logic           [DataWidth-1:0] wdata_i,
     // SpaceWire port
-    output spw_cfg_t                    spw_cfg_o,
-    input  spw_status_t                 spw_status_i,
-    input  spw_events_t                 spw_events_i,
-    input  logic                        spw_abandon_i,
-    output logic                        spw_irq_o
+    output spw_cfg_t                       spw_cfg_o,
+    input  spw_status_t                    spw_status_i,
+    input  spw_events_t                    spw_events_i,
+    input  logic                           spw_abandon_i,
+    output logic                           spw_irq_o,
+    // Time codes
+    output spw_tc_cfg_t                    tc_cfg_o,
+    input  spw_tc_status_t                 tc_status_i,
+    input  spw_tc_events_t                 tc_events_i,
+    output logic                           tc_irq_o
 );
 
   localparam logic [7:0] SpwRateReset = 8'd48;
@@ -34,7 +40,16 @@ module vt_regs_spw
     RegSpwCtrl     = 7'h48,
     RegSpwRate     = 7'h49,
     RegSpwCreditTo = 7'h4A,
-    RegSpwStatus   = 7'h4B
+    RegSpwStatus   = 7'h4B,
+    RegTcCtrl      = 7'h51,
+    RegTcTx        = 7'h52,
+    RegTcRx        = 7'h53,
+    RegTcTimeLo    = 7'h54,
+    RegTcTimeHi    = 7'h55,
+    RegTcCode      = 7'h56,
+    RegTcCount0    = 7'h57,
+    RegTcCount1    = 7'h58,
+    RegTcCount2    = 7'h59
   } reg_e;
 
   // Counters of the SpaceWire port, two to a word from SPW_ERRORS0 to SPW_PACKETS, low half first
@@ -58,6 +73,16 @@ module vt_regs_spw
   localparam word_t SpwCountWords = word_t'(NumSpwCounts / 2);
   localparam int unsigned SpwWordWidth = $clog2(NumSpwCounts / 2);
 
+  // Counters of the time codes, two to a word from SPW_TC_COUNT0, low half first
+  typedef enum int unsigned {
+    TcCountTick,
+    TcCountOutOfStep,
+    TcCountReserved,
+    TcCountSent,
+    TcCountLost,
+    NumTcCounts
+  } tc_count_e;
+
   // Read two counters of the SpaceWire port as one word
   function automatic logic [DataWidth-1:0] spw_count_word(spw_count_t [NumSpwCounts-1:0] counts,
                                                           logic [SpwWordWidth-1:0] index);
@@ -66,6 +91,10 @@ module vt_regs_spw
 
   spw_cfg_t spw_cfg_q;
   spw_count_t [NumSpwCounts-1:0] spw_count_q;
+  logic tc_master_q;
+  logic [DataWidth-1:0] tc_time_hi_q;
+  spw_code_t tc_code_q;
+  spw_count_t [NumTcCounts-1:0] tc_count_q;
 
   // Decode the read
   always_comb begin
@@ -95,6 +124,41 @@ module vt_regs_spw
           rdata_o[13:8]  = spw_status_i.tx_credit;
           rdata_o[21:16] = spw_status_i.rx_credit;
         end
+        RegTcCtrl: begin
+          rdata_o[0] = tc_master_q;
+        end
+        RegTcTx: begin
+          rdata_o[SpwTimeWidth-1:0] = tc_status_i.tx_time;
+        end
+        RegTcRx: begin
+          read_only_o = 1'b1;
+          rdata_o[SpwTimeWidth-1:0] = tc_status_i.rx_time;
+          rdata_o[15:8] = tc_status_i.last_code;
+        end
+        RegTcTimeLo: begin
+          read_only_o = 1'b1;
+          rdata_o = tc_status_i.capture_time[31:0];
+        end
+        RegTcTimeHi: begin
+          read_only_o = 1'b1;
+          rdata_o = tc_time_hi_q;
+        end
+        RegTcCode: begin
+          read_only_o  = 1'b1;
+          rdata_o[7:0] = tc_code_q;
+        end
+        RegTcCount0: begin
+          read_only_o = 1'b1;
+          rdata_o = {tc_count_q[TcCountOutOfStep], tc_count_q[TcCountTick]};
+        end
+        RegTcCount1: begin
+          read_only_o = 1'b1;
+          rdata_o = {tc_count_q[TcCountSent], tc_count_q[TcCountReserved]};
+        end
+        RegTcCount2: begin
+          read_only_o = 1'b1;
+          rdata_o[SpwCountWidth-1:0] = tc_count_q[TcCountLost];
+        end
         default: known_o = 1'b0;
       endcase
     end
@@ -109,6 +173,7 @@ module vt_regs_spw
       spw_cfg_q.route <= '0;
       spw_cfg_q.rate <= SpwRateReset;
       spw_cfg_q.credit_timeout <= SpwCreditTimeoutReset;
+      tc_master_q <= 1'b0;
     end else if (write_i) begin
       unique case (write_word_i)
         RegSpwCtrl: begin
@@ -122,6 +187,9 @@ module vt_regs_spw
         end
         RegSpwCreditTo: begin
           spw_cfg_q.credit_timeout <= wdata_i[SpwTimeoutWidth-1:0];
+        end
+        RegTcCtrl: begin
+          tc_master_q <= wdata_i[0];
         end
         default: ;
       endcase
@@ -160,13 +228,87 @@ module vt_regs_spw
     end
   end
 
+  // Latch the high half of the capture and its code when the low half is read
+  logic tc_latch_read;
+
+  assign tc_latch_read = read_i && word_i == RegTcTimeLo;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tc_time_hi_q <= '0;
+      tc_code_q <= '0;
+    end else if (tc_latch_read) begin
+      tc_time_hi_q <= tc_status_i.capture_time[63:32];
+      tc_code_q <= tc_status_i.capture_code;
+    end
+  end
+
+  // Count the time-code events
+  // These are registered at the port's edge too. The registered tick also sets the interrupt,
+  // so its status bit is set two ticks after the tick on which the port takes the code.
+  logic [NumTcCounts-1:0] tc_count_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tc_count_event_q <= '0;
+      tc_count_q       <= '0;
+    end else begin
+      tc_count_event_q[TcCountTick] <= tc_events_i.tick;
+      tc_count_event_q[TcCountOutOfStep] <= tc_events_i.out_of_step;
+      tc_count_event_q[TcCountReserved] <= tc_events_i.reserved;
+      tc_count_event_q[TcCountSent] <= tc_events_i.sent;
+      tc_count_event_q[TcCountLost] <= tc_events_i.lost;
+      for (int unsigned count = 0; count < NumTcCounts; count++) begin
+        if (tc_count_event_q[count] && tc_count_q[count] != '1) begin
+          tc_count_q[count] <= tc_count_q[count] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Outputs
+  // A write of SPW_TC_TX goes to the port on its access tick, so the port's counter holds the
+  // value from the next tick, as a register written here would.
   assign spw_cfg_o = spw_cfg_q;
   assign spw_irq_o = spw_irq_event_q;
+  assign tc_cfg_o.master = tc_master_q;
+  assign tc_cfg_o.tx_write = write_i && write_word_i == RegTcTx;
+  assign tc_cfg_o.tx_value = wdata_i[SpwTimeWidth-1:0];
+  assign tc_irq_o = tc_count_event_q[TcCountTick];
 
   // No field reaches the top byte of a write
   logic unused_wdata;
 
   assign unused_wdata = ^wdata_i[DataWidth-1:SpwTimeoutWidth];
+
+  // Counts and latches
+  logic [NumTcCounts-1:0] tc_count_full;
+
+  for (genvar count = 0; count < NumTcCounts; count++) begin : gen_tc_count_full
+    assign tc_count_full[count] = tc_count_q[count] == '1;
+  end
+
+  for (genvar count = 0; count < NumSpwCounts; count++) begin : gen_spw_count_check
+    `VT_ASSERT(CountNeverFalls, spw_count_q[count] >= $past(spw_count_q[count]))
+  end
+  for (genvar count = 0; count < NumTcCounts; count++) begin : gen_tc_count_check
+    `VT_ASSERT(CountNeverFalls, tc_count_q[count] >= $past(tc_count_q[count]))
+    `VT_ASSERT(CountStepsOnEvent,
+               tc_count_q[count] != $past(
+                   tc_count_q[count]
+               ) |-> $past(
+                   tc_count_event_q[count]
+               ) && tc_count_q[count] == $past(
+                   tc_count_q[count]
+               ) + 1'b1)
+  end
+  `VT_ASSERT(LatchOnlyOnLowRead, !$stable({tc_time_hi_q, tc_code_q}) |-> $past(tc_latch_read))
+  `VT_ASSERT(TxWriteOnlyOnWrite, tc_cfg_o.tx_write |-> write_i)
+  `VT_COVER(CaptureBetweenReads, tc_latch_read ##1 (!tc_latch_read throughout (!$stable
+                                 (tc_status_i.capture_time)
+                                 [-> 1] ##1
+                 (read_i && word_i == RegTcTimeHi) [-> 1])))
+  `VT_COVER(TxWritten, tc_cfg_o.tx_write)
+  `VT_COVER(TcCountSaturated, (tc_count_event_q & tc_count_full) != '0)
 
 endmodule

@@ -4,7 +4,7 @@ package vt_pkg;
 
   // Release read in the VERSION register
   localparam int unsigned ReleaseMajor = 1;
-  localparam int unsigned ReleaseMinor = 5;
+  localparam int unsigned ReleaseMinor = 6;
 
   // Build size
 `ifdef VT_BUILD_SMALL

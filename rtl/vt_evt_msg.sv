@@ -42,7 +42,6 @@ module vt_evt_msg
 
   localparam int unsigned SlotWidth = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned PtrWidth = SlotWidth + 1;
-  localparam logic [BeatIndexWidth-1:0] LastBeat = BeatIndexWidth'(Beats - 1);
   localparam logic [PtrWidth-1:0] FullSpan = PtrWidth'(Depth);
 
   typedef logic [SlotWidth-1:0] slot_t;
@@ -85,9 +84,9 @@ module vt_evt_msg
   logic stream_wanted;
   logic stream_pass;
   logic stream_done;
-  logic [BeatIndexWidth-1:0] beat_d, beat_q;
-  logic tvalid_d, tvalid_q;
-  logic  tlast_q;
+  logic [BeatIndexWidth-1:0] beat_q;
+  logic tvalid_q;
+  logic tlast_q;
   beat_t tdata_q;
 
   ptr_t stream_oldest, link_oldest, link_rewind_at;
@@ -160,23 +159,15 @@ module vt_evt_msg
   // Load the next stream beat, or pass an entry that is not for the stream
   // A reader that has caught up with the write pointer of a full queue indexes the oldest
   // entry's slot, so its pending bit counts only while the reader is behind the write pointer.
-  // tready only steers the load and the pointer, never tvalid directly, and the output register
-  // keeps tdata and tlast while a beat waits.
+  // tready only steers the load and the pointer, never tvalid directly.
   assign stream_here   = stream_ptr_q != write_ptr_q;
   assign stream_wanted = stream_here && stream_pending_q[stream_slot];
   assign stream_pass   = stream_here && !stream_pending_q[stream_slot];
-  assign advance       = !tvalid_q || tready_i;
   assign load          = advance && stream_wanted;
-  assign last_beat     = beat_q == LastBeat;
-  assign tvalid_d      = load || (tvalid_q && !tready_i);
   assign stream_done   = tvalid_q && tready_i && tlast_q;
 
   always_comb begin
-    beat_d = beat_q;
     stream_ptr_d = stream_ptr_q;
-    if (load) begin
-      beat_d = last_beat ? '0 : beat_q + 1'b1;
-    end
     if ((load && last_beat) || stream_pass) begin
       stream_ptr_d = stream_ptr_q + 1'b1;
     end
@@ -222,25 +213,22 @@ module vt_evt_msg
   end
 
   // Drive the stream output register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_q   <= '0;
-      tvalid_q <= 1'b0;
-      tlast_q  <= 1'b0;
-    end else begin
-      beat_q   <= beat_d;
-      tvalid_q <= tvalid_d;
-      if (load) begin
-        tlast_q <= last_beat;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (load) begin
-      tdata_q <= beat_data_i;
-    end
-  end
+  // The register's outputs keep the names that the proof harnesses read.
+  vt_evt_out #(
+      .Beats(Beats)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .advance_o  (advance),
+      .load_i     (load),
+      .beat_data_i(beat_data_i),
+      .beat_o     (beat_q),
+      .last_beat_o(last_beat),
+      .tdata_o    (tdata_q),
+      .tvalid_o   (tvalid_q),
+      .tready_i   (tready_i),
+      .tlast_o    (tlast_q)
+  );
 
   // Flag a full queue for the next tick
   // full_q is the registered view of the next tick's occupancy, so an accept on the tick that
@@ -283,13 +271,9 @@ module vt_evt_msg
   assign full_o       = full_q;
   assign level_o      = count_q;
 
-  `VT_ASSERT_INIT(BeatsPositive, Beats >= 1)
   `VT_ASSERT_INIT(DepthPowerOfTwo, Depth == 2 ** SlotWidth)
 
-  // Check the stream handshake
-  `VT_ASSERT(DataHeldWhileStalled, tvalid_o && !tready_i |=> tvalid_o && $stable(tdata_o)
-                                   && $stable(tlast_o))
-  `VT_ASSERT(DataKnownWhenValid, tvalid_o |-> !$isunknown({tdata_o, tlast_o}))
+  // Check the stream reader
   `VT_ASSERT(BeatOnlyInsideEntry, beat_q != '0 |-> stream_wanted)
 
   // Check the queue and its readers
@@ -322,7 +306,6 @@ module vt_evt_msg
             oldest_held && !stream_pending_q[oldest_slot] && link_pending_q[oldest_slot])
   `VT_COVER(FullForLinkOnly, count_q == LevelWidth'(Depth) && stream_pending_q == '0)
   `VT_COVER(QueueFull, full_q)
-  `VT_COVER(StalledLastBeat, tvalid_o && tlast_o && !tready_i)
   `VT_COVER(BackToBackEntries, stream_done && load)
 
 endmodule

@@ -27,7 +27,6 @@ module vt_evt_stream
     output logic  [    LevelWidth-1:0] level_o
 );
 
-  localparam logic [BeatIndexWidth-1:0] LastBeat = BeatIndexWidth'(Beats - 1);
   localparam logic [LevelWidth-1:0] FullLevel = LevelWidth'(Depth);
 
   logic queue_full;
@@ -37,11 +36,11 @@ module vt_evt_stream
   logic load;
   logic last_beat;
   logic pop;
-  logic [BeatIndexWidth-1:0] beat_d, beat_q;
-  logic tvalid_d, tvalid_q;
-  logic  tlast_q;
+  logic [BeatIndexWidth-1:0] beat_q;
+  logic tvalid_q;
+  logic tlast_q;
   beat_t tdata_q;
-  logic  done;
+  logic done;
   logic [LevelWidth-1:0] level_d, level_q;
   logic full_d, full_q;
   logic done_q;
@@ -64,40 +63,26 @@ module vt_evt_stream
   );
 
   // Load the next beat into the output register
-  // tready only steers the load and the pop, never tvalid directly, and the output register
-  // keeps tdata and tlast while a beat waits.
-  assign advance   = !tvalid_q || tready_i;
-  assign load      = advance && !queue_empty;
-  assign last_beat = beat_q == LastBeat;
-  assign pop       = load && last_beat;
-  assign tvalid_d  = load || (tvalid_q && !tready_i);
+  assign load = advance && !queue_empty;
+  assign pop  = load && last_beat;
 
-  always_comb begin
-    beat_d = beat_q;
-    if (load) begin
-      beat_d = last_beat ? '0 : beat_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_q   <= '0;
-      tvalid_q <= 1'b0;
-      tlast_q  <= 1'b0;
-    end else begin
-      beat_q   <= beat_d;
-      tvalid_q <= tvalid_d;
-      if (load) begin
-        tlast_q <= last_beat;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (load) begin
-      tdata_q <= beat_data_i;
-    end
-  end
+  // Drive the stream output register
+  // The register's outputs keep the names that the proof harnesses read.
+  vt_evt_out #(
+      .Beats(Beats)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .advance_o  (advance),
+      .load_i     (load),
+      .beat_data_i(beat_data_i),
+      .beat_o     (beat_q),
+      .last_beat_o(last_beat),
+      .tdata_o    (tdata_q),
+      .tvalid_o   (tvalid_q),
+      .tready_i   (tready_i),
+      .tlast_o    (tlast_q)
+  );
 
   // Track reserved and held entries
   // An entry is counted from its reservation until its last beat is taken, and full_q is the
@@ -154,13 +139,6 @@ module vt_evt_stream
   assign full_o   = full_q;
   assign level_o  = count_q;
 
-  `VT_ASSERT_INIT(BeatsPositive, Beats >= 1)
-
-  // Check the stream handshake
-  `VT_ASSERT(DataHeldWhileStalled, tvalid_o && !tready_i |=> tvalid_o && $stable(tdata_o)
-                                   && $stable(tlast_o))
-  `VT_ASSERT(DataKnownWhenValid, tvalid_o |-> !$isunknown({tdata_o, tlast_o}))
-
   // Check the reservations
   `VT_ASSERT(ReserveOnlyWithRoom, reserve_i |-> !full_q)
   `VT_ASSERT(LevelBounded, level_q <= FullLevel && count_q <= FullLevel)
@@ -171,7 +149,6 @@ module vt_evt_stream
   `VT_ASSERT(DoneOnlyWhenReserved, done |-> level_q != '0)
   `VT_ASSERT(BeatIdleBetweenEntries, queue_empty |-> beat_q == '0)
   `VT_COVER(ReservationsFull, full_q)
-  `VT_COVER(StalledLastBeat, tvalid_o && tlast_o && !tready_i)
   `VT_COVER(BackToBackEntries, done && load)
 
 endmodule

@@ -44,6 +44,7 @@ rtl/vt_spw_link.sv
 rtl/vt_spw_pkt.sv
 rtl/vt_spw_time.sv
 rtl/vt_spw.sv
+rtl/vt_evt_out.sv
 rtl/vt_evt_stream.sv
 rtl/vt_evt_msg.sv
 rtl/vt_evt.sv

@@ -134,6 +134,9 @@ module vt_top
   logic spw_msg_finish;
   logic spw_msg_rewind;
   logic spw_abandon;
+  spw_tc_cfg_t spw_tc_cfg;
+  spw_tc_status_t spw_tc_status;
+  spw_tc_events_t spw_tc_events;
 
   // Time
   time_t tick_count;
@@ -392,7 +395,14 @@ module vt_top
       .spw_d_i     (spw_d_i),
       .spw_s_i     (spw_s_i),
       .spw_d_o     (spw_d_o),
-      .spw_s_o     (spw_s_o)
+      .spw_s_o     (spw_s_o),
+      .tc_cfg_i    (spw_tc_cfg),
+      .time_i      (tick_count),
+      .strobe_i    (strobe),
+      .flywheel_i  (flywheel),
+      .fly_period_i(fly_period),
+      .tc_status_o (spw_tc_status),
+      .tc_events_o (spw_tc_events)
   );
 
   vt_cfg u_cfg (
@@ -509,7 +519,10 @@ module vt_top
       .spw_cfg_o          (spw_cfg),
       .spw_status_i       (spw_status),
       .spw_events_i       (spw_events),
-      .spw_abandon_i      (spw_abandon)
+      .spw_abandon_i      (spw_abandon),
+      .spw_tc_cfg_o       (spw_tc_cfg),
+      .spw_tc_status_i    (spw_tc_status),
+      .spw_tc_events_i    (spw_tc_events)
   );
 
   vt_mon u_mon (

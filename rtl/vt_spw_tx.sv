@@ -50,29 +50,48 @@ module vt_spw_tx
     SendTime
   } send_e;
 
-  period_t timer_d, timer_q;
-  period_t period;
-  count_t left_d, left_q;
-  rest_t rest_d, rest_q;
-  logic parity_d, parity_q;
-  logic null_d, null_q;
-  logic eop_d, eop_q;
-  logic d_d, d_q;
-  logic s_d, s_q;
-  logic null_sent_d, null_sent_q;
-  logic eop_out_d, eop_out_q;
-  logic fct_started_d, fct_started_q;
-  logic after_time_d, after_time_q;
+  // Everything that a disable clears
+  typedef struct packed {
+    period_t timer;
+    count_t  left;
+    rest_t   rest;
+    logic    parity;
+    logic    null_unit;
+    logic    eop_unit;
+    logic    d;
+    logic    s;
+    logic    null_sent;
+    logic    eop_out;
+    logic    fct_started;
+    logic    after_time;
+  } tx_state_t;
 
-  logic   bit_end;
-  logic   bit_load;
-  logic   pick;
-  logic   time_ok;
-  send_e  send;
-  logic   first_bit;
-  rest_t  pick_rest;
+  localparam tx_state_t TxClear = '{timer: period_t'(1), default: '0};
+
+  tx_state_t tx_d, tx_q;
+  period_t timer_d;
+  period_t period;
+  count_t left_d;
+  rest_t rest_d;
+  logic parity_d;
+  logic null_d;
+  logic eop_d;
+  logic d_d;
+  logic s_d;
+  logic null_sent_d;
+  logic eop_out_d;
+  logic fct_started_d;
+  logic after_time_d;
+
+  logic bit_end;
+  logic bit_load;
+  logic pick;
+  logic time_ok;
+  send_e send;
+  logic first_bit;
+  rest_t pick_rest;
   count_t pick_left;
-  logic   pick_parity;
+  logic pick_parity;
 
   // Length of a bit that starts on this tick
   always_comb begin
@@ -89,14 +108,14 @@ module vt_spw_tx
 
   // Start the next bit when the timer runs out
   // The reset state reads as the end of a character, so the first enabled tick picks at once.
-  assign bit_end  = timer_q == period_t'(1);
+  assign bit_end  = tx_q.timer == period_t'(1);
   assign bit_load = enable_i && bit_end;
-  assign pick     = bit_load && left_q == '0;
+  assign pick     = bit_load && tx_q.left == '0;
 
   // Choose the next unit
   // A time code waits for the first FCT, because the peer may still be in Connecting, and
   // never follows another time code.
-  assign time_ok  = run_i && time_valid_i && fct_started_q && !after_time_q;
+  assign time_ok  = run_i && time_valid_i && tx_q.fct_started && !tx_q.after_time;
 
   always_comb begin
     if (time_ok) begin
@@ -125,18 +144,18 @@ module vt_spw_tx
     pick_parity = 1'b0;
     case (send)
       SendFct: begin
-        first_bit = parity_q;
+        first_bit = tx_q.parity;
         pick_rest = rest_t'({CodeFct, 1'b1});
       end
       SendNchar: begin
         case (nchar_i.kind)
           SpwCharEop: begin
-            first_bit   = parity_q;
+            first_bit   = tx_q.parity;
             pick_rest   = rest_t'({CodeEop, 1'b1});
             pick_parity = 1'b1;
           end
           default: begin
-            first_bit   = ~parity_q;
+            first_bit   = ~tx_q.parity;
             pick_rest   = rest_t'({nchar_i.data, 1'b0});
             pick_left   = count_t'(CharBits - 1);
             pick_parity = ^nchar_i.data;
@@ -144,13 +163,13 @@ module vt_spw_tx
         endcase
       end
       SendTime: begin
-        first_bit   = parity_q;
+        first_bit   = tx_q.parity;
         pick_rest   = {time_code_i, 1'b0, 1'b1, CodeEsc, 1'b1};
         pick_left   = count_t'(UnitBits - 1);
         pick_parity = ^time_code_i;
       end
       default: begin
-        first_bit = parity_q;
+        first_bit = tx_q.parity;
         pick_rest = rest_t'({CodeFct, 1'b1, 1'b0, CodeEsc, 1'b1});
         pick_left = count_t'(7);
       end
@@ -159,12 +178,12 @@ module vt_spw_tx
 
   // Shift out the rest of the character
   always_comb begin
-    rest_d   = rest_q;
-    left_d   = left_q;
-    parity_d = parity_q;
-    null_d   = null_q;
-    eop_d    = eop_q;
-    d_d      = d_q;
+    rest_d   = tx_q.rest;
+    left_d   = tx_q.left;
+    parity_d = tx_q.parity;
+    null_d   = tx_q.null_unit;
+    eop_d    = tx_q.eop_unit;
+    d_d      = tx_q.d;
     if (pick) begin
       d_d      = first_bit;
       rest_d   = pick_rest;
@@ -173,22 +192,22 @@ module vt_spw_tx
       null_d   = send == SendNull;
       eop_d    = send == SendNchar && nchar_i.kind == SpwCharEop;
     end else if (bit_load) begin
-      d_d    = rest_q[0];
-      rest_d = rest_q >> 1;
-      left_d = left_q - 1'b1;
+      d_d    = tx_q.rest[0];
+      rest_d = tx_q.rest >> 1;
+      left_d = tx_q.left - 1'b1;
     end
   end
 
   // Follow the first FCT and the last unit started
-  assign fct_started_d = fct_started_q || fct_sent_o;
-  assign after_time_d = pick ? send == SendTime : after_time_q;
+  assign fct_started_d = tx_q.fct_started || fct_sent_o;
+  assign after_time_d = pick ? send == SendTime : tx_q.after_time;
 
   // Toggle the strobe when the data bit repeats
-  assign s_d = (bit_load && d_d == d_q) ? ~s_q : s_q;
+  assign s_d = (bit_load && d_d == tx_q.d) ? ~tx_q.s : tx_q.s;
 
   // Mark the last bit of a NULL or an EOP
-  assign null_sent_d = bit_load && !pick && left_q == count_t'(1) && null_q;
-  assign eop_out_d = bit_load && !pick && left_q == count_t'(1) && eop_q;
+  assign null_sent_d = bit_load && !pick && tx_q.left == count_t'(1) && tx_q.null_unit;
+  assign eop_out_d = bit_load && !pick && tx_q.left == count_t'(1) && tx_q.eop_unit;
 
   // Time the bit
   // The link leaves Run only for ErrorReset, which disables the transmitter, so the reset
@@ -197,58 +216,41 @@ module vt_spw_tx
     if (bit_load) begin
       timer_d = period;
     end else begin
-      timer_d = timer_q - 1'b1;
+      timer_d = tx_q.timer - 1'b1;
     end
   end
+
+  // Gather the next state
+  assign tx_d = '{
+          timer: timer_d,
+          left: left_d,
+          rest: rest_d,
+          parity: parity_d,
+          null_unit: null_d,
+          eop_unit: eop_d,
+          d: d_d,
+          s: s_d,
+          null_sent: null_sent_d,
+          eop_out: eop_out_d,
+          fct_started: fct_started_d,
+          after_time: after_time_d
+      };
 
   // Hold everything in reset while disabled
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timer_q       <= period_t'(1);
-      left_q        <= '0;
-      rest_q        <= '0;
-      parity_q      <= 1'b0;
-      null_q        <= 1'b0;
-      eop_q         <= 1'b0;
-      d_q           <= 1'b0;
-      s_q           <= 1'b0;
-      null_sent_q   <= 1'b0;
-      eop_out_q     <= 1'b0;
-      fct_started_q <= 1'b0;
-      after_time_q  <= 1'b0;
+      tx_q <= TxClear;
     end else if (!enable_i) begin
-      timer_q       <= period_t'(1);
-      left_q        <= '0;
-      rest_q        <= '0;
-      parity_q      <= 1'b0;
-      null_q        <= 1'b0;
-      eop_q         <= 1'b0;
-      d_q           <= 1'b0;
-      s_q           <= 1'b0;
-      null_sent_q   <= 1'b0;
-      eop_out_q     <= 1'b0;
-      fct_started_q <= 1'b0;
-      after_time_q  <= 1'b0;
+      tx_q <= TxClear;
     end else begin
-      timer_q       <= timer_d;
-      left_q        <= left_d;
-      rest_q        <= rest_d;
-      parity_q      <= parity_d;
-      null_q        <= null_d;
-      eop_q         <= eop_d;
-      d_q           <= d_d;
-      s_q           <= s_d;
-      null_sent_q   <= null_sent_d;
-      eop_out_q     <= eop_out_d;
-      fct_started_q <= fct_started_d;
-      after_time_q  <= after_time_d;
+      tx_q <= tx_d;
     end
   end
 
-  assign d_o         = d_q;
-  assign s_o         = s_q;
-  assign null_sent_o = null_sent_q;
-  assign eop_out_o   = eop_out_q;
+  assign d_o         = tx_q.d;
+  assign s_o         = tx_q.s;
+  assign null_sent_o = tx_q.null_sent;
+  assign eop_out_o   = tx_q.eop_out;
 
 `ifndef SYNTHESIS
   // Measure each bit on the pins
@@ -295,9 +297,9 @@ module vt_spw_tx
 
   // Check the time codes
   `VT_ASSERT(TimeOnlyInRun, time_take_o |-> run_i && time_valid_i)
-  `VT_ASSERT(TimeAfterFct, time_take_o |-> fct_started_q)
-  `VT_ASSERT(TimeNotTwice, time_take_o |-> !after_time_q)
-  `VT_ASSERT(TimeUnitWhole, pick && after_time_q |-> unit_bits_q == UnitBits)
+  `VT_ASSERT(TimeAfterFct, time_take_o |-> tx_q.fct_started)
+  `VT_ASSERT(TimeNotTwice, time_take_o |-> !tx_q.after_time)
+  `VT_ASSERT(TimeUnitWhole, pick && tx_q.after_time |-> unit_bits_q == UnitBits)
 
   // Check the pins
   `VT_ASSERT(PinsLowDisabled, !$past(enable_i) |-> !d_o && !s_o && !null_sent_o && !eop_out_o)
@@ -305,7 +307,7 @@ module vt_spw_tx
   `VT_ASSERT(PinsHeldInBit, $past(enable_i && !bit_load) |-> $stable(d_o) && $stable(s_o))
   `VT_ASSERT(BitPeriodExact, bit_load && bit_whole_q |-> bit_ticks_q == bit_period_q)
   `VT_ASSERT(PeriodInRange, period >= MinPeriod && period <= MaxPeriod)
-  `VT_ASSERT(TimerNeverZero, timer_q != '0)
+  `VT_ASSERT(TimerNeverZero, tx_q.timer != '0)
 
   // Cover every character and both ends of the rate
   `VT_COVER(SentNull, pick && send == SendNull)
@@ -313,7 +315,7 @@ module vt_spw_tx
   `VT_COVER(SentData, nchar_take_o && nchar_i.kind == SpwCharData)
   `VT_COVER(SentEop, nchar_take_o && nchar_i.kind == SpwCharEop)
   `VT_COVER(SentTime, time_take_o)
-  `VT_COVER(TimeWaitsOneUnit, pick && run_i && time_valid_i && after_time_q)
+  `VT_COVER(TimeWaitsOneUnit, pick && run_i && time_valid_i && tx_q.after_time)
   `VT_COVER(NullOut, null_sent_o)
   `VT_COVER(EopOut, eop_out_o)
   `VT_COVER(FastestBit, bit_load && run_i && period == MinPeriod)

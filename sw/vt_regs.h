@@ -72,6 +72,15 @@
 #define VT_REG_SPW_ERRORS2 0x138u
 #define VT_REG_SPW_RESENT 0x13Cu
 #define VT_REG_SPW_PACKETS 0x140u
+#define VT_REG_SPW_TC_CTRL 0x144u
+#define VT_REG_SPW_TC_TX 0x148u
+#define VT_REG_SPW_TC_RX 0x14Cu
+#define VT_REG_SPW_TC_TIME_LO 0x150u
+#define VT_REG_SPW_TC_TIME_HI 0x154u
+#define VT_REG_SPW_TC_CODE 0x158u
+#define VT_REG_SPW_TC_COUNT0 0x15Cu
+#define VT_REG_SPW_TC_COUNT1 0x160u
+#define VT_REG_SPW_TC_COUNT2 0x164u
 
 /* Image windows, one 32-bit word per image word */
 #define VT_IMG_STAGING 0x1000u
@@ -92,7 +101,7 @@
 
 /* Reset values */
 #define VT_ID_VALUE 0x56544731u
-#define VT_VERSION_VALUE 0x00000105u
+#define VT_VERSION_VALUE 0x00000106u
 #define VT_CFG_BOUND_RESET 0x400u
 #define VT_CFG_STATUS_RESET 0x10u
 #define VT_SCRUB_CTRL_RESET 0x1u
@@ -100,7 +109,7 @@
 #define VT_SPW_RATE_RESET 48u
 #define VT_SPW_CREDIT_TO_RESET 48000u
 
-/* VERSION, release 1.5 */
+/* VERSION, release 1.6 */
 #define VT_VERSION_MINOR_SHIFT 0u
 #define VT_VERSION_MAJOR_SHIFT 8u
 #define VT_VERSION_FIELD_MASK 0xFFu
@@ -280,6 +289,27 @@
 #define VT_SPW_COUNT_SHIFT(event) (16u * ((event) % 2u))
 #define VT_SPW_COUNT_MASK 0xFFFFu
 
+/* SPW_TC_CTRL, SPW_TC_TX, SPW_TC_RX and SPW_TC_CODE */
+#define VT_SPW_TC_MASTER (1u << 0)
+#define VT_SPW_TC_TIME_MASK 0x3Fu
+#define VT_SPW_TC_LAST_SHIFT 8u
+#define VT_SPW_TC_LAST_MASK (0xFFu << VT_SPW_TC_LAST_SHIFT)
+#define VT_SPW_TC_CODE_MASK 0xFFu
+
+/* A time code's data character: control flags [7:6], time value [5:0], flags 0 for a tick */
+#define VT_SPW_TC_FLAGS_SHIFT 6u
+#define VT_SPW_TC_FLAGS_MASK (0x3u << VT_SPW_TC_FLAGS_SHIFT)
+
+/* Time-code events, counted two to a word from SPW_TC_COUNT0 in saturating 16-bit counts */
+#define VT_SPW_TC_TICK 0u
+#define VT_SPW_TC_OUT_OF_STEP 1u
+#define VT_SPW_TC_RESERVED 2u
+#define VT_SPW_TC_SENT 3u
+#define VT_SPW_TC_LOST 4u
+#define VT_SPW_TC_NUM_COUNTS 5u
+#define VT_SPW_TC_COUNT_REG(event) (VT_REG_SPW_TC_COUNT0 + 4u * ((event) / 2u))
+#define VT_SPW_TC_COUNT_SHIFT(event) (16u * ((event) % 2u))
+
 /* Interrupt bits */
 #define VT_IRQ_ARM_DONE (1u << 0)
 #define VT_IRQ_ARM_FAIL (1u << 1)
@@ -294,7 +324,8 @@
 #define VT_IRQ_UPSET (1u << 10)
 #define VT_IRQ_CAL (1u << 11)
 #define VT_IRQ_SPW (1u << 12)
-#define VT_IRQ_ALL 0x1FFFu
+#define VT_IRQ_TIME_CODE (1u << 13)
+#define VT_IRQ_ALL 0x3FFFu
 
 /* Image word addresses */
 #define VT_IMG_WORDS 512u

@@ -81,6 +81,21 @@ module vt_spw_link
     return timer_t'(SpwStartTicks - 1);
   endfunction
 
+  // Credit after this tick's FCT and character
+  function automatic spw_credit_t credit_next(spw_credit_t credit, logic clear, logic gain,
+                                              logic take);
+    if (clear) begin
+      return '0;
+    end else if (gain && take) begin
+      return credit + (FctCredit - 1'b1);
+    end else if (gain) begin
+      return credit + FctCredit;
+    end else if (take) begin
+      return credit - 1'b1;
+    end
+    return credit;
+  endfunction
+
   spw_state_e state_d, state_q;
   timer_t timer_d, timer_q;
   logic timer_done_d, timer_done_q;
@@ -196,31 +211,8 @@ module vt_spw_link
   assign clear_credits = state_q == SpwErrorReset || state_d == SpwErrorReset;
   assign credit_gain   = exchanging && got_fct_i;
 
-  always_comb begin
-    tx_credit_d = tx_credit_q;
-    if (clear_credits) begin
-      tx_credit_d = '0;
-    end else if (credit_gain && nchar_take_i) begin
-      tx_credit_d = tx_credit_q + (FctCredit - 1'b1);
-    end else if (credit_gain) begin
-      tx_credit_d = tx_credit_q + FctCredit;
-    end else if (nchar_take_i) begin
-      tx_credit_d = tx_credit_q - 1'b1;
-    end
-  end
-
-  always_comb begin
-    rx_credit_d = rx_credit_q;
-    if (clear_credits) begin
-      rx_credit_d = '0;
-    end else if (fct_sent_i && got_nchar_i) begin
-      rx_credit_d = rx_credit_q + (FctCredit - 1'b1);
-    end else if (fct_sent_i) begin
-      rx_credit_d = rx_credit_q + FctCredit;
-    end else if (got_nchar_i) begin
-      rx_credit_d = rx_credit_q - 1'b1;
-    end
-  end
+  assign tx_credit_d   = credit_next(tx_credit_q, clear_credits, credit_gain, nchar_take_i);
+  assign rx_credit_d   = credit_next(rx_credit_q, clear_credits, fct_sent_i, got_nchar_i);
 
   // Register the state, timer and credits
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1167,7 +1167,7 @@ static void test_filter_image(void)
 
         scenario(small);
         advance(2);
-        check(reg(0x008) == 0x00000105u, small ? "small build: VERSION reads release 1.5" : "VERSION reads release 1.5");
+        check(reg(0x008) == 0x00000106u, small ? "small build: VERSION reads release 1.6" : "VERSION reads release 1.6");
         for (unsigned window = 0x1000; window <= 0x2000; window += 0x800) {
             defaults_ok &= reg(window + 4 * 0x004) == 0;
             for (int k = 0; k < classes; k++)
@@ -2164,12 +2164,12 @@ static void test_spw_registers(void)
     advance(2);
     check(reg(SPW_CTRL) == 0 && reg(SPW_RATE) == 48 && reg(SPW_CREDIT_TO) == 48000,
           "SPW_CTRL 0, SPW_RATE 48 and SPW_CREDIT_TO 48000 after reset");
-    check(reg(SPW_RESENT) == 0 && reg(SPW_PACKETS) == 0 && reg(0x008) == 0x105, "counts 0 and VERSION 0x105");
+    check(reg(SPW_RESENT) == 0 && reg(SPW_PACKETS) == 0 && reg(0x008) == 0x106, "counts 0 and VERSION 0x106");
     vt_model_apb_write(SPW_RATE, 0xFFFFFFFFu, 0xF);
     vt_model_apb_write(SPW_CREDIT_TO, 0xFFFFFFFFu, 0xF);
     advance(4);
     check(reg(SPW_RATE) == 0xFF && reg(SPW_CREDIT_TO) == 0xFFFFFF, "rate and credit timeout keep [7:0] and [23:0]");
-    check(vt_model_apb_write(0x144, 1, 0xF) == 1, "0x144 is not mapped");
+    check(vt_model_apb_write(0x168, 1, 0xF) == 1, "0x168 is not mapped");
 
     /* the link leaves ErrorReset after 3,072 ticks and ErrorWait after 6,144 more, each on its last tick */
     advance(3072);
@@ -2363,6 +2363,229 @@ static void test_spw_abandon(void)
     check(reg(SPW_PACKETS) == 1u << 16, "a sent packet told after its span counts at once");
 }
 
+/* ---------------------------------------------------------------- SpaceWire time codes */
+
+enum {
+    FLY_PERIOD = 0x048,
+    SNAP_COUNT = 0x050,
+    IRQ_STATUS = 0x0F0,
+    TC_CTRL = 0x144,
+    TC_TX = 0x148,
+    TC_RX = 0x14C,
+    TC_TIME_LO = 0x150,
+    TC_TIME_HI = 0x154,
+    TC_CODE = 0x158,
+    TC_COUNT0 = 0x15C,
+    TC_COUNT1 = 0x160,
+    TC_COUNT2 = 0x164,
+    TC_IRQ = 1u << 13
+};
+
+static int no_model_message(void)
+{
+    return vt_model_error()[0] == 0;
+}
+
+/* The range that a count register allows now, as the model prints it, found without a read that fits */
+static int count_allows(unsigned address, const char *range)
+{
+    unsigned value;
+
+    vt_model_apb_read((int)address, &value);
+    vt_model_read_check((int)address, 0xFFFFFFFFu);
+    return strstr(vt_model_allowed(), range) != NULL;
+}
+
+static void test_tc_registers(void)
+{
+    int refused = 1;
+    unsigned value;
+
+    printf("Time-code registers\n");
+    scenario(0);
+    advance(2);
+    check(reg(TC_CTRL) == 0 && reg(TC_TX) == 0 && reg(TC_RX) == 0 && reg(TC_TIME_LO) == 0 && reg(TC_TIME_HI) == 0 &&
+              reg(TC_CODE) == 0,
+          "every time-code register reads 0 after reset");
+    check(reg(TC_COUNT0) == 0 && reg(TC_COUNT1) == 0 && reg(TC_COUNT2) == 0, "and every time-code count");
+    spw_write(3, TC_CTRL, 0xFFFFFFFFu);
+    spw_write(4, TC_TX, 0xFFFFFFFFu);
+    advance(6);
+    check(reg(TC_CTRL) == 1 && reg(TC_TX) == 0x3F, "SPW_TC_CTRL keeps [0] and SPW_TC_TX [5:0]");
+    for (unsigned address = TC_RX; address <= TC_COUNT2; address += 4)
+        refused &= vt_model_apb_write((int)address, 0, 0xF) == 1;
+    check(refused, "writes to SPW_TC_RX up to SPW_TC_COUNT2 refused");
+    check(vt_model_apb_write(0x168, 1, 0xF) == 1 && vt_model_apb_read(0x168, &value) == 1, "0x168 is not mapped");
+}
+
+/*
+ * FLY_PERIOD 1,000 from tick 12: the flywheel strobes on 1,000 and steps
+ * the counter to 1. A PPS captured on 1,397 strobes on 1,400, 400 ticks
+ * after the flywheel, and 2 x 400 < 1,000, so it is late. The flywheel
+ * strobes on 2,400 (to 2) and a PPS on 2,900 is not late (2 x 500 = W), so
+ * it steps to 3. The link is not in Run, so each code is dropped.
+ */
+static void test_tc_counter(void)
+{
+    printf("Time-code transmit counter and late PPS\n");
+    scenario(0);
+    spw_write(10, TC_CTRL, 1);
+    spw_write(11, FLY_PERIOD, 1000);
+    check(reg_on(1000, TC_TX) == 0 && reg_on(1001, TC_TX) == 1, "flywheel strobe on 1,000: SPW_TC_TX 1 from 1,001");
+    pps_tick = 1397;
+    check(reg_on(1401, TC_TX) == 1 && reg_on(1402, SNAP_COUNT) == 2, "late PPS strobe on 1,400 strobes but does not step");
+    check(reg_on(2401, TC_TX) == 2, "flywheel strobe on 2,400 steps to 2");
+    pps_tick = 2897;
+    check(reg_on(2900, TC_TX) == 2 && reg_on(2901, TC_TX) == 3, "PPS strobe on 2,900, 500 ticks after it, steps to 3");
+    check(reg_on(2910, TC_COUNT2) == 3 && reg(TC_COUNT1) == 0, "three codes out of Run dropped");
+    check(vt_model_spw_tc_codes(1) == 3 && no_model_message(), "and lost");
+
+    /* a write on a strobe's access tick wins, and the code keeps the stepped value */
+    vt_model_spw_tc_run(1, 3000, 3010);
+    spw_write(3900, TC_TX, 40);
+    check(reg_on(3901, TC_TX) == 40, "write on the strobe tick 3,900: 40 from 3,901");
+    advance(3940);
+    vt_model_spw_tc_sent(4, 3930);
+    check(no_model_message() && vt_model_spw_tc_codes(0) == 1, "the code of that strobe is 4");
+
+    /* a write on the tick before a strobe is stepped from */
+    spw_write(4899, TC_TX, 20);
+    check(reg_on(4900, TC_TX) == 20 && reg_on(4901, TC_TX) == 21, "write on 4,899, strobe on 4,900: 21 from 4,901");
+    advance(4950);
+    vt_model_spw_tc_sent(21, 4925);
+    check(no_model_message() && reg_on(4960, TC_COUNT1) == 2u << 16, "code 21 sent, two codes sent in all");
+
+    /* with the master clear a strobe neither steps nor queues */
+    spw_write(5000, TC_CTRL, 0);
+    check(reg_on(5901, TC_TX) == 21 && vt_model_spw_tc_codes(3) == 0, "master clear: no step on 5,900 and no code");
+}
+
+/*
+ * Link in Run from tick 30, PPS strobes on 103 and 123. Code 1 still
+ * waits on 123 and is replaced by code 2, whose ESC shows on 140. The
+ * lost count shows on 124 to 127 and the sent count on 137 to 144. At
+ * P_run 48 a code must show by s + 3 + max(24 x 48, 48 + 11 x 48) = s + 1,155.
+ */
+static void test_tc_send(void)
+{
+    printf("Time codes sent, replaced and dropped\n");
+    scenario(0);
+    spw_write(10, TC_CTRL, 1);
+    vt_model_spw_tc_run(1, 20, 30);
+    pps_tick = 100;
+    advance(110);
+    pps_tick = 120;
+    advance(124);
+    check(count_allows(TC_COUNT2, "[15:0]=0..0") && count_allows(TC_COUNT1, "[31:16]=0..1"),
+          "on 123 nothing lost yet, and code 1 may be sent");
+    advance(130);
+    vt_model_spw_tc_sent(2, 140);
+    check(no_model_message(), "code 1 replaced on 123, code 2 on the pins on 140");
+    check(vt_model_spw_tc_codes(0) == 1 && vt_model_spw_tc_codes(1) == 1, "one code sent and one lost");
+    check(reg_on(130, TC_COUNT2) == 1, "lost count 1 by 127");
+    check(may_read_now(TC_COUNT1, 0) && !may_read_now(TC_COUNT1, 1u << 16), "sent count 0 on 130");
+    advance(142);
+    check(count_allows(TC_COUNT1, "[31:16]=0..1"), "either on 141");
+    check(reg_on(144, TC_COUNT1) == 1u << 16, "1 from 144");
+
+    scenario(0);
+    spw_write(10, TC_CTRL, 1);
+    vt_model_spw_tc_run(1, 20, 30);
+    pps_tick = 100;
+    advance(1300);
+    vt_model_spw_tc_sent(1, 1258);
+    check(no_model_message(), "code of the strobe on 103 on the pins on 1,258, its bound");
+    scenario(0);
+    spw_write(10, TC_CTRL, 1);
+    vt_model_spw_tc_run(1, 20, 30);
+    pps_tick = 100;
+    advance(1300);
+    vt_model_spw_tc_sent(1, 1259);
+    check(!no_model_message(), "and refused on 1,259");
+    scenario(0);
+    spw_write(10, TC_CTRL, 1);
+    vt_model_spw_tc_run(1, 20, 30);
+    pps_tick = 100;
+    advance(2041);
+    check(no_model_message(), "a code not yet decoded on 2,041");
+    advance(2043);
+    check(!no_model_message(), "a code never on the pins fails once the bound, 14 bits and the slack have passed");
+
+    /* out of Run a code is dropped on s + 1 and counted by s + 5 */
+    scenario(0);
+    spw_write(10, TC_CTRL, 1);
+    pps_tick = 100;
+    check(reg_on(104, TC_COUNT2) == 0 && !may_read_now(TC_COUNT2, 1), "dropped on 104, count 0 on 104");
+    check(reg_on(108, TC_COUNT2) == 1, "and 1 on 108");
+
+    /* a link exit on 150 to 160 drops the waiting code */
+    scenario(0);
+    spw_write(10, TC_CTRL, 1);
+    vt_model_spw_tc_run(1, 20, 30);
+    pps_tick = 100;
+    advance(200);
+    vt_model_spw_tc_run(0, 150, 160);
+    check(count_allows(TC_COUNT2, "[15:0]=0..1"), "exit on 150 to 160: either until the pins can no longer show the code");
+    advance(1000);
+    check(reg(TC_COUNT2) == 1 && reg(TC_COUNT1) == 0 && no_model_message(), "then lost");
+
+    /* the pins falling inside an ESC that may begin the code leave it sent or lost */
+    scenario(0);
+    spw_write(10, TC_CTRL, 1);
+    vt_model_spw_tc_run(1, 20, 30);
+    pps_tick = 100;
+    advance(200);
+    vt_model_spw_tc_cut(150);
+    vt_model_spw_tc_run(0, 152, 160);
+    advance(1000);
+    check(vt_model_spw_tc_codes(2) == 1 && count_allows(TC_COUNT1, "[31:16]=0..1") && count_allows(TC_COUNT2, "[15:0]=0..1"),
+          "cut on 150: sent or lost");
+}
+
+/*
+ * A code whose data character's last bit reaches the first flop on k and
+ * the next flag on f is taken on m = f + 3. A tick captures the tick count
+ * of k + 2 and sets IRQ_STATUS[13] on m + 2, so irq_o rises on m + 3.
+ */
+static void test_tc_receive(void)
+{
+    printf("Time codes received\n");
+    scenario(0);
+    spw_write(10, IRQ_ENABLE, TC_IRQ);
+    advance(400);
+    vt_model_spw_tc_received(0x01, 500, 520, 1, 1);
+    check(reg_on(522, TC_RX) == 0 && reg_on(523, TC_RX) == 0x0101, "code 01 with f on 520 taken on 523");
+    check(reg_on(524, IRQ_STATUS) == 0 && vt_model_irq() == 0, "IRQ_STATUS[13] clear on 524 and irq_o low on 525");
+    check(reg_on(525, IRQ_STATUS) == TC_IRQ && vt_model_irq() == 3, "set on 525 and irq_o high on 526");
+    check(reg_on(526, TC_TIME_LO) == 502, "capture of tick 502");
+    check(reg_on(527, TC_TIME_HI) == 0 && reg_on(528, TC_CODE) == 0x01, "latched high half 0 and code 01");
+    check(reg_on(528, TC_COUNT0) == 1, "one valid tick by 527");
+    spw_write(560, IRQ_STATUS, TC_IRQ);
+
+    vt_model_spw_tc_received(0x05, 600, 620, 1, 1);
+    check(reg_on(623, TC_RX) == 0x0505 && reg_on(624, TC_TIME_LO) == 502, "05 after 01 out of step: counter 5, no capture");
+    check(reg_on(630, TC_COUNT0) == (1u | 1u << 16) && reg_on(631, IRQ_STATUS) == 0, "counted, no interrupt");
+    vt_model_spw_tc_received(0x46, 700, 720, 1, 1);
+    check(reg_on(723, TC_RX) == 0x4605 && reg_on(730, TC_COUNT1) == 1, "46, flags 01: last code only, counted");
+    vt_model_spw_tc_received(0x06, 800, 820, 1, 1);
+    check(reg_on(823, TC_RX) == 0x0606 && reg_on(824, TC_TIME_LO) == 802, "06 after 05 a valid tick");
+
+    /* a tick between the reads of TIME_LO and CODE */
+    vt_model_spw_tc_received(0x07, 840, 850, 1, 1);
+    check(reg_on(860, TC_CODE) == 0x06, "CODE keeps 06, latched by the read on 825");
+    check(reg_on(870, TC_TIME_LO) == 842 && reg_on(871, TC_CODE) == 0x07, "a new read latches 07 with 842");
+
+    vt_model_spw_tc_received(0x08, 900, 920, 0, 1);
+    vt_model_spw_tc_received(0x08, 1000, 1020, 1, 0);
+    check(reg_on(1100, TC_RX) == 0x0707 && reg(TC_COUNT0) == (3u | 1u << 16), "bad parity after it or out of Run: nothing");
+    vt_model_spw_tc_received(0x3F, 1200, 1220, 1, 1);
+    vt_model_spw_tc_received(0x00, 1300, 1320, 1, 1);
+    check(reg_on(1330, TC_RX) == 0 && reg_on(1331, TC_TIME_LO) == 1302, "3F then 00 wraps to a valid tick");
+    advance(1410);
+    vt_model_spw_tc_received(0x01, 1400, 1402, 1, 1);
+    check(!no_model_message(), "a code told after its tick m is refused");
+}
+
 static void test_speed(void)
 {
     clock_t start;
@@ -2436,6 +2659,10 @@ int main(void)
     test_spw_routes();
     test_spw_release();
     test_spw_abandon();
+    test_tc_registers();
+    test_tc_counter();
+    test_tc_send();
+    test_tc_receive();
     test_speed();
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;

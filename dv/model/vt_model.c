@@ -136,7 +136,7 @@ enum { UPSET_FLAG_LAG = 2, UPSET_COUNT_LAG = 3, UPSET_HISTORY = 8 };
 #define VT_MON_PREV 0x6000u
 #endif
 #define MON_WINDOW_BYTES 0x2000u
-#define LOCAL_WORDS (VT_REG_SPW_PACKETS / 4u + 1u)
+#define LOCAL_WORDS (VT_REG_SPW_TC_COUNT2 / 4u + 1u)
 #define REG_SNAP_WORDS VT_NUM_SNAP_WORDS
 #define WINDOW_BYTES (IMAGE_SIZE * 4u)
 
@@ -205,6 +205,43 @@ struct queued {
 
 /* A count or interrupt change the model takes on its own tick inside the span */
 struct spw_change { int field, key; long long due; };
+
+/*
+ * Time codes: counts by the header's event codes, the ticks from a code's
+ * first bit to the pins and from an event to its count, the bits of a code,
+ * and the ticks from the flag after a received code to the tick it is taken
+ */
+enum { TC_FIELDS = VT_SPW_TC_NUM_COUNTS, TC_STEPS = 256, TC_CODES = 64, TC_RECEIVED = 16, TC_COUNT_MAX = 0xFFFF };
+enum { TC_PIN_LAG = 3, TC_SHOW_LAG = 4, TC_CODE_BITS = 14, TC_TAKE_LAG = 3 };
+enum { SPW_START_PERIOD = 48, SPW_MIN_PERIOD = 2, SPW_MAX_PERIOD = 240 };
+
+/*
+ * Ticks after the last tick a sent code may show on the pins by which the
+ * testbench has decoded it, or told a link exit that dropped it
+ */
+enum { TC_REPORT_SLACK = 2 * SPW_START_PERIOD + 16 };
+
+enum { TC_SENT, TC_LOST, TC_EITHER, TC_WAITING };
+
+/* A code queued by a strobe, until the pins show it or it is known lost */
+struct tc_code {
+    uint8_t value, lost_open;
+    int state;
+    long long strobe, replaced, dropped_lo, dropped_hi, maybe_dropped, cut, period;
+};
+
+/* A step of a time-code count, shown from a tick in lo to hi, or undecided from lo on */
+struct tc_step {
+    int field, sure;
+    unsigned serial;
+    long long lo, hi;
+};
+
+/* A code from the node, taken or not on its tick due */
+struct tc_taken {
+    int code, taken;
+    long long k, due;
+};
 
 /* One aligned tick of the sum chain, filled in stage by stage */
 struct cal_tick {
@@ -377,6 +414,28 @@ static struct model {
     int changes, spw_serial, spw_state_unknown, spw_enabled;
     uint32_t abandon_seq[QUEUE_DEPTH];
     unsigned abandon_head, abandon_tail;
+
+    /* time codes: registers, the capture as held on the tick before, and the latch of a TIME_LO read */
+    uint32_t tc_ctrl, tc_tx, tc_rx, tc_last, tc_code, tc_held_code, tc_latched_hi, tc_latched_code;
+    uint64_t tc_time, tc_held_time;
+
+    /* transmit side: the step due, the last strobe, the link's Run as told, and the codes queued */
+    uint32_t tc_step_value;
+    long long tc_step_due, tc_strobe_tick;
+    int tc_strobe_flywheel;
+    long long tc_run_first, tc_run_last, tc_exit_first, tc_exit_last;
+    struct tc_code tc_queue[TC_CODES];
+    unsigned tc_head, tc_tail;
+    long long tc_outcome[TC_WAITING], tc_wait_longest, tc_wait_bound;
+
+    /* counts: steps still open, the steps every read sees, the last value read, and codes sent or lost */
+    struct tc_step tc_steps[TC_STEPS];
+    int tc_step_count;
+    uint32_t tc_base[TC_FIELDS], tc_seen[TC_FIELDS], tc_either;
+
+    /* codes from the node still to be taken */
+    struct tc_taken tc_node[TC_RECEIVED];
+    int tc_node_count;
 
     /* output queues, the stream's and the link's messages apart */
     struct message msg[QUEUE_DEPTH];
@@ -3079,6 +3138,443 @@ static uint32_t spw_state_after_reset(long long t)
     return t < SPW_RESET_TICKS + SPW_WAIT_TICKS ? VT_SPW_STATE_ERROR_WAIT : VT_SPW_STATE_READY;
 }
 
+/* SpaceWire time codes */
+
+static int tc_may_run(long long t)
+{
+    return t >= m.tc_run_first && t <= m.tc_exit_last;
+}
+
+static int tc_in_run(long long t)
+{
+    return t > m.tc_run_last && t < m.tc_exit_first;
+}
+
+/* Bit period in Run as the port takes SPW_RATE */
+static long long tc_period(void)
+{
+    uint32_t rate = m.spw_rate & VT_SPW_RATE_MASK;
+
+    return rate < SPW_MIN_PERIOD ? SPW_MIN_PERIOD : rate > SPW_MAX_PERIOD ? SPW_MAX_PERIOD : rate;
+}
+
+/* Last tick on which the first bit of a code's ESC may show on the pins */
+static long long tc_bound(const struct tc_code *c)
+{
+    long long run = 24 * c->period, start = SPW_START_PERIOD + 11 * c->period;
+
+    return c->strobe + 3 + (run > start ? run : start);
+}
+
+/* The same, for a code that a strobe replaced or the link dropped before it could start */
+static long long tc_latest(const struct tc_code *c)
+{
+    long long latest = tc_bound(c);
+
+    if (c->replaced >= 0 && c->replaced + TC_PIN_LAG < latest)
+        latest = c->replaced + TC_PIN_LAG;
+    if (c->dropped_hi >= 0 && c->dropped_hi + TC_PIN_LAG < latest)
+        latest = c->dropped_hi + TC_PIN_LAG;
+    return latest;
+}
+
+static struct tc_code *tc_at(unsigned serial)
+{
+    return &m.tc_queue[serial % TC_CODES];
+}
+
+static void tc_step_add(int field, int sure, unsigned serial, long long lo, long long hi)
+{
+    if (m.tc_step_count == TC_STEPS) {
+        model_error("more than %d time-code count steps open", TC_STEPS);
+        return;
+    }
+    m.tc_steps[m.tc_step_count++] = (struct tc_step){ field, sure, serial, lo, hi };
+}
+
+/* Drop the undecided steps of a code, and keep the count it did step, if any */
+static void tc_step_decide(unsigned serial, int field, long long lo, long long hi)
+{
+    int kept = 0;
+
+    for (int i = 0; i < m.tc_step_count; i++)
+        if (m.tc_steps[i].sure || m.tc_steps[i].serial != serial)
+            m.tc_steps[kept++] = m.tc_steps[i];
+    m.tc_step_count = kept;
+    if (field >= 0)
+        tc_step_add(field, 1, serial, lo, hi);
+}
+
+/* A code that may now be lost: its lost count may step from tick lo on */
+static void tc_lost_open(unsigned serial, long long lo)
+{
+    struct tc_code *c = tc_at(serial);
+
+    if (c->lost_open)
+        return;
+    c->lost_open = 1;
+    tc_step_add(VT_SPW_TC_LOST, 0, serial, lo, NEVER);
+}
+
+/*
+ * A waiting code that the pins can no longer show: lost on the first of
+ * its replacement and its drop, or either sent or lost when the pins fell
+ * inside an ESC it may have begun.
+ */
+static void tc_lose(unsigned serial)
+{
+    struct tc_code *c = tc_at(serial);
+    long long lo, hi;
+
+    if (c->cut >= 0) {
+        trace("time code %02x of the strobe on %lld cut on the pins", c->value, c->strobe);
+        tc_step_decide(serial, -1, 0, 0);
+        c->state = TC_EITHER;
+        m.tc_either++;
+        m.tc_outcome[TC_EITHER]++;
+        return;
+    }
+    if (c->replaced >= 0 && (c->dropped_lo < 0 || c->replaced < c->dropped_lo))
+        lo = hi = c->replaced;
+    else if (c->dropped_lo >= 0) {
+        lo = c->dropped_lo;
+        hi = c->dropped_hi;
+    } else if (c->maybe_dropped >= 0)
+        lo = hi = c->maybe_dropped;
+    else {
+        model_error("time code %02x of the strobe on tick %lld not on the pins by tick %lld", c->value, c->strobe,
+                    tc_bound(c));
+        lo = c->strobe + 1;
+        hi = m.tick;
+    }
+    trace("time code %02x of the strobe on %lld lost on %lld to %lld", c->value, c->strobe, lo, hi);
+    tc_step_decide(serial, VT_SPW_TC_LOST, lo + 1, hi + TC_SHOW_LAG);
+    c->state = TC_LOST;
+    m.tc_outcome[TC_LOST]++;
+}
+
+static void tc_send(unsigned serial, long long pins)
+{
+    struct tc_code *c = tc_at(serial);
+
+    trace("time code %02x of the strobe on %lld on the pins from %lld", c->value, c->strobe, pins);
+    tc_step_decide(serial, VT_SPW_TC_SENT, pins - TC_PIN_LAG, pins + TC_SHOW_LAG);
+    c->state = TC_SENT;
+    m.tc_outcome[TC_SENT]++;
+    if (pins - c->strobe > m.tc_wait_longest) {
+        m.tc_wait_longest = pins - c->strobe;
+        m.tc_wait_bound = tc_bound(c) - c->strobe;
+    }
+}
+
+/*
+ * Transmit counter on a strobe. A PPS strobe that comes less than half a
+ * period after a flywheel strobe is late and does nothing here. Otherwise,
+ * with the master enabled, the counter steps from the next tick and its
+ * code waits from then, replacing a code that still waits.
+ */
+static void tc_strobe(long long t)
+{
+    uint32_t period = m.held[VT_REG_FLY_PERIOD / 4];
+    int late = m.strobe_prev == STROBE_PPS && m.tc_strobe_flywheel && 2 * (t - m.tc_strobe_tick) < (long long)period;
+    struct tc_code *c;
+    unsigned serial;
+
+    if (m.strobe_prev == STROBE_NONE)
+        return;
+    m.tc_strobe_tick = t;
+    m.tc_strobe_flywheel = m.strobe_prev == STROBE_FLYWHEEL;
+    if (late)
+        trace("late PPS strobe on %lld", t);
+    if (late || !(m.tc_ctrl & VT_SPW_TC_MASTER))
+        return;
+    m.tc_step_value = (m.tc_tx + 1) & VT_SPW_TC_TIME_MASK;
+    m.tc_step_due = t + 1;
+
+    for (serial = m.tc_head; serial != m.tc_tail; serial++) {
+        c = tc_at(serial);
+        if (c->state == TC_WAITING && c->replaced < 0) {
+            c->replaced = t;
+            tc_lost_open(serial, t + 1);
+        }
+    }
+    if (m.tc_tail - m.tc_head == TC_CODES) {
+        model_error("more than %d time codes open", TC_CODES);
+        return;
+    }
+    serial = m.tc_tail++;
+    c = tc_at(serial);
+    memset(c, 0, sizeof *c);
+    c->value = (uint8_t)m.tc_step_value;
+    c->state = TC_WAITING;
+    c->strobe = t;
+    c->replaced = c->dropped_lo = c->dropped_hi = c->maybe_dropped = c->cut = -1;
+    c->period = tc_period();
+    trace("time code %02x waits from %lld", c->value, t + 1);
+    tc_step_add(VT_SPW_TC_SENT, 0, serial, t + 2, NEVER);
+    if (!tc_may_run(t + 1)) {
+        c->dropped_lo = c->dropped_hi = t + 1;
+        tc_lose(serial);
+    } else if (!tc_in_run(t + 1)) {
+        c->maybe_dropped = t + 1;
+        tc_lost_open(serial, t + 2);
+    }
+}
+
+/* The stepped transmit counter shows from the tick after the strobe */
+static void tc_edge(long long t)
+{
+    if (m.tc_step_due == t) {
+        m.tc_tx = m.tc_step_value;
+        m.tc_step_due = -1;
+    }
+}
+
+/*
+ * Take the node's codes due on tick t, settle the codes whose last tick to
+ * show on the pins, and the report of that, have passed, and fold the
+ * count steps that every read now sees into the counts.
+ */
+static void tc_tick(long long t)
+{
+    int kept = 0;
+
+    for (int i = 0; i < m.tc_node_count; i++) {
+        const struct tc_taken *r = &m.tc_node[i];
+        uint32_t value = (uint32_t)r->code & VT_SPW_TC_TIME_MASK;
+        int field;
+
+        if (r->due != t) {
+            m.tc_node[kept++] = *r;
+            continue;
+        }
+        if (!r->taken) {
+            trace("time code %02x from the node not taken", r->code);
+            continue;
+        }
+        m.tc_last = (uint32_t)r->code;
+        if (r->code & VT_SPW_TC_FLAGS_MASK)
+            field = VT_SPW_TC_RESERVED;
+        else if (value == ((m.tc_rx + 1) & VT_SPW_TC_TIME_MASK)) {
+            field = VT_SPW_TC_TICK;
+            m.tc_time = (uint64_t)(r->k + 2);
+            m.tc_code = (uint32_t)r->code;
+            raise(VT_IRQ_TIME_CODE, t);
+        } else
+            field = VT_SPW_TC_OUT_OF_STEP;
+        if (field != VT_SPW_TC_RESERVED)
+            m.tc_rx = value;
+        trace("time code %02x from the node taken, count %d", r->code, field);
+        tc_step_add(field, 1, 0, t + 1, t + TC_SHOW_LAG);
+    }
+    m.tc_node_count = kept;
+
+    while (m.tc_head != m.tc_tail) {
+        struct tc_code *c = tc_at(m.tc_head);
+        if (c->state == TC_WAITING) {
+            if (t <= tc_latest(c) + TC_CODE_BITS * c->period + TC_REPORT_SLACK)
+                break;
+            tc_lose(m.tc_head);
+        }
+        m.tc_head++;
+    }
+
+    kept = 0;
+    for (int i = 0; i < m.tc_step_count; i++) {
+        const struct tc_step *s = &m.tc_steps[i];
+        if (s->sure && s->hi < t - 1) {
+            if (m.tc_base[s->field] < TC_COUNT_MAX)
+                m.tc_base[s->field]++;
+        } else
+            m.tc_steps[kept++] = *s;
+    }
+    m.tc_step_count = kept;
+}
+
+/* Lowest and highest value a count may show on tick t */
+static void tc_count_range(int field, long long t, uint32_t *low, uint32_t *high)
+{
+    uint32_t must = m.tc_base[field], may = 0;
+
+    for (int i = 0; i < m.tc_step_count; i++) {
+        const struct tc_step *s = &m.tc_steps[i];
+        if (s->field != field || s->lo > t)
+            continue;
+        if (s->sure && s->hi <= t)
+            must++;
+        else
+            may++;
+    }
+    if (field == VT_SPW_TC_SENT || field == VT_SPW_TC_LOST)
+        may += m.tc_either;
+    *low = must > TC_COUNT_MAX ? TC_COUNT_MAX : must;
+    *high = must + may > TC_COUNT_MAX ? TC_COUNT_MAX : must + may;
+}
+
+/* Count register as it holds on tick t, with every open step still to come */
+static uint32_t tc_count_word(unsigned addr, long long t)
+{
+    uint32_t word = 0;
+
+    for (int half = 0; half < 2; half++) {
+        int field = (int)(addr - VT_REG_SPW_TC_COUNT0) / 2 + half;
+        uint32_t low, high;
+
+        if (field >= TC_FIELDS)
+            break;
+        tc_count_range(field, t, &low, &high);
+        word |= low << (16 * half);
+    }
+    return word;
+}
+
+/* Check both halves of a count register read on tick t. A count never falls. */
+static int tc_count_check(unsigned addr, long long t, uint32_t seen)
+{
+    int ok = 1;
+    size_t used = 0;
+
+    m.allowed[0] = 0;
+    for (int half = 0; half < 2; half++) {
+        int field = (int)(addr - VT_REG_SPW_TC_COUNT0) / 2 + half;
+        uint32_t got = (seen >> (16 * half)) & TC_COUNT_MAX, low = 0, high = 0;
+
+        if (field < TC_FIELDS) {
+            tc_count_range(field, t, &low, &high);
+            if (m.tc_seen[field] > low)
+                low = m.tc_seen[field];
+        }
+        if (got < low || got > high)
+            ok = 0;
+        else if (field < TC_FIELDS)
+            m.tc_seen[field] = got;
+        if (low < high)
+            m.allowed_range = 1;
+        used += (size_t)snprintf(m.allowed + used, sizeof m.allowed - used, "%s[%d:%d]=%u..%u", half ? "," : "",
+                                 16 * half + 15, 16 * half, low, high);
+    }
+    return ok;
+}
+
+static void tc_received_one(int code, long long k, long long f, int parity_ok, int in_run)
+{
+    long long taken = f + TC_TAKE_LAG;
+
+    if (taken <= m.tick || f <= k) {
+        model_error("time code %02x with k %lld and f %lld told on tick %lld", code & 0xFF, k, f, m.tick);
+        return;
+    }
+    if (m.tc_node_count == TC_RECEIVED) {
+        model_error("more than %d time codes from the node open", TC_RECEIVED);
+        return;
+    }
+    trace("time code %02x from the node, k %lld, f %lld%s", code & 0xFF, k, f, parity_ok && in_run ? "" : ", not taken");
+    m.tc_node[m.tc_node_count++] = (struct tc_taken){ code & 0xFF, parity_ok && in_run, k, taken };
+}
+
+/*
+ * A code on the pins is the oldest waiting code that may still show then.
+ * Older codes that can no longer show are lost.
+ */
+static void tc_sent_one(int code, long long pins)
+{
+    for (unsigned serial = m.tc_head; serial != m.tc_tail; serial++) {
+        struct tc_code *c = tc_at(serial);
+        int plain = c->replaced < 0 && c->dropped_lo < 0 && c->maybe_dropped < 0;
+
+        if (c->state != TC_WAITING)
+            continue;
+        if (pins <= c->strobe + 1)
+            break;
+        if (pins > tc_latest(c) && !(plain && (code < 0 || code == c->value))) {
+            tc_lose(serial);
+            continue;
+        }
+        if (pins > tc_bound(c))
+            model_error("time code %02x of the strobe on tick %lld first on the pins on %lld, after its bound %lld",
+                        c->value, c->strobe, pins, tc_bound(c));
+        if (code >= 0 && code != c->value)
+            model_error("time code %02x on the pins on tick %lld, the code that waits from the strobe on %lld is %02x",
+                        code, pins, c->strobe, c->value);
+        tc_send(serial, pins);
+        return;
+    }
+    model_error("time code %02x on the pins on tick %lld with no code that may show then", code & 0xFF, pins);
+}
+
+static void tc_cut_one(long long pins)
+{
+    for (unsigned serial = m.tc_head; serial != m.tc_tail; serial++) {
+        struct tc_code *c = tc_at(serial);
+
+        if (c->state == TC_WAITING && pins > c->strobe + 1 && pins <= tc_latest(c)) {
+            c->cut = pins;
+            return;
+        }
+    }
+}
+
+/* A link exit drops every code that waits, on the later of the exit and its own first tick */
+static void tc_run_one(int in_run, long long first, long long last)
+{
+    trace("link %s Run on %lld to %lld", in_run ? "entered" : "left", first, last);
+    if (in_run) {
+        m.tc_run_first = first;
+        m.tc_run_last = last;
+        m.tc_exit_first = m.tc_exit_last = NEVER;
+        return;
+    }
+    m.tc_exit_first = first;
+    m.tc_exit_last = last;
+    for (unsigned serial = m.tc_head; serial != m.tc_tail; serial++) {
+        struct tc_code *c = tc_at(serial);
+        long long queued = c->strobe + 1;
+
+        if (c->state != TC_WAITING || c->dropped_lo >= 0)
+            continue;
+        c->dropped_lo = first > queued ? first : queued;
+        c->dropped_hi = last > queued ? last : queued;
+        tc_lost_open(serial, c->dropped_lo + 1);
+    }
+}
+
+void vt_model_spw_tc_received(int code, long long k, long long f, int parity_ok, int in_run)
+{
+    tc_received_one(code, k, f, parity_ok, in_run);
+}
+
+void vt_model_spw_tc_sent(int code, long long pins)
+{
+    tc_sent_one(code, pins);
+}
+
+void vt_model_spw_tc_cut(long long pins)
+{
+    tc_cut_one(pins);
+}
+
+void vt_model_spw_tc_run(int in_run, long long first, long long last)
+{
+    tc_run_one(in_run, first, last);
+}
+
+long long vt_model_spw_tc_codes(int outcome)
+{
+    long long waiting = 0;
+
+    if (outcome >= TC_SENT && outcome <= TC_EITHER)
+        return m.tc_outcome[outcome];
+    for (unsigned serial = m.tc_head; serial != m.tc_tail; serial++)
+        waiting += tc_at(serial)->state == TC_WAITING;
+    return waiting;
+}
+
+void vt_model_spw_tc_wait(long long *longest, long long *bound)
+{
+    *longest = m.tc_wait_longest;
+    *bound = m.tc_wait_bound;
+}
+
 /* Accept stage, pile-up and events */
 
 static struct record *record_current(void)
@@ -3354,6 +3850,7 @@ int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_h
     uint8_t *raw = m.raw[t & (RAW_DEPTH - 1)];
 
     edge_update(t);
+    tc_edge(t);
 
     /* capture inputs */
     for (int c = 0; c < m.b.lines; c++)
@@ -3362,6 +3859,7 @@ int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_h
     cal_capture_take(t);
 
     strobe_decide(t, pps & 1);
+    tc_strobe(t);
     switch_decide(t);
     spans_quiet(t, quiet_at(t));
     channel_chain(t);
@@ -3376,6 +3874,7 @@ int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_h
     if (acc_last_hs)
         stream_finish(t);
     spw_tick(t);
+    tc_tick(t);
     if (rec_last_hs)
         m.rec_handshakes++;
     return accept;
@@ -3495,6 +3994,15 @@ static int local_value(unsigned addr, uint32_t *data)
         *data = m.spw_count[field] | m.spw_count[field + 1] << 16;
         break;
     }
+    case VT_REG_SPW_TC_CTRL: *data = m.tc_ctrl; break;
+    case VT_REG_SPW_TC_TX: *data = m.tc_tx; break;
+    case VT_REG_SPW_TC_RX: *data = m.tc_rx | m.tc_last << VT_SPW_TC_LAST_SHIFT; break;
+    case VT_REG_SPW_TC_TIME_LO: *data = (uint32_t)m.tc_time; break;
+    case VT_REG_SPW_TC_TIME_HI: *data = m.tc_latched_hi; break;
+    case VT_REG_SPW_TC_CODE: *data = m.tc_latched_code; break;
+    case VT_REG_SPW_TC_COUNT0:
+    case VT_REG_SPW_TC_COUNT1:
+    case VT_REG_SPW_TC_COUNT2: *data = tc_count_word(addr, m.tick); break;
     default: return 1;
     }
     return 0;
@@ -3506,6 +4014,8 @@ static void registers_hold(void)
     for (unsigned i = 0; i < LOCAL_WORDS; i++)
         local_value(4 * i, &m.held[i]);
     m.held_tick = m.tick;
+    m.tc_held_time = m.tc_time;
+    m.tc_held_code = m.tc_code;
 }
 
 /* Monitor window word, seen from a read whose setup tick is MON_READ_SETUP before the access */
@@ -3558,6 +4068,10 @@ static int apb_read(int address, unsigned *data)
     *data = m.held[addr >> 2];
     if (addr == VT_REG_TIME_LO)
         m.time_hi = (uint32_t)((unsigned long long)m.held_tick >> 32);
+    if (addr == VT_REG_SPW_TC_TIME_LO) {
+        m.tc_latched_hi = (uint32_t)(m.tc_held_time >> 32);
+        m.tc_latched_code = m.tc_held_code;
+    }
     return 0;
 }
 
@@ -3644,6 +4158,12 @@ static int apb_write(int address, unsigned data, int strb)
         break;
     case VT_REG_SPW_RATE: m.spw_rate = data & VT_SPW_RATE_MASK; break;
     case VT_REG_SPW_CREDIT_TO: m.spw_credit_timeout = data & VT_SPW_CREDIT_TO_MASK; break;
+    case VT_REG_SPW_TC_CTRL: m.tc_ctrl = data & VT_SPW_TC_MASTER; break;
+    case VT_REG_SPW_TC_TX:
+        /* a write whose access tick is a strobe tick wins over the strobe's step */
+        m.tc_tx = data & VT_SPW_TC_TIME_MASK;
+        m.tc_step_due = -1;
+        break;
     default: return 1;
     }
     return 0;
@@ -3776,6 +4296,8 @@ static int read_check(int address, unsigned seen)
     }
     if (addr == VT_REG_MON_PROPOSALS && detect_open(t))
         return detect_check_proposals(seen);
+    if (addr >= VT_REG_SPW_TC_COUNT0 && addr <= VT_REG_SPW_TC_COUNT2)
+        return tc_count_check(addr, t, seen);
     if (addr == VT_REG_SPW_STATUS && m.spw_state_unknown)
         ignore = 0xFFFFFFFFu;
     if (addr == VT_REG_SCRUB_STATUS && m.slot[0].used) {
@@ -3891,6 +4413,8 @@ void vt_model_reset(void)
         m.cal_age[p] = CAL_AGE_MAX;
     m.spw_rate = VT_SPW_RATE_RESET;
     m.spw_credit_timeout = VT_SPW_CREDIT_TO_RESET;
+    m.tc_step_due = -1;
+    m.tc_run_first = m.tc_run_last = m.tc_exit_first = m.tc_exit_last = NEVER;
     config_decode();
 
     /* fill the history, so every earlier tick reads the reset image */

@@ -57,6 +57,35 @@ void vt_model_spw_down(long long first, long long last);
 long long vt_model_spw_next(void);
 long long vt_model_spw_abandoned(void);
 
+/*
+ * Time codes the node sent, given before tick f + 3: k and f are the ticks
+ * on which the port's first synchronizer flop first holds the last bit of
+ * the code's data character and the flag of the next character, parity_ok
+ * the parity of that next character, and in_run whether the link is in Run
+ * from the code to f + 3.
+ */
+void vt_model_spw_tc_received(int code, long long k, long long f, int parity_ok, int in_run);
+
+/*
+ * Time codes the port sent, whose ESC shows its first bit on the pins on
+ * tick pins, with code -1 when the pins fell before its data bits. A unit
+ * that began with an ESC on tick pins and was cut before its second
+ * character's flag is told by vt_model_spw_tc_cut.
+ */
+void vt_model_spw_tc_sent(int code, long long pins);
+void vt_model_spw_tc_cut(long long pins);
+
+/* The link entered (in_run 1) or left Run on a tick from first to last, for the codes that wait */
+void vt_model_spw_tc_run(int in_run, long long first, long long last);
+
+/*
+ * Codes of the transmit side so far by outcome (0 sent, 1 lost, 2 either,
+ * 3 waiting), and the longest wait from a strobe to the pins with the
+ * bound of that code
+ */
+long long vt_model_spw_tc_codes(int outcome);
+void vt_model_spw_tc_wait(long long *longest, long long *bound);
+
 /* Expected tower_read_o on the tick of the last step */
 unsigned vt_model_tower_read(void);
 

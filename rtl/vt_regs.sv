@@ -620,6 +620,6 @@ module vt_regs
   `VT_ASSERT(KnownResponse, !$isunknown({pready_o, irq_o}))
   `VT_ASSERT(CalIrqTwoTicksLate, $past(cal_event_i, 2) |-> irq_status_q[IrqCal])
   `VT_ASSERT(SpwIrqAfterEvent, spw_irq |=> irq_status_q[IrqSpw])
-  `VT_ASSERT(TimeCodeIrqTwoTicksLate, $past(spw_tc_events_i.tick, 2) |-> irq_status_q[IrqTimeCode])
+  `VT_ASSERT(TimeCodeIrqTwoTicksLate, spw_tc_events_i.tick |-> ##2 irq_status_q[IrqTimeCode])
 
 endmodule

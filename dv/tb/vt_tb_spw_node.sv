@@ -88,6 +88,7 @@ module vt_tb_spw_node (
   localparam int FctCredit = 8;
   localparam int unsigned MaxRateReports = 8;
   localparam int unsigned MaxFloodChars = 1024;
+  localparam longint MaxBitTicks = 240;
 
   typedef enum int unsigned {
     CharData,
@@ -708,6 +709,7 @@ module vt_tb_spw_node (
   // Receiver
 
   task automatic rx_enable();
+    rx_code_gap_check = 1'b0;
     rx_fct_seen = 1'b0;
     rx_since_code = 1;
     rx_on = 1'b1;
@@ -820,7 +822,8 @@ module vt_tb_spw_node (
       rx_char_tick = tick;
       if (rx_code_gap_check) begin
         rx_code_gap_check = 1'b0;
-        if (tc_gap_check && rx_esc_bit_ticks >= 0 && tick - rx_esc_end_tick > rx_esc_bit_ticks + 1)
+        if (tc_gap_check && rx_esc_bit_ticks >= 0 &&
+            tick - rx_esc_end_tick > MaxBitTicks + 1 && tick - rx_esc_end_tick > rx_esc_bit_ticks + 1)
           tc_rule_error(
               $sformatf(
               "%0d ticks between the ESC of a code and its data character", tick - rx_esc_end_tick

@@ -95,6 +95,13 @@ module tb_vt_spw;
   logic dut_s;
   logic node_d;
   logic node_s;
+  spw_tc_cfg_t tc_cfg = '0;
+  time_t time_count = '0;
+  logic strobe = 1'b0;
+  logic flywheel = 1'b0;
+  logic [DataWidth-1:0] fly_period = DataWidth'(480000480);
+  spw_tc_status_t tc_status;
+  spw_tc_events_t tc_events;
 
   vt_spw dut (
       .clk_i       (clk),
@@ -112,7 +119,14 @@ module tb_vt_spw;
       .spw_d_i     (node_d),
       .spw_s_i     (node_s),
       .spw_d_o     (dut_d),
-      .spw_s_o     (dut_s)
+      .spw_s_o     (dut_s),
+      .tc_cfg_i    (tc_cfg),
+      .time_i      (time_count),
+      .strobe_i    (strobe),
+      .flywheel_i  (flywheel),
+      .fly_period_i(fly_period),
+      .tc_status_o (tc_status),
+      .tc_events_o (tc_events)
   );
 
   vt_tb_spw_node node (
@@ -316,6 +330,8 @@ module tb_vt_spw;
     end
   endtask
 
+  `include "tb_vt_spw_tc.svh"
+
   // Sample the port once per tick and drive the queue side like registers
   logic next_valid;
   msg_beats_t next_msg;
@@ -329,7 +345,11 @@ module tb_vt_spw;
     state = int'(status.state);
     state_prev = state_now;
     state_now = state;
-    if (state_prev == StRun && state != StRun) left_run_tick = t;
+    if (state_prev == StRun && state != StRun) begin
+      left_run_tick = t;
+      credit_left_run = rx_credit_prev;
+    end
+    rx_credit_prev = int'(status.rx_credit);
     if (state != state_prev || state_since[state] < 0) begin
       if (state_since[state_prev] >= 0) state_length[state_prev] = t - state_since[state_prev];
       state_since[state] = t;
@@ -399,6 +419,7 @@ module tb_vt_spw;
       end
       pin_change = t;
     end
+    check_bit(t, state);
     pin_x = dut_d ^ dut_s;
 
     if ((node_d ^ node_s) != node_x) node_change = t;
@@ -408,6 +429,7 @@ module tb_vt_spw;
     if (bits[EvSent] && (guards.size() == 0 || guards[$].eop > t || t > guards[$].eop + CountLag))
       sent_late++;
 
+    tc_observe(t, state);
     queue_step(t);
     guard_step(t, state);
     next_valid = link_ptr < entries.size() && entries[link_ptr].pending;
@@ -419,8 +441,12 @@ module tb_vt_spw;
     if (!rst_raw_n) begin
       edges = 0;
       queue_reset();
+      tc_reference_reset();
       msg_valid <= 1'b0;
       msg_again <= 1'b0;
+      strobe <= 1'b0;
+      flywheel <= 1'b0;
+      tc_cfg.tx_write <= 1'b0;
     end else begin
       if (edges >= 2) begin
         observe(longint'(edges) - 2);
@@ -428,6 +454,7 @@ module tb_vt_spw;
         msg <= next_msg;
         msg_again <= next_again;
       end
+      drive_time(longint'(edges) - 1);
       edges++;
     end
   end
@@ -951,7 +978,7 @@ module tb_vt_spw;
     case (kind)
       SpwInjParity: return 244;
       SpwInjCreditFct: return 340;
-      SpwInjEscape: return 533;
+      SpwInjEscape, SpwInjEscEsc, SpwInjEscEep: return 533;
       SpwInjNchar: return 629;
       default: return 821;
     endcase
@@ -1156,15 +1183,15 @@ module tb_vt_spw;
     node.run_period_ps = 100_000.0;
     set_rate(8);
 
-    // A time code in Run is ignored
+    // A time code in Run is no error
     quiesce();
     link_up("time code in Run");
     prior = error_events();
     node.inject(SpwInjTimeCode, 1);
     ticks(3000);
     if (error_events() != prior || int'(status.state) != StRun)
-      fail("time code in Run not ignored");
-    else note("time code in Run ignored");
+      fail("time code in Run taken as an error");
+    else note("time code in Run taken without an error");
 
     starved_disconnect();
   endtask
@@ -1181,6 +1208,7 @@ module tb_vt_spw;
     void'($value$plusargs("seed=%d", seed));
     rng_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "start";
+    void'($value$plusargs("RATE=%d", run_rate));
     $display("vt_spw testbench: test %s, seed %0d", test_name, seed);
 
     // Assert reset with an edge, so every flop clears before the first clock
@@ -1202,6 +1230,11 @@ module tb_vt_spw;
       "packets": test_packets();
       "credit": test_credit();
       "errors": test_errors();
+      "tc_receive": test_tc_receive();
+      "tc_send": test_tc_send();
+      "tc_start": test_tc_start();
+      "rate_change": test_rate_change();
+      "error_meet": test_error_meet();
       default: fail("unknown test");
     endcase
 
@@ -1223,6 +1256,11 @@ module tb_vt_spw;
     if (ev_count[EvResent] != resent_starts)
       fail($sformatf("%0d resent events for %0d packets started again", ev_count[EvResent],
                      resent_starts));
+    foreach (wait_worst[period])
+      $display("longest wait of a time code at P_run %0d: %0d ticks, bound %0d", period,
+               wait_worst[period], code_bound(period));
+    if (node.tc_rule_errors != 0)
+      fail($sformatf("node found %0d time-code rule errors", node.tc_rule_errors));
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;

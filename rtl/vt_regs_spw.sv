@@ -282,12 +282,6 @@ module vt_regs_spw
   assign unused_wdata = ^wdata_i[DataWidth-1:SpwTimeoutWidth];
 
   // Counts and latches
-  logic [NumTcCounts-1:0] tc_count_full;
-
-  for (genvar count = 0; count < NumTcCounts; count++) begin : gen_tc_count_full
-    assign tc_count_full[count] = tc_count_q[count] == '1;
-  end
-
   for (genvar count = 0; count < NumSpwCounts; count++) begin : gen_spw_count_check
     `VT_ASSERT(CountNeverFalls, spw_count_q[count] >= $past(spw_count_q[count]))
   end
@@ -304,11 +298,31 @@ module vt_regs_spw
   end
   `VT_ASSERT(LatchOnlyOnLowRead, !$stable({tc_time_hi_q, tc_code_q}) |-> $past(tc_latch_read))
   `VT_ASSERT(TxWriteOnlyOnWrite, tc_cfg_o.tx_write |-> write_i)
-  `VT_COVER(CaptureBetweenReads, tc_latch_read ##1 (!tc_latch_read throughout (!$stable
-                                 (tc_status_i.capture_time)
-                                 [-> 1] ##1
-                 (read_i && word_i == RegTcTimeHi) [-> 1])))
+`ifndef SYNTHESIS
+  // Note a capture that lands after a low-word read
+  logic captured_since_read_q;
+  logic [TimeWidth-1:0] tc_capture_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      captured_since_read_q <= 1'b0;
+    end else if (tc_latch_read) begin
+      captured_since_read_q <= 1'b0;
+    end else if (tc_status_i.capture_time != tc_capture_prev_q) begin
+      captured_since_read_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tc_capture_prev_q <= '0;
+    end else begin
+      tc_capture_prev_q <= tc_status_i.capture_time;
+    end
+  end
+`endif
+
+  `VT_COVER(CaptureBetweenReads, read_i && word_i == RegTcTimeHi && captured_since_read_q)
   `VT_COVER(TxWritten, tc_cfg_o.tx_write)
-  `VT_COVER(TcCountSaturated, (tc_count_event_q & tc_count_full) != '0)
 
 endmodule

@@ -832,7 +832,7 @@ Offset   Name             Access  Reset         Fields
 =======  ===============  ======  ============  =========================================================================
 0x000    ID               RO      0x56544731
 0x004    BUILD            RO      build         [7:0] towers, [15:8] layer pairs, [23:16] tiles, [31:24] external lines
-0x008    VERSION          RO      0x00000105    [7:0] minor release, [15:8] major release (release 1.5)
+0x008    VERSION          RO      0x00000106    [7:0] minor release, [15:8] major release (release 1.6)
 0x00C    CFG_UPSET_FLAGS  RO      0             upset flags of each unit by image and of the configuration master, see Three-copy store
 0x010    CFG_CMD          WO                    1 arm, 2 disarm, 3 rollback, any other value is refused
 0x014    CFG_KEY          WO                    0x5654434B commits, any other value is refused

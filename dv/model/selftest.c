@@ -406,7 +406,8 @@ static long long commit_from(long long base, int small, const struct change *cha
     vt_model_apb_write(0x014, 0x5654434B, 0xF);
     advance(base + 416);
     if (check_timing)
-        check((reg(0x020) & 0x4) && (reg(0x020) >> 16) == 0, "pending with epoch 0 on the decision tick");
+        check((reg(0x020) & 0x85) == 0x81 && (reg(0x020) >> 16) == 0,
+              "still armed with epoch 0 on the command tick, the decision tick");
     advance(base + 417);
     if (check_timing)
         check((reg(0x020) & 0x85) == 0 && (reg(0x020) >> 16) == 1, "epoch 1, unlocked, nothing pending on D + 1");
@@ -648,7 +649,9 @@ static void test_rollback(void)
     advance(access + 200);
     vt_model_apb_write(0x014, 0x12345678, 0xF);
     advance(access + 202);
-    check(((reg(0x020) >> 8) & 0xF) == 4 && !(reg(0x0F0) & 0x08), "bad key refused with code 4");
+    check(((reg(0x020) >> 8) & 0xF) == 0, "bad key: no code yet on its command tick");
+    advance(access + 203);
+    check(((reg(0x020) >> 8) & 0xF) == 4 && !(reg(0x0F0) & 0x08), "code 4 on the tick after");
     advance(access + 204);
     check((reg(0x0F0) & 0x08) != 0, "command-error interrupt two ticks after the command tick");
 }
@@ -740,6 +743,32 @@ static void test_interrupts(void)
  * between the model's read and write, so the flip is lost if the write
  * landed first and kept if the injection restarted on the restored word.
  */
+/* CFG_STATUS shows a command from the tick after its command tick */
+static void test_command_status(void)
+{
+    unsigned status;
+
+    printf("Command status\n");
+    scenario(0);
+    advance(20);
+    vt_model_apb_write(0x010, 7, 0xF);
+    advance(22);
+    status = reg(0x020);
+    check(((status >> 8) & 0xF) == 0, "bad command on 20: setup tick 21 reads no error");
+    advance(23);
+    status = reg(0x020);
+    check(((status >> 8) & 0xF) == 3, "setup tick 22 reads code 3");
+
+    advance(40);
+    vt_model_apb_write(0x010, 1, 0xF);
+    advance(42);
+    status = reg(0x020);
+    check((status & 0x82) == 0 && ((status >> 8) & 0xF) == 3, "arm on 40: setup tick 41 reads neither arming nor locked");
+    advance(43);
+    status = reg(0x020);
+    check((status & 0x82) == 0x82, "setup tick 42 reads arming and locked");
+}
+
 static long long restart_scenario(void)
 {
     struct change engine3 = { 0x033, 0x00070002u };
@@ -2622,6 +2651,7 @@ int main(void)
     test_rollback();
     test_monitor();
     test_interrupts();
+    test_command_status();
     test_restart();
     test_inflight();
     test_word_history();

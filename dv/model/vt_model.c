@@ -363,6 +363,8 @@ static struct model {
     uint32_t last_crc;
     int command;
     uint32_t command_value;
+    long long command_tick;
+    uint32_t command_before, command_changed;
     long long image_access;
     long long inject_due, inject_access;
     int inject_serial;
@@ -3732,6 +3734,7 @@ static int accept_stage(long long t)
 /* Tick */
 
 static void registers_hold(void);
+static uint32_t status_word(void);
 
 /*
  * Gather the flags of tick t from the disagreements of t - 2, add the
@@ -3823,9 +3826,13 @@ static void edge_update(long long t)
         m.decision = -1;
     }
 
+    /* keep the status bits that the command changes, which CFG_STATUS shows from the tick after */
     if (m.command != COMMAND_NONE) {
         trace("command %s 0x%08x", m.command == COMMAND_KEY ? "key" : "cmd", m.command_value);
+        m.command_before = status_word();
         command_execute(t);
+        m.command_changed = m.command_before ^ status_word();
+        m.command_tick = t;
         m.command = COMMAND_NONE;
     }
 
@@ -3960,7 +3967,11 @@ static int local_value(unsigned addr, uint32_t *data)
     case VT_REG_CFG_KEY: break;
     case VT_REG_CFG_CRC: *data = m.cfg_crc; break;
     case VT_REG_CFG_BOUND: *data = m.cfg_bound; break;
-    case VT_REG_CFG_STATUS: *data = status_word(); break;
+    case VT_REG_CFG_STATUS:
+        *data = status_word();
+        if (m.tick == m.command_tick)
+            *data = (*data & ~m.command_changed) | (m.command_before & m.command_changed);
+        break;
     case VT_REG_CFG_LAST_CRC: *data = m.last_crc; break;
     case VT_REG_SCRUB_CTRL: *data = m.scrub_ctrl; break;
     case VT_REG_SCRUB_STATUS: *data = m.scrub_corrected << VT_SCRUB_FIXED_SHIFT | m.scrub_uncorrectable << VT_SCRUB_FAILED_SHIFT; break;

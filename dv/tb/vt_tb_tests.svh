@@ -548,6 +548,8 @@ endclass
 
 // Corner cases, one scenario per test name
 class vt_corner_test extends vt_base_test;
+  int refusals;
+
   function new(vt_env env, string name);
     super.new(env, name);
   endfunction
@@ -1010,10 +1012,25 @@ class vt_corner_test extends vt_base_test;
     env.wait_ticks(100);
   endtask
 
-  // Write a command that must be refused, then check its code and the command-error interrupt
+  // Write a command that must be refused, then check its code and the command-error interrupt.
+  // Every other command has CFG_STATUS read with its setup on the command tick, which still gives
+  // the code from before, and the rest a tick later, which gives the new code.
   task refused(string what, string name, bit [31:0] value, int code);
-    env.reg_wr(name, value);
-    env.wait_ticks(4);
+    bit [31:0] prior, status;
+    bit slverr;
+    longint w;
+    bit on_command_tick = refusals % 2 == 0;
+    refusals++;
+    env.read_status(prior);
+    w = env.tick + 2;
+    env.wr_at(w, env.c(name), value, slverr);
+    if (slverr) env.err($sformatf("%s: command write got pslverr", what));
+    if (!on_command_tick) env.wait_ticks(1);
+    env.read_status(status);
+    if (on_command_tick && env.status_field(status, "CFG_STATUS_ERROR") != env.status_field(prior, "CFG_STATUS_ERROR"))
+      env.err($sformatf("%s: CFG_STATUS %h on the command tick, %h before it", what, status, prior));
+    if (!on_command_tick && env.status_field(status, "CFG_STATUS_ERROR") != code)
+      env.err($sformatf("%s: CFG_STATUS %h on the tick after the command tick", what, status));
     read_status_expect(what, "CFG_STATUS_ERROR", code);
     expect_irq(what, "IRQ_CMD_ERR", 1);
     irq_clear();

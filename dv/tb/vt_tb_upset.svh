@@ -810,7 +810,8 @@ class vt_upset_test extends vt_base_test;
     vt_image next = env.active.copy();
     int word = 'h001;
     bit [31:0] data = any_flip(word);
-    bit [31:0] status, irq;
+    bit [31:0] first, status, irq;
+    bit [31:0] started;
     bit slverr;
     longint x;
     string outcome;
@@ -831,14 +832,14 @@ class vt_upset_test extends vt_base_test;
     env.wr_at(x + k, env.c("CFG_CMD"), env.c("CMD_ARM"), slverr);
     if (counts(word, data, copies)) add_upset(1);
 
-    // Poll until the walk is over. The first read has its setup tick after the command tick, because the
-    // specification does not say whether CFG_STATUS shows a command on the command tick itself.
-    env.wait_ticks(1);
-    env.read_status(status);
-    while ((status & (env.c("CFG_STATUS_ARMING") | env.c("CFG_STATUS_VERIFYING"))) != 0) begin
+    // Read CFG_STATUS with its setup on the command tick for even k, which still shows the status from
+    // before the arm, and on the tick after for odd k, then poll until the walk is over
+    if (k % 2 == 1) env.wait_ticks(1);
+    env.read_status(first);
+    do begin
       env.wait_ticks(16);
       env.read_status(status);
-    end
+    end while ((status & (env.c("CFG_STATUS_ARMING") | env.c("CFG_STATUS_VERIFYING"))) != 0);
     env.reg_rd("IRQ_STATUS", irq);
     if ((status & env.c("CFG_STATUS_ARMED")) != 0 && (irq & env.c("IRQ_ARM_DONE")) != 0) begin
       armed++;
@@ -854,6 +855,15 @@ class vt_upset_test extends vt_base_test;
                         status, irq));
     end
     env.note($sformatf("arm on x + %0d, copies %0d: %s", k, copies, outcome));
+
+    // Check the first read against the outcome
+    started = env.c("CFG_STATUS_ARMING") | env.c("CFG_STATUS_LOCKED");
+    if (k % 2 == 0 && (first & started) != 0)
+      env.err($sformatf("arm on x + %0d: CFG_STATUS %h on the command tick", k, first));
+    if (k % 2 == 1 && outcome == "armed" && (first & started) != started)
+      env.err($sformatf("arm on x + %0d: CFG_STATUS %h on the tick after the command tick", k, first));
+    if (k % 2 == 1 && outcome == "refused as busy" && env.status_field(first, "CFG_STATUS_ERROR") != env.c("ERR_BUSY"))
+      env.err($sformatf("arm on x + %0d: CFG_STATUS %h on the tick after the command tick", k, first));
     follow(Staging, word);
     env.wait_ticks(8);
     check_count($sformatf("arm on x + %0d after a staging injection", k));

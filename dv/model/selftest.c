@@ -1871,6 +1871,47 @@ static void test_cal_link(void)
     check(reg_on(42, CAL_STATUS) == 1 && reg(CAL_ERRORS) == 2, "bad sample 900 replaced by the last good sample, 0");
 }
 
+/* Sample 200 on 24 after 100 on 20, told by the read whose setup tick is 34 */
+static int open_capture(int late, int lossy, unsigned seen)
+{
+    unsigned value;
+
+    scenario(0);
+    capture(20, 100, 0);
+    advance(23);
+    vt_model_cal_capture_open(200, !(__builtin_popcount(200) & 1), late, lossy);
+    advance(35);
+    if (vt_model_cal_branches() != 1 + late + lossy)
+        return 0;
+    vt_model_apb_read(CAL_STATUS, &value);
+    return vt_model_read_check(CAL_STATUS, seen);
+}
+
+/* Samples whose capture tick is open, in the capture window or at a reset */
+static void test_cal_open(void)
+{
+    printf("Calorimeter captures with an open outcome\n");
+    check(open_capture(1, 0, 100u << 16 | 1) && vt_model_cal_branches() == 1 && vt_model_cal_late() == 1 &&
+          reg_on(35, CAL_STATUS) == (200u << 16 | 1), "window sample read late: captured on 25");
+    check(open_capture(1, 0, 200u << 16 | 1) && vt_model_cal_branches() == 1 && vt_model_cal_late() == 0,
+          "window sample read on time: captured on 24");
+    check(!open_capture(1, 0, 300u << 16 | 1) && vt_model_cal_branches() == 2, "a third value fails and keeps both");
+    check(open_capture(0, 1, 100u << 16 | 1) && vt_model_cal_branches() == 1 && vt_model_cal_lost() == 1 &&
+          reg_on(45, CAL_STATUS) == (100u << 16 | 1), "sample in flight at a reset read as lost");
+    check(open_capture(0, 1, 200u << 16 | 1) && vt_model_cal_lost() == 0 && vt_model_cal_late() == 0,
+          "sample in flight at a reset read as kept");
+    check(open_capture(1, 1, 100u << 16 | 1) && vt_model_cal_branches() == 2, "late or lost both read 100 on 34");
+    advance(36);
+    reg(CAL_STATUS);
+    check(vt_model_read_check(CAL_STATUS, 200u << 16 | 1) && vt_model_cal_branches() == 1 && vt_model_cal_late() == 1,
+          "and 200 on 35 leaves the late one");
+    open_capture(1, 0, 100u << 16 | 1);
+    advance(36);
+    vt_model_cal_capture_open(300, !(__builtin_popcount(300) & 1), 1, 0);
+    vt_model_reset();
+    check(vt_model_cal_unresolved() == 1 && vt_model_cal_branches() == 1, "a reset with an outcome open counts it unresolved");
+}
+
 /* Moving sum of K = 1 to 4 under a committed sum word, with saturation */
 static void test_cal_sum(void)
 {
@@ -2676,6 +2717,7 @@ int main(void)
     test_readout_quiet();
     test_cal_image();
     test_cal_link();
+    test_cal_open();
     test_cal_sum();
     test_cal_timeout();
     test_cal_primitives();

@@ -277,6 +277,13 @@ struct slot {
 };
 struct record { uint64_t beat[8]; long long due; };
 
+/*
+ * Model states kept at once. A calorimeter sample whose capture tick is
+ * open (the capture window, or a reset while it is in flight) gives one
+ * state for each outcome until a check rules the others out.
+ */
+enum { BRANCHES = 16 };
+
 static struct model {
     int small;
     struct build b;
@@ -311,6 +318,7 @@ static struct model {
 
     /* calorimeter sum: captures by tick, the chain by aligned tick and its running state */
     int cal_pending, cal_pending_sum, cal_pending_parity;
+    int cal_later, cal_later_sum, cal_later_parity;
     uint8_t cal_captured[RAW_DEPTH], cal_capture_bad[RAW_DEPTH];
     uint16_t cal_capture_sum[RAW_DEPTH];
     long long cal_capture_tick[RAW_DEPTH];
@@ -445,7 +453,21 @@ static struct model {
     uint8_t link_route[QUEUE_DEPTH];
     struct record rec[QUEUE_DEPTH];
     unsigned msg_head, msg_tail, link_head, link_tail, rec_head, rec_tail;
-} m;
+} model_store[BRANCHES], *model_now = model_store;
+
+/* The state every step and check works on: the first branch, or each branch in turn */
+#define m (*model_now)
+
+/* Live branches, each with the open samples that it took a tick late and those that it lost */
+struct branch {
+    struct model *state;
+    long long late, lost;
+};
+
+static struct branch branch[BRANCHES] = { { model_store, 0, 0 } };
+static int branches = 1;
+
+static void branch_select(int i);
 
 static unsigned window_base(int image);
 static void model_error(const char *format, ...);
@@ -2430,7 +2452,10 @@ static void cal_capture_take(long long t)
     m.cal_capture_bad[slot] = (uint8_t)(m.cal_pending && __builtin_popcount(bits) % 2 == 0);
     if (m.cal_pending)
         trace("calorimeter sample 0x%04x%s captured", m.cal_capture_sum[slot], m.cal_capture_bad[slot] ? ", bad" : "");
-    m.cal_pending = 0;
+    m.cal_pending = m.cal_later;
+    m.cal_pending_sum = m.cal_later_sum;
+    m.cal_pending_parity = m.cal_later_parity;
+    m.cal_later = 0;
 }
 
 /*
@@ -2610,13 +2635,21 @@ static void cal_count(long long t)
         m.cal_loss_count++;
 }
 
-void vt_model_cal_capture(int sum, int parity)
+static void cal_capture_one(int sum, int parity)
 {
     if (m.cal_pending)
         model_error("two calorimeter samples captured on tick %lld", m.tick + 1);
     m.cal_pending = 1;
     m.cal_pending_sum = sum & 0xFFFF;
     m.cal_pending_parity = parity & 1;
+}
+
+/* The same sample captured one tick later */
+static void cal_capture_late(int sum, int parity)
+{
+    m.cal_later = 1;
+    m.cal_later_sum = sum & 0xFFFF;
+    m.cal_later_parity = parity & 1;
 }
 
 /* Requests, table and prescalers */
@@ -3053,7 +3086,7 @@ static void spw_tick(long long t)
     }
 }
 
-void vt_model_spw_event(int kind, long long first, long long last)
+static void spw_event_one(int kind, long long first, long long last)
 {
     static const char *const what[] = { "disconnect count", "parity count", "escape count", "credit count",
                                         "sequence count", "start timeout count", "resent count", "abandoned count",
@@ -3071,7 +3104,7 @@ void vt_model_spw_event(int kind, long long first, long long last)
         spw_change(kind, what[kind], first, last);
 }
 
-void vt_model_spw_packet(unsigned seq, long long eop)
+static void spw_packet_one(unsigned seq, long long eop)
 {
     struct queued *q = queue_find(seq);
 
@@ -3091,7 +3124,7 @@ void vt_model_spw_packet(unsigned seq, long long eop)
  * time ends inside that span cannot be judged, and one whose guard time
  * ends later is sent again.
  */
-void vt_model_spw_down(long long first, long long last)
+static void spw_down_one(long long first, long long last)
 {
     trace("link left Run between %lld and %lld", first, last);
     for (unsigned k = m.queue_head; k != m.queue_tail; k++) {
@@ -3542,22 +3575,38 @@ static void tc_run_one(int in_run, long long first, long long last)
 
 void vt_model_spw_tc_received(int code, long long k, long long f, int parity_ok, int in_run)
 {
-    tc_received_one(code, k, f, parity_ok, in_run);
+    for (int i = 0; i < branches; i++) {
+        branch_select(i);
+        tc_received_one(code, k, f, parity_ok, in_run);
+    }
+    branch_select(0);
 }
 
 void vt_model_spw_tc_sent(int code, long long pins)
 {
-    tc_sent_one(code, pins);
+    for (int i = 0; i < branches; i++) {
+        branch_select(i);
+        tc_sent_one(code, pins);
+    }
+    branch_select(0);
 }
 
 void vt_model_spw_tc_cut(long long pins)
 {
-    tc_cut_one(pins);
+    for (int i = 0; i < branches; i++) {
+        branch_select(i);
+        tc_cut_one(pins);
+    }
+    branch_select(0);
 }
 
 void vt_model_spw_tc_run(int in_run, long long first, long long last)
 {
-    tc_run_one(in_run, first, last);
+    for (int i = 0; i < branches; i++) {
+        branch_select(i);
+        tc_run_one(in_run, first, last);
+    }
+    branch_select(0);
 }
 
 long long vt_model_spw_tc_codes(int outcome)
@@ -3845,7 +3894,7 @@ static void edge_update(long long t)
         config_decode();
 }
 
-int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_hs, int rec_last_hs)
+static int step_one(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_hs, int rec_last_hs)
 {
     registers_hold();
     spans_follow(m.tick);
@@ -4180,7 +4229,7 @@ static int apb_write(int address, unsigned data, int strb)
     return 0;
 }
 
-int vt_model_apb_read(int address, unsigned *data)
+static int apb_read_one(int address, unsigned *data)
 {
     unsigned addr = (unsigned)address & 0xFFFC;
     int error = apb_read(address, data);
@@ -4203,7 +4252,7 @@ int vt_model_lock_refusal(int address, int strb)
     return m.kind[(addr - VT_IMG_STAGING) >> 2] != HOLE && m.locked;
 }
 
-int vt_model_apb_write(int address, unsigned data, int strb)
+static int apb_write_one(int address, unsigned data, int strb)
 {
     int error = apb_write(address, data, strb);
 
@@ -4219,7 +4268,7 @@ static void put64(svBitVecVal *out, int index, uint64_t value)
     out[2 * index + 1] = (svBitVecVal)(uint32_t)(value >> 32);
 }
 
-int vt_model_pop_msg(svBitVecVal *beat0, svBitVecVal *beat1, svBitVecVal *beat2)
+static int pop_msg_one(svBitVecVal *beat0, svBitVecVal *beat1, svBitVecVal *beat2)
 {
     struct message *msg;
 
@@ -4235,7 +4284,7 @@ int vt_model_pop_msg(svBitVecVal *beat0, svBitVecVal *beat1, svBitVecVal *beat2)
     return 1;
 }
 
-int vt_model_pop_rec(svBitVecVal *record)
+static int pop_rec_one(svBitVecVal *record)
 {
     struct record *rec;
 
@@ -4250,7 +4299,7 @@ int vt_model_pop_rec(svBitVecVal *record)
     return 1;
 }
 
-int vt_model_pop_link(svBitVecVal *beat0, svBitVecVal *beat1, svBitVecVal *beat2)
+static int pop_link_one(svBitVecVal *beat0, svBitVecVal *beat1, svBitVecVal *beat2)
 {
     const struct message *msg;
 
@@ -4269,7 +4318,6 @@ unsigned vt_model_tower_read(void) { return m.tower_read; }
 
 int vt_model_irq(void) { return m.irq_must | m.irq_may << 1; }
 
-int vt_model_irq_check(int level) { return irq_check(level != 0); }
 
 /*
  * Check the data of the last read against every value the specification
@@ -4279,7 +4327,7 @@ int vt_model_irq_check(int level) { return irq_check(level != 0); }
 static int read_check(int address, unsigned seen);
 
 /* Count the reads that had more than one allowed value */
-int vt_model_read_check(int address, unsigned seen)
+static int read_check_counted(int address, unsigned seen)
 {
     int ok = read_check(address, seen);
 
@@ -4330,7 +4378,7 @@ static int read_check(int address, unsigned seen)
 const char *vt_model_allowed(void) { return m.allowed; }
 
 /* Oldest check message of the model, or an empty string */
-const char *vt_model_error(void)
+static const char *error_one(void)
 {
     static char text[sizeof m.error[0]];
 
@@ -4375,7 +4423,7 @@ unsigned vt_model_counter(int set, int index)
 
 /* Build and reset */
 
-void vt_model_reset(void)
+static void reset_one(void)
 {
     int small = m.small;
     struct build b = m.b;
@@ -4438,7 +4486,12 @@ void vt_model_reset(void)
 
 void vt_model_init(int small_build)
 {
-    struct build *b = &m.b;
+    struct build *b;
+
+    branches = 1;
+    branch[0] = (struct branch){ model_store, 0, 0 };
+    model_now = model_store;
+    b = &m.b;
 
     m.small = small_build != 0;
     b->towers = m.small ? 4 : 16;
@@ -4471,4 +4524,285 @@ void vt_model_init(int small_build)
     b->build_register = (uint32_t)b->towers << VT_BUILD_TOWERS_SHIFT | (uint32_t)b->pairs << VT_BUILD_PAIRS_SHIFT |
                         (uint32_t)b->tiles << VT_BUILD_TILES_SHIFT | (uint32_t)EXT_LINES << VT_BUILD_EXT_SHIFT;
     vt_model_reset();
+}
+
+/* Branches */
+
+/* Samples whose outcome a reset came on before any check told it */
+static long long cal_unresolved;
+
+static void branch_select(int i)
+{
+    model_now = branch[i].state;
+}
+
+/* Copy branch i into a free state as a new branch, and return its index */
+static int branch_fork(int i)
+{
+    for (int s = 0; s < BRANCHES; s++) {
+        int used = 0;
+
+        for (int k = 0; k < branches; k++)
+            used |= branch[k].state == &model_store[s];
+        if (used)
+            continue;
+        memcpy(&model_store[s], branch[i].state, sizeof model_store[s]);
+        branch[branches] = branch[i];
+        branch[branches].state = &model_store[s];
+        return branches++;
+    }
+    return -1;
+}
+
+/* Keep the branches whose flag is set, in order, and go back to the first */
+static void branch_keep(const int *keep)
+{
+    int kept = 0;
+
+    for (int i = 0; i < branches; i++)
+        if (keep[i])
+            branch[kept++] = branch[i];
+    branches = kept;
+    branch_select(0);
+}
+
+/* An output that differs between branches cannot be judged, so the first branch reports it */
+static void branch_differ(int differ, const char *what)
+{
+    branch_select(0);
+    if (differ)
+        model_error("%s depends on a calorimeter sample whose capture is still open", what);
+}
+
+/*
+ * Calorimeter sample captured on the next tick. With late set it may also
+ * be captured on the tick after, and with lossy set it may be lost.
+ */
+void vt_model_cal_capture_open(int sum, int parity, int late, int lossy)
+{
+    int count = branches;
+
+    for (int i = 0; i < count; i++) {
+        int later = late ? branch_fork(i) : i, lost = lossy ? branch_fork(i) : i;
+
+        if (later < 0 || lost < 0) {
+            branch_select(0);
+            model_error("more than %d outcomes of calorimeter captures open at once", BRANCHES);
+            return;
+        }
+        branch_select(i);
+        cal_capture_one(sum, parity);
+        if (later != i) {
+            branch_select(later);
+            cal_capture_late(sum, parity);
+            branch[later].late++;
+        }
+        if (lost != i)
+            branch[lost].lost++;
+    }
+    branch_select(0);
+}
+
+void vt_model_cal_capture(int sum, int parity)
+{
+    vt_model_cal_capture_open(sum, parity, 0, 0);
+}
+
+int vt_model_cal_branches(void) { return branches; }
+long long vt_model_cal_late(void) { return branch[0].late; }
+long long vt_model_cal_lost(void) { return branch[0].lost; }
+long long vt_model_cal_unresolved(void) { return cal_unresolved; }
+
+int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_hs, int rec_last_hs)
+{
+    int accept = 0, differ = 0;
+    unsigned towers = 0;
+
+    for (int i = 0; i < branches; i++) {
+        int a;
+
+        branch_select(i);
+        a = step_one(lines, pps, fe_busy, acc_last_hs, rec_last_hs);
+        if (i == 0) {
+            accept = a;
+            towers = m.tower_read;
+        }
+        differ |= a != accept || m.tower_read != towers;
+    }
+    branch_differ(differ, "trig_accept_o or tower_read_o");
+    return accept;
+}
+
+int vt_model_apb_read(int address, unsigned *data)
+{
+    int error = 0, differ = 0;
+    unsigned first = 0;
+
+    for (int i = 0; i < branches; i++) {
+        int e;
+
+        branch_select(i);
+        e = apb_read_one(address, data);
+        if (i == 0) {
+            error = e;
+            first = *data;
+        }
+        differ |= e != error;
+    }
+    *data = first;
+    branch_differ(differ, "the response of a read");
+    return error;
+}
+
+int vt_model_apb_write(int address, unsigned data, int strb)
+{
+    int error = 0, differ = 0;
+
+    for (int i = 0; i < branches; i++) {
+        int e;
+
+        branch_select(i);
+        e = apb_write_one(address, data, strb);
+        if (i == 0)
+            error = e;
+        differ |= e != error;
+    }
+    branch_differ(differ, "the response of a write");
+    return error;
+}
+
+/* Pop from every branch, which must give the same words */
+static int pop_all(int (*pop)(svBitVecVal *, svBitVecVal *, svBitVecVal *), svBitVecVal *a, svBitVecVal *b,
+                   svBitVecVal *c, int words, const char *what)
+{
+    svBitVecVal first[3][16], next[3][16];
+    int found = 0, differ = 0;
+
+    for (int i = 0; i < branches; i++) {
+        int f;
+
+        branch_select(i);
+        memset(next, 0, sizeof next);
+        f = pop(next[0], next[1], next[2]);
+        if (i == 0) {
+            found = f;
+            memcpy(first, next, sizeof first);
+        }
+        differ |= f != found || memcmp(first, next, sizeof first) != 0;
+    }
+    if (found) {
+        memcpy(a, first[0], sizeof a[0] * (size_t)words);
+        if (b)
+            memcpy(b, first[1], sizeof b[0] * (size_t)words);
+        if (c)
+            memcpy(c, first[2], sizeof c[0] * (size_t)words);
+    }
+    branch_differ(differ, what);
+    return found;
+}
+
+static int pop_rec_words(svBitVecVal *record, svBitVecVal *unused_b, svBitVecVal *unused_c)
+{
+    (void)unused_b;
+    (void)unused_c;
+    return pop_rec_one(record);
+}
+
+int vt_model_pop_msg(svBitVecVal *beat0, svBitVecVal *beat1, svBitVecVal *beat2)
+{
+    return pop_all(pop_msg_one, beat0, beat1, beat2, 2, "an accept message");
+}
+
+int vt_model_pop_rec(svBitVecVal *record)
+{
+    return pop_all(pop_rec_words, record, NULL, NULL, 16, "a record");
+}
+
+int vt_model_pop_link(svBitVecVal *beat0, svBitVecVal *beat1, svBitVecVal *beat2)
+{
+    return pop_all(pop_link_one, beat0, beat1, beat2, 2, "a message on the link");
+}
+
+void vt_model_spw_event(int kind, long long first, long long last)
+{
+    for (int i = 0; i < branches; i++) {
+        branch_select(i);
+        spw_event_one(kind, first, last);
+    }
+    branch_select(0);
+}
+
+void vt_model_spw_packet(unsigned seq, long long eop)
+{
+    for (int i = 0; i < branches; i++) {
+        branch_select(i);
+        spw_packet_one(seq, eop);
+    }
+    branch_select(0);
+}
+
+void vt_model_spw_down(long long first, long long last)
+{
+    for (int i = 0; i < branches; i++) {
+        branch_select(i);
+        spw_down_one(first, last);
+    }
+    branch_select(0);
+}
+
+/* Keep the branches that allow what was seen. When none does, keep them all and fail. */
+int vt_model_irq_check(int level)
+{
+    int keep[BRANCHES], kept = 0;
+
+    for (int i = 0; i < branches; i++) {
+        branch_select(i);
+        keep[i] = irq_check(level != 0);
+        kept += keep[i];
+    }
+    if (kept)
+        branch_keep(keep);
+    branch_select(0);
+    return kept != 0;
+}
+
+int vt_model_read_check(int address, unsigned seen)
+{
+    int keep[BRANCHES], kept = 0;
+
+    for (int i = 0; i < branches; i++) {
+        branch_select(i);
+        keep[i] = read_check_counted(address, seen);
+        kept += keep[i];
+    }
+    if (kept)
+        branch_keep(keep);
+    branch_select(0);
+    return kept != 0;
+}
+
+/* Oldest check message of any branch, one taken from each */
+const char *vt_model_error(void)
+{
+    const char *text = "";
+
+    for (int i = branches - 1; i >= 0; i--) {
+        const char *own;
+
+        branch_select(i);
+        own = error_one();
+        if (*own)
+            text = own;
+    }
+    return text;
+}
+
+/* A reset gives every branch the same state, so only the first is kept */
+void vt_model_reset(void)
+{
+    if (branches > 1)
+        cal_unresolved++;
+    branches = 1;
+    branch_select(0);
+    reset_one();
 }

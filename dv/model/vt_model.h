@@ -29,6 +29,19 @@ int vt_model_step(const svBitVecVal *lines, int pps, int fe_busy, int acc_last_h
 /* Calorimeter sample captured on the next tick, given before that tick's step */
 void vt_model_cal_capture(int sum, int parity);
 
+/*
+ * The same, for a sample that may instead be captured on the tick after
+ * (late) or lost at a reset (lossy). The model keeps a state for each
+ * outcome until a read or irq_o rules the others out.
+ */
+void vt_model_cal_capture_open(int sum, int parity, int late, int lossy);
+
+/* States kept, the open samples that the first took late and lost, and samples whose outcome a reset hid */
+int vt_model_cal_branches(void);
+long long vt_model_cal_late(void);
+long long vt_model_cal_lost(void);
+long long vt_model_cal_unresolved(void);
+
 /* APB transfers on their access tick, after the step of that tick */
 int vt_model_apb_write(int addr, unsigned data, int strb);
 int vt_model_apb_read(int addr, unsigned *data);

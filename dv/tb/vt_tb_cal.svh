@@ -16,12 +16,26 @@ localparam int CalEventCalReset = 2;
 localparam int CalEventTriggerReset = 3;
 localparam int CalEventPeakLast = 4;
 
-// Sample taken by the input register
+// Sample taken by the input register, with its capture cycle once it is written into the queue. A
+// sample written in the capture window may be captured a cycle later.
 typedef struct {
   int sum;
   bit par;
   longint edge_index;
+  longint cycle;
+  bit window;
+  bit met;
 } cal_sample_t;
+
+// Sample handed to the model, for the tests that read CAL_STATUS on its aligned tick
+typedef struct {
+  int sum;
+  int previous;
+  int before_previous;
+  longint tick;
+  bit window;
+  bit met;
+} cal_handed_t;
 
 // Digitizer pulse, one value per sample from the first edge at or after its start time
 class vt_cal_pulse;
@@ -32,11 +46,12 @@ endclass
 
 // Digitizer clock and samples, and the capture tick of every sample
 class vt_cal;
-  localparam int Lookahead = 64;
+  localparam int Lookahead = 128;
   localparam int Margin = Period / 8;
   localparam int LatestPhase = Period / 2 + Period / 8;
   localparam int DriftLow = 16_667;
   localparam int DriftHigh = 25_000;
+  localparam int CaptureWindow = 100;
 
   vt_env env;
   virtual vt_tb_if vif;
@@ -53,10 +68,24 @@ class vt_cal;
   longint edges;
   int both_high;
 
+  // phase sweep: rounds of a base period plus a phase step, each starting on a phase of its own
+  bit sweeping;
+  int sweep_base[$];
+  int sweep_step[$];
+  int sweep_start[$];
+  int sweep_edges[$];
+  int sweep_left;
+  int base;
+  int step;
+  longint last_rise;
+  longint clock_slips;
+
   // digitizer
   bit traffic;
   bit stream;
   bit hold;
+  bit distinct;
+  int last_driven;
   int latency;
   int pedestal;
   int noise;
@@ -69,9 +98,16 @@ class vt_cal;
   bit held_valid;
   cal_sample_t held;
   cal_sample_t written[$];
-  cal_sample_t captured[$];
   longint capture_of[longint];
   longint last_capture;
+
+  // handed samples to read
+  bit observe;
+  cal_handed_t observed[$];
+  int last_sum;
+  int sum_before_last;
+  longint window_samples;
+  longint met_samples;
 
   // history of captured samples by aligned tick, bad ones entered as the last good value
   longint history_tick[$];
@@ -176,10 +212,46 @@ class vt_cal;
 
   function void fill_plan();
     while (plan.size() < Lookahead) begin
-      if (plan.size() == 0) nominal = longint'($time) + period;
-      else nominal += next_period();
-      plan.push_back(clear_of_clock(nominal));
+      if (sweeping) plan.push_back(next_sweep());
+      else begin
+        if (plan.size() == 0) nominal = longint'($time) + period;
+        else nominal += next_period();
+        plan.push_back(clear_of_clock(nominal));
+      end
     end
+  endfunction
+
+  // Phase of a time against the clk_i rising edges
+  static function int phase_of(longint t);
+    return int'((t - Period / 2) % Period);
+  endfunction
+
+  // Sweep the phase of the rising edges through every phase of clk_i. A round moves it by its step on
+  // every edge, starting on its own phase or on the next multiple of the step, so it meets a clk_i edge
+  // exactly once in each turn when the step divides the clk_i period.
+  function void add_round(int base_period, int phase_step, int edge_count, int start_phase = -1);
+    sweep_base.push_back(base_period);
+    sweep_step.push_back(phase_step);
+    sweep_edges.push_back(edge_count);
+    sweep_start.push_back(start_phase);
+  endfunction
+
+  function longint next_sweep();
+    longint previous = plan.size() != 0 ? plan[$] : (last_rise > 0 ? last_rise : longint'($time));
+    longint t;
+    if (sweep_left == 0 && sweep_base.size() != 0) begin
+      int start = sweep_start.pop_front();
+      int size;
+      base = sweep_base.pop_front();
+      step = sweep_step.pop_front();
+      sweep_left = sweep_edges.pop_front();
+      size = step < 0 ? -step : step;
+      t = previous + base;
+      if (start >= 0) t += (start - phase_of(t) + Period) % Period;
+      else t += (size - phase_of(t) % size) % size;
+    end else t = previous + base + step;
+    if (sweep_left > 0) sweep_left--;
+    return t;
   endfunction
 
   function void start();
@@ -246,6 +318,7 @@ class vt_cal;
       rise = plan[0];
       #(rise - longint'($time));
       vif.cal_clk = 1;
+      last_rise = rise;
       void'(plan.pop_front());
       on_rise();
       fill_plan();
@@ -262,7 +335,7 @@ class vt_cal;
     edges++;
     both_high = both ? both_high + 1 : 0;
     if (held_valid) begin
-      if (both_high >= 4) written.push_back(held);
+      if (both_high >= 4) write(held);
       else env.err($sformatf("calorimeter sample of edge %0d in flight at a reset", held.edge_index));
       held_valid = 0;
     end
@@ -274,20 +347,51 @@ class vt_cal;
     end
   endfunction
 
-  // Samples written since the last clk_i rising edge are captured on its tick
-  function void on_clock();
-    captured = written;
-    written.delete();
-    if (captured.size() != 0 && env.in_reset) env.err("calorimeter sample captured in reset");
+  // Capture cycle of a sample written now: the first clk_i rising edge after the write, or the edge
+  // that the write meets. A write from CaptureWindow units before a clk_i edge up to the edge itself may
+  // be captured one cycle later.
+  function void write(cal_sample_t s);
+    longint t = longint'($time);
+    int phase = phase_of(t);
+    longint cycle = (t - Period / 2) / Period + 1;
+    s.met = phase == 0;
+    s.window = s.met || Period - phase <= CaptureWindow;
+    s.cycle = s.met ? cycle : cycle + 1;
+    if (s.window) window_samples++;
+    if (s.met) met_samples++;
+    written.push_back(s);
   endfunction
 
-  // Hand the captured samples to the model, ahead of the tick's step
+  // Check that clk_i rises on the time the plans count with, so that edges planned to meet do meet
+  function void on_clock();
+    if (longint'($time) != clock_time(env.cyc)) clock_slips++;
+    if (written.size() != 0 && written[0].cycle <= env.cyc && env.in_reset)
+      env.err("calorimeter sample captured in reset");
+  endfunction
+
+  // Hand the samples captured on this tick to the model, ahead of the tick's step. A sample in the
+  // capture window may also be captured on the next tick.
   function void capture();
-    if (captured.size() > 1) env.err($sformatf("%0d calorimeter samples captured on one tick", captured.size()));
-    foreach (captured[i]) begin
-      cal_sample_t s = captured[i];
+    int count = 0;
+    while (written.size() != 0 && written[0].cycle <= env.cyc) begin
+      cal_sample_t s = written.pop_front();
       bit bad = ^{s.par, 16'(s.sum)} == 1'b0;
-      vt_model_cal_capture(s.sum, int'(s.par));
+      cal_handed_t h;
+      if (s.cycle != env.cyc) env.err($sformatf("calorimeter sample of edge %0d missed its capture tick", s.edge_index));
+      if (++count > 1) env.err("two calorimeter samples captured on one tick");
+      if (s.window) vt_model_cal_capture_open(s.sum, int'(s.par), 1, 0);
+      else vt_model_cal_capture(s.sum, int'(s.par));
+      if (observe) begin
+        h.sum = s.sum;
+        h.previous = last_sum;
+        h.before_previous = sum_before_last;
+        h.tick = env.tick;
+        h.window = s.window;
+        h.met = s.met;
+        observed.push_back(h);
+      end
+      sum_before_last = last_sum;
+      last_sum = s.sum;
       capture_of[s.edge_index] = env.tick;
       last_capture = env.tick;
       samples++;
@@ -302,7 +406,6 @@ class vt_cal;
         void'(history_sum.pop_front());
       end
     end
-    captured.delete();
   endfunction
 
   // Value presented on the next edge
@@ -333,6 +436,8 @@ class vt_cal;
     end
     if (value < 0) value = 0;
     if (value > 65535) value = 65535;
+    if (distinct && value == last_driven) value = value == 65535 ? 0 : value + 1;
+    last_driven = value;
     vif.cal_sum = 16'(value);
     vif.cal_par = bad ? ^16'(value) : ~^16'(value);
     vif.cal_valid = valid && !hold;
@@ -364,7 +469,7 @@ class vt_cal;
 
   // Nothing is in flight from the edge that takes a sample to the end of tick k + 1
   function bit in_flight();
-    return held_valid || written.size() != 0 || captured.size() != 0 || vif.cal_valid === 1'b1 ||
+    return held_valid || written.size() != 0 || vif.cal_valid === 1'b1 ||
         (!env.in_reset && env.tick <= last_capture + 1);
   endfunction
 
@@ -402,7 +507,6 @@ class vt_cal;
     both_high = 0;
     held_valid = 0;
     written.delete();
-    captured.delete();
     capture_of.delete();
     history_tick.delete();
     history_sum.delete();
@@ -461,6 +565,13 @@ endclass
 class vt_cal_test extends vt_base_test;
   int unsigned bad_seen;
   int unsigned losses_seen;
+
+  // outcomes of the samples read on their aligned tick
+  int met_late;
+  int met_on_time;
+  int near_late;
+  int near_on_time;
+  int reads_skipped;
 
   function new(vt_env env, string name);
     super.new(env, name);
@@ -560,6 +671,7 @@ class vt_cal_test extends vt_base_test;
       "cal_upset": upsets();
       "cal_monitor": monitor();
       "cal_random": random_traffic();
+      "cal_window": window();
       default: env.err($sformatf("no calorimeter test %s", name));
     endcase
     env.note($sformatf("%0d samples captured, %0d bad, %0d records with the peak on the last tick of the span",
@@ -887,6 +999,105 @@ class vt_cal_test extends vt_base_test;
     vt_apb_txn t = env.post(0, CalStatusAddr, 0);
     while (!t.done) @(env.tick_ev);
     if (t.tick != 1) env.err($sformatf("first access landed on tick %0d", t.tick));
+  endtask
+
+  // Read CAL_STATUS on the aligned tick of every sample handed to the model with observe set. A sample
+  // whose capture is open is read with its setup on k + d + 10, where the sum shows it only if it was
+  // captured on k, so the model keeps the one outcome that the read shows. Other samples
+  // are read on k + d + 9 and k + d + 10 in turn. The tests run K = 2, so a repeated sample changes the
+  // sum too.
+  task observe_reads();
+    int turn = 0;
+    forever begin
+      cal_handed_t h;
+      longint setup;
+      vt_apb_txn t;
+      bit open;
+      while (env.cal.observed.size() == 0) @(env.tick_ev);
+      h = env.cal.observed.pop_front();
+      open = h.window;
+      setup = h.tick + env.active.sum_delay() + 10 - (open ? 0 : turn % 2);
+      if (!open) turn++;
+      env.wait_tick(setup - 1);
+      if (env.tick != setup - 1 || env.apb_state != 0 || env.apb_q.size() != 0) begin
+        reads_skipped++;
+        if (open) env.err($sformatf("no read on tick %0d for the sample captured on %0d", setup, h.tick));
+        continue;
+      end
+      t = env.post(0, CalStatusAddr, 0);
+      while (!t.done) @(env.tick_ev);
+      if (t.aborted) continue;
+      if (t.tick != setup + 1) env.err($sformatf("timed read landed on tick %0d, not %0d", t.tick, setup + 1));
+      if (!open) continue;
+
+      // Tell the outcome from the moving sum of K = 2, which the model has checked
+      if (int'(t.rdata[31:16]) == h.sum + h.previous) begin
+        if (h.met) met_on_time++;
+        else near_on_time++;
+      end else if (int'(t.rdata[31:16]) == h.previous + h.before_previous) begin
+        if (h.met) met_late++;
+        else near_late++;
+      end
+    end
+  endtask
+
+  // Calorimeter clock swept through every phase of clk_i, edges meeting exactly included, with a
+  // sample on every edge and each one read on its aligned tick
+  task window();
+    vt_image img = cal_image(8'(1 << CondPeriodic));
+    longint late0 = vt_model_cal_late();
+    longint window0;
+    longint met0;
+    int open;
+    $printtimescale;
+    start_stream(50);
+    img.set_sum_thresholds(0, 0);
+    img.set_sum(2, env.rng.below(5), 16, 1023, 0);
+    commit(img);
+    env.note($sformatf("K 2, d %0d, W 1023", img.sum_delay()));
+
+    // Rounds of a base period and a phase step. A step that divides the clk_i period meets a
+    // clk_i edge once a turn, and the step of 1 starts just ahead of the capture window.
+    env.cal.add_round(4 * Period, 8, 2 * Period / 8);
+    env.cal.add_round(4 * Period, -13, 2 * Period / 13);
+    env.cal.add_round(10 * Period, 1, 200, Period - 150);
+    env.cal.add_round(10 * Period, 40, 3 * Period / 40);
+    env.cal.add_round(4 * Period, 5, Period / 5);
+    env.cal.add_round(8 * Period, -26, 2 * Period / 26);
+    env.cal.pedestal = 15000;
+    env.cal.noise = 10000;
+    env.cal.distinct = 1;
+    env.cal.sweeping = 1;
+    env.cal.replan();
+    env.wait_ticks(sample_ticks(4));
+    window0 = env.cal.window_samples;
+    met0 = env.cal.met_samples;
+    env.cal.observe = 1;
+    fork
+      observe_reads();
+    join_none
+    while (env.cal.sweep_left != 0 || env.cal.sweep_base.size() != 0) begin
+      env.wait_ticks(500);
+      env.note($sformatf("%0d samples in the capture window, %0d meeting a clk_i edge", env.cal.window_samples - window0,
+                         env.cal.met_samples - met0));
+    end
+    env.cal.observe = 0;
+    while (env.cal.observed.size() != 0) @(env.tick_ev);
+    env.wait_ticks(40);
+    disable fork;
+
+    // Every open capture must have been told, and the model must agree with the reads
+    open = vt_model_cal_branches();
+    if (open != 1) env.err($sformatf("%0d outcomes of open captures left at the end", open));
+    if (vt_model_cal_late() - late0 != longint'(met_late + near_late))
+      env.err($sformatf("model took %0d samples late, the reads show %0d", vt_model_cal_late() - late0,
+                        met_late + near_late));
+    if (met_late + met_on_time < 3) env.err($sformatf("only %0d edges met a clk_i edge", met_late + met_on_time));
+    if (env.cal.clock_slips != 0) env.err($sformatf("clk_i rose off its planned time %0d times", env.cal.clock_slips));
+    env.note($sformatf("capture window: %0d samples, %0d captured late; meeting a clk_i edge: %0d, %0d late; in the window before an edge: %0d, %0d late; %0d reads skipped",
+                       met_late + met_on_time + near_late + near_on_time, met_late + near_late, met_late + met_on_time,
+                       met_late, near_late + near_on_time, near_late, reads_skipped));
+    env.drain();
   endtask
 
   // Commits that change every field of the sum words and the sources with pulses running

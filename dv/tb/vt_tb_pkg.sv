@@ -35,6 +35,11 @@ package vt_tb_pkg;
   import "DPI-C" function string vt_model_error();
   import "DPI-C" function int unsigned vt_model_active_word_at(input int address, input longint tick);
   import "DPI-C" function void vt_model_cal_capture(input int sum, input int parity);
+  import "DPI-C" function void vt_model_cal_capture_open(input int sum, input int parity, input int late, input int lossy);
+  import "DPI-C" function int vt_model_cal_branches();
+  import "DPI-C" function longint vt_model_cal_late();
+  import "DPI-C" function longint vt_model_cal_lost();
+  import "DPI-C" function longint vt_model_cal_unresolved();
   import "DPI-C" function int vt_model_pop_link(output bit [63:0] beat0, output bit [63:0] beat1,
                                                 output bit [63:0] beat2);
   import "DPI-C" function void vt_model_spw_event(input int kind, input longint first, input longint last);

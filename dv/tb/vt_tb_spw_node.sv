@@ -65,6 +65,19 @@ package vt_tb_spw_pkg;
     int unsigned  state;
   } spw_tc_tx_t;
 
+  // Unit received from the DUT: the tick its pins first carry the unit's first bit
+  typedef enum int unsigned {
+    SpwUnitNull,
+    SpwUnitFct,
+    SpwUnitNchar,
+    SpwUnitTimeCode
+  } spw_unit_e;
+
+  typedef struct {
+    longint unsigned tick;
+    spw_unit_e       kind;
+  } spw_unit_rx_t;
+
 endpackage
 
 module vt_tb_spw_node (
@@ -204,6 +217,8 @@ module vt_tb_spw_node (
   tc_request_t tc_requests[$];
   spw_tc_tx_t tc_sent[$];
   spw_tc_rx_t tc_received[$];
+  spw_unit_rx_t rx_units[$];
+  bit log_units = 1'b0;
   event tc_ev;
   event tc_sent_ev;
   int unsigned tc_rule_errors = 0;
@@ -864,6 +879,8 @@ module vt_tb_spw_node (
     if (rx_esc) begin
       rx_esc = 1'b0;
       rx_code_gap_check = 1'b0;
+      if (log_units && c.kind inside {CharFct, CharData})
+        rx_units.push_back('{rx_esc_tick, (c.kind == CharFct) ? SpwUnitNull : SpwUnitTimeCode});
       case (c.kind)
         CharFct:  got_null();
         CharData: got_time(c.data);
@@ -871,6 +888,8 @@ module vt_tb_spw_node (
       endcase
       return;
     end
+    if (log_units && c.kind != CharEsc)
+      rx_units.push_back('{rx_char_tick, (c.kind == CharFct) ? SpwUnitFct : SpwUnitNchar});
     case (c.kind)
       CharEsc: begin
         rx_esc = 1'b1;

@@ -1218,6 +1218,7 @@ module tb_vt_spw;
     cfg.credit_timeout = 24'd48000;
     cfg.route = 2'd2;
     node.enable = 1'b0;
+    node.log_units = 1'b1;
     ticks(4);
     rst_raw_n = 1'b1;
 

@@ -114,6 +114,7 @@
     prev_strobe = 0;
     prev_fly = 1'b0;
     tx_next = node.tc_received.size();
+    unit_next = node.rx_units.size();
     time_reset();
   endtask
 
@@ -195,8 +196,9 @@
     if (tc_cfg.tx_write) ref_tx_time = tc_cfg.tx_value;
     else if (step) ref_tx_time = stepped;
     if (state != StRun && open_wait >= 0 && waits[open_wait].strobe < t) begin
-      // A code whose unit the link cut can count as sent or as lost
-      if (node.rx_esc || node.rx_bits.size() != 0) waits[open_wait].cut = 1'b1;
+      // A code whose unit the link cut as it left Run can count as sent or as lost
+      if (state_prev == StRun && (node.rx_esc || node.rx_bits.size() != 0))
+        waits[open_wait].cut = 1'b1;
       close_wait(t, 1'b0);
     end
     period_before = longint'(fly_period);
@@ -219,10 +221,13 @@
       end
     end
     if (found >= 0 && b - waits[found].strobe == 2) early_codes++;
-    if (found < 0 || code.code != {2'b00, waits[found].value}) begin
-      fail($sformatf("port sent code %s on tick %0d, no such code waited", code_text(code.code), b));
+    if (found < 0) begin
+      fail($sformatf("port sent code %s on tick %0d, no code waited", code_text(code.code), b));
       return;
     end
+    if (code.code != {2'b00, waits[found].value})
+      fail($sformatf("port sent code %s on tick %0d for the code %0d of strobe %0d",
+                     code_text(code.code), b, waits[found].value, waits[found].strobe));
     waits[found].sent = 1'b1;
     match_from = found + 1;
     waits[found].sent_tick = b;
@@ -242,11 +247,53 @@
     end
   endtask
 
+  // Units on the pins: none but a code may start while a code waits that the rules let go
+  int unsigned unit_next = 0;
+  int unsigned state_at[longint];
+  longint connecting_entry[$];
+  longint last_fct_unit = -1;
+  bit last_unit_code = 1'b0;
+  int unsigned units_checked = 0;
+
+  function automatic string unit_name(spw_unit_e kind);
+    return kind.name();
+  endfunction
+
+  task automatic check_unit(spw_unit_rx_t unit);
+    longint b;
+    longint entry;
+    bit eligible;
+    int waiting;
+    b = longint'(unit.tick);
+    entry = -1;
+    foreach (connecting_entry[i]) if (connecting_entry[i] <= b - 1) entry = connecting_entry[i];
+    eligible = state_at.exists(b - 1) && state_at[b-1] == StRun && last_fct_unit > entry &&
+        !last_unit_code;
+    waiting = -1;
+    for (int i = waits.size() - 1; i >= 0 && eligible; i--) begin
+      if (waits[i].strobe + 1 > b - 1) continue;
+      if (waits[i].closed >= b - 1 && (!waits[i].sent || waits[i].sent_tick >= b)) waiting = i;
+      break;
+    end
+    if (eligible) units_checked++;
+    if (waiting >= 0 && unit.kind != SpwUnitTimeCode)
+      fail($sformatf("%s started on tick %0d while the code %0d of strobe %0d waited",
+                     unit_name(unit.kind), b, waits[waiting].value, waits[waiting].strobe));
+    last_unit_code = (unit.kind == SpwUnitTimeCode);
+    if (unit.kind == SpwUnitFct) last_fct_unit = b;
+  endtask
+
   // Check the time-code ports on tick t
   task automatic tc_observe(longint t, int unsigned state);
     logic [2:0] expect_events;
     logic [2:0] seen_events;
     if (state != StRun) last_not_run = t;
+    state_at[t] = state;
+    if (state_at.exists(t - 8192)) state_at.delete(t - 8192);
+    if (state == StConnecting && state_prev != StConnecting) begin
+      connecting_entry.push_back(t);
+      if (connecting_entry.size() > 4) void'(connecting_entry.pop_front());
+    end
 
     // Transmit counter as it shows from the last tick's updates
     if (tc_status.tx_time !== ref_tx_time) begin
@@ -258,6 +305,7 @@
     end
     transmit_reference(t, state);
     while (tx_next < node.tc_received.size()) match_code(node.tc_received[tx_next++]);
+    while (unit_next < node.rx_units.size()) check_unit(node.rx_units[unit_next++]);
     if (tc_events.sent) sent_seen.push_back(t);
     if (tc_events.lost) lost_seen.push_back(t);
 
@@ -344,6 +392,7 @@
                    tc_taken[0], tc_taken[1], tc_taken[2], tc_dropped));
     note($sformatf("%s: %0d codes started on the pins two ticks after their strobe", what,
                    early_codes));
+    note($sformatf("%s: %0d units started where a waiting code could go", what, units_checked));
   endtask
 
   // Test steps. During a negedge, tick holds the tick before, so tick + 2 is the first tick
@@ -603,6 +652,7 @@
     want_messages += 2;
     send_messages(0, 2 * message_ticks(period) + 20_000, "after the drops");
     tc_settle("time master");
+    if (codes_in_packets == 0) fail("no code went between two characters of a packet");
 
     // Late PPS strobes against the flywheel, with W even and odd
     for (int parity = 0; parity < 2; parity++) begin

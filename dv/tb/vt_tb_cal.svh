@@ -17,7 +17,8 @@ localparam int CalEventTriggerReset = 3;
 localparam int CalEventPeakLast = 4;
 
 // Sample taken by the input register, with its capture cycle once it is written into the queue. A
-// sample written in the capture window may be captured a cycle later.
+// sample written in the capture window may be captured a cycle later, and one in flight at a reset
+// may be lost.
 typedef struct {
   int sum;
   bit par;
@@ -25,6 +26,7 @@ typedef struct {
   longint cycle;
   bit window;
   bit met;
+  bit lossy;
 } cal_sample_t;
 
 // Sample handed to the model, for the tests that read CAL_STATUS on its aligned tick
@@ -35,6 +37,7 @@ typedef struct {
   longint tick;
   bit window;
   bit met;
+  bit lossy;
 } cal_handed_t;
 
 // Digitizer pulse, one value per sample from the first edge at or after its start time
@@ -101,9 +104,13 @@ class vt_cal;
   longint capture_of[longint];
   longint last_capture;
 
-  // handed samples to read
+  // samples lost at a reset, captures that a planned cal_rst_ni may lose, and the handed samples to read
+  longint lost_at_reset;
+  longint lossy_from;
+  longint lossy_to;
   bit observe;
   cal_handed_t observed[$];
+  int trigger_resets;
   int last_sum;
   int sum_before_last;
   longint window_samples;
@@ -154,6 +161,8 @@ class vt_cal;
     drift_step = 6;
     drift_sign = 1;
     last_capture = -10;
+    lossy_from = -10;
+    lossy_to = -10;
     cg_cal_source = new();
     cg_cal_event = new();
 
@@ -329,14 +338,14 @@ class vt_cal;
   endtask
 
   // Input register: a sample is taken from the third edge at which both resets are high, and
-  // written into the queue on the next edge
+  // written into the queue on the next edge. A sample held across a reset is lost.
   function void on_rise();
     bit both = vif.cal_rst_n === 1'b1 && vif.rst_n === 1'b1;
     edges++;
     both_high = both ? both_high + 1 : 0;
     if (held_valid) begin
       if (both_high >= 4) write(held);
-      else env.err($sformatf("calorimeter sample of edge %0d in flight at a reset", held.edge_index));
+      else lost_at_reset++;
       held_valid = 0;
     end
     if (vif.cal_valid === 1'b1 && both_high >= 3) begin
@@ -357,6 +366,7 @@ class vt_cal;
     s.met = phase == 0;
     s.window = s.met || Period - phase <= CaptureWindow;
     s.cycle = s.met ? cycle : cycle + 1;
+    s.lossy = 0;
     if (s.window) window_samples++;
     if (s.met) met_samples++;
     written.push_back(s);
@@ -369,17 +379,25 @@ class vt_cal;
       env.err("calorimeter sample captured in reset");
   endfunction
 
+  // cal_rst_ni asserted now: every sample in the queue is in flight and may be lost
+  function void cal_reset_asserted();
+    both_high = 0;
+    foreach (written[i]) written[i].lossy = 1;
+  endfunction
+
   // Hand the samples captured on this tick to the model, ahead of the tick's step. A sample in the
-  // capture window may also be captured on the next tick.
+  // capture window may also be captured on the next tick, and one captured on the tick before a
+  // planned cal_rst_ni or on its tick may be lost.
   function void capture();
     int count = 0;
     while (written.size() != 0 && written[0].cycle <= env.cyc) begin
       cal_sample_t s = written.pop_front();
       bit bad = ^{s.par, 16'(s.sum)} == 1'b0;
+      bit lossy = s.lossy || (env.tick >= lossy_from && env.tick <= lossy_to);
       cal_handed_t h;
       if (s.cycle != env.cyc) env.err($sformatf("calorimeter sample of edge %0d missed its capture tick", s.edge_index));
       if (++count > 1) env.err("two calorimeter samples captured on one tick");
-      if (s.window) vt_model_cal_capture_open(s.sum, int'(s.par), 1, 0);
+      if (s.window || lossy) vt_model_cal_capture_open(s.sum, int'(s.par), int'(s.window), int'(lossy));
       else vt_model_cal_capture(s.sum, int'(s.par));
       if (observe) begin
         h.sum = s.sum;
@@ -388,6 +406,7 @@ class vt_cal;
         h.tick = env.tick;
         h.window = s.window;
         h.met = s.met;
+        h.lossy = lossy;
         observed.push_back(h);
       end
       sum_before_last = last_sum;
@@ -500,10 +519,11 @@ class vt_cal;
     vif.cal_rst_n = 1;
   endtask
 
-  // rst_ni is asserted: the trigger side forgets its samples
+  // rst_ni is asserted: the trigger side forgets its samples, and those in flight are lost
   function void trigger_reset();
-    if (held_valid || written.size() != 0 || env.tick <= last_capture + 1)
-      env.err("calorimeter sample in flight at a reset");
+    lost_at_reset += longint'(held_valid) + longint'(written.size());
+    trigger_resets++;
+    observed.delete();
     both_high = 0;
     held_valid = 0;
     written.delete();
@@ -571,6 +591,8 @@ class vt_cal_test extends vt_base_test;
   int met_on_time;
   int near_late;
   int near_on_time;
+  int lossy_kept;
+  int lossy_lost;
   int reads_skipped;
 
   function new(vt_env env, string name);
@@ -672,6 +694,7 @@ class vt_cal_test extends vt_base_test;
       "cal_monitor": monitor();
       "cal_random": random_traffic();
       "cal_window": window();
+      "cal_flight": flight();
       default: env.err($sformatf("no calorimeter test %s", name));
     endcase
     env.note($sformatf("%0d samples captured, %0d bad, %0d records with the peak on the last tick of the span",
@@ -1003,7 +1026,7 @@ class vt_cal_test extends vt_base_test;
 
   // Read CAL_STATUS on the aligned tick of every sample handed to the model with observe set. A sample
   // whose capture is open is read with its setup on k + d + 10, where the sum shows it only if it was
-  // captured on k, so the model keeps the one outcome that the read shows. Other samples
+  // captured on k (or not lost), so the model keeps the one outcome that the read shows. Other samples
   // are read on k + d + 9 and k + d + 10 in turn. The tests run K = 2, so a repeated sample changes the
   // sum too.
   task observe_reads();
@@ -1011,14 +1034,17 @@ class vt_cal_test extends vt_base_test;
     forever begin
       cal_handed_t h;
       longint setup;
+      int serial;
       vt_apb_txn t;
       bit open;
       while (env.cal.observed.size() == 0) @(env.tick_ev);
       h = env.cal.observed.pop_front();
-      open = h.window;
+      serial = env.cal.trigger_resets;
+      open = h.window || h.lossy;
       setup = h.tick + env.active.sum_delay() + 10 - (open ? 0 : turn % 2);
       if (!open) turn++;
-      env.wait_tick(setup - 1);
+      while ((env.in_reset || env.tick < setup - 1) && serial == env.cal.trigger_resets) @(env.tick_ev);
+      if (serial != env.cal.trigger_resets) continue;
       if (env.tick != setup - 1 || env.apb_state != 0 || env.apb_q.size() != 0) begin
         reads_skipped++;
         if (open) env.err($sformatf("no read on tick %0d for the sample captured on %0d", setup, h.tick));
@@ -1033,10 +1059,12 @@ class vt_cal_test extends vt_base_test;
       // Tell the outcome from the moving sum of K = 2, which the model has checked
       if (int'(t.rdata[31:16]) == h.sum + h.previous) begin
         if (h.met) met_on_time++;
-        else near_on_time++;
+        else if (h.window) near_on_time++;
+        if (h.lossy) lossy_kept++;
       end else if (int'(t.rdata[31:16]) == h.previous + h.before_previous) begin
         if (h.met) met_late++;
-        else near_late++;
+        else if (h.window) near_late++;
+        if (h.lossy) lossy_lost++;
       end
     end
   endtask
@@ -1099,6 +1127,128 @@ class vt_cal_test extends vt_base_test;
                        met_late, near_late + near_on_time, near_late, reads_skipped));
     env.drain();
   endtask
+
+  // Each reset alone in mid-traffic, asserted while a sample is in flight at each point of its span
+  // (input register, queue, capture tick, the tick after) and on the tick after the span, with the
+  // samples around it read on their aligned ticks
+  task flight();
+    vt_image img = cal_image(8'h0D, 120);
+    longint lost0 = vt_model_cal_lost();
+    int lengths[3];
+    env.cal.traffic = 1;
+    start_stream(50);
+    img.set_sum(2, env.rng.below(16), 40, 200, 10);
+    img.set_sum_thresholds(800, 6000);
+    img.set_class(0, 60, 1, 511);
+    img.set_cal_sources(2, 3);
+    commit(img);
+    env.reg_wr("IRQ_ENABLE", 1 << IrqCalBit);
+    fork
+      observe_reads();
+    join_none
+
+    // Lengths that keep the first access after a cal_rst_ni apart from the reads of its samples
+    lengths = '{env.rng.range(1, 3), env.rng.range(26, 40), img.sum_timeout() + 100};
+    for (int rate = 0; rate < 2; rate++) begin
+      start_stream(rate == 0 ? 50 : 125);
+      for (int position = 0; position < 5; position++) begin
+        int length = lengths[(position + rate) % 3];
+        fork
+          env.traffic(300.0, env.tick + 1500);
+          flight_reset(0, position, length);
+        join
+        env.wait_ticks(300);
+        read_cal_quiet();
+        irq_clear();
+      end
+    end
+
+    start_stream(50);
+    for (int position = 0; position < 5; position++) begin
+      fork
+        env.traffic(300.0, env.tick + 2000);
+        flight_reset(1, position, env.rng.range(1, 6));
+      join
+      env.lines.clear();
+      env.wait_ticks(300);
+      read_cal_quiet();
+      commit(img);
+      env.reg_wr("IRQ_ENABLE", 1 << IrqCalBit);
+    end
+    env.wait_ticks(40);
+    disable fork;
+
+    if (vt_model_cal_branches() != 1)
+      env.err($sformatf("%0d outcomes of open captures left at the end", vt_model_cal_branches()));
+    if (vt_model_cal_lost() - lost0 != longint'(lossy_lost))
+      env.err($sformatf("model lost %0d samples at cal_rst_ni, the reads show %0d", vt_model_cal_lost() - lost0, lossy_lost));
+    if (vt_model_cal_unresolved() != 0)
+      env.err($sformatf("%0d open captures met rst_ni before a read told them", vt_model_cal_unresolved()));
+    env.note($sformatf("in flight at cal_rst_ni: %0d read kept and %0d lost; %0d samples lost from the input register or queue; %0d reads skipped",
+                       lossy_kept, lossy_lost, env.cal.lost_at_reset, reads_skipped));
+    env.drain();
+  endtask
+
+  // Tick of the clk_i cycle that holds a time
+  function longint tick_at(longint t);
+    return (t - Period / 2) / Period + 1 - env.tick0_edge;
+  endfunction
+
+  // Assert one reset on a tick chosen against the span of the sample on a planned edge n. Distinct
+  // samples around it let the reads tell which were taken.
+  task flight_reset(bit trigger, int position, int length);
+    longint n = env.cal.edges + 8;
+    longint taken = tick_at(env.cal.edge_time(n));
+    longint written = tick_at(env.cal.edge_time(n + 1));
+    longint k = written + 1;
+    longint r;
+    string where[5] = '{"in the input register", "in the queue", "on its capture tick", "on the tick after", "after its span"};
+    for (longint i = n - 4; i <= n + 3; i++) env.cal.plan_sample(i, 1000 + 37 * int'(i - n + 4) + env.rng.below(30));
+    case (position)
+      0: r = taken;
+      1: r = written;
+      default: r = k + position - 2;
+    endcase
+    env.note($sformatf("%s alone for %0d ticks on tick %0d, sample of edge %0d %s", trigger ? "rst_ni" : "cal_rst_ni",
+                       length, r, n, where[position]));
+    env.cal.observe = 1;
+    if (trigger) begin
+      env.wait_tick(r);
+      env.cal.cover_event(CalEventTriggerReset);
+      fork
+        env.reset(length);
+        env.cal.mark_release(length);
+      join
+      first_access();
+    end else begin
+      vt_apb_txn t;
+      longint released;
+      env.cal.lossy_from = r - 1;
+      env.cal.lossy_to = r;
+      env.wait_tick(r);
+      vif_cal_reset(0);
+      env.cal.cal_reset_asserted();
+      env.cal.cover_event(CalEventCalReset);
+      env.cal.mark_release(length);
+      env.cal.lossy_from = -10;
+      env.cal.lossy_to = -10;
+      repeat (length) @(env.tick_ev);
+
+      // a read whose setup falls in the first cycle after the release
+      t = env.post(0, CalErrorsAddr, 0);
+      vif_cal_reset(1);
+      released = env.tick;
+      while (!t.done) @(env.tick_ev);
+      if (t.tick != released + 2)
+        env.err($sformatf("first access after cal_rst_ni landed on tick %0d, the reset ended on %0d", t.tick, released));
+    end
+    env.wait_ticks(12 * env.cal.period / Period);
+    env.cal.observe = 0;
+  endtask
+
+  function void vif_cal_reset(bit level);
+    env.vif.cal_rst_n = level;
+  endfunction
 
   // Commits that change every field of the sum words and the sources with pulses running
   task commits();

@@ -878,6 +878,39 @@
       end
     end
     if (met == 0) fail("no ESC then EOP or EEP met a receive credit of 0");
+
+    // A code in Connecting followed by a parity error: the code's character sequence error
+    // and the parity error of the flag after it. Exactly one is counted.
+    for (int round = 0; round < 3; round++) begin
+      int unsigned mark;
+      int unsigned found;
+      string kinds;
+      errors_allowed = 1'b1;
+      quiesce();
+      node.withhold_credit = 1'b1;
+      node.enable = 1'b1;
+      cfg.enable = 1'b1;
+      wait_state(StConnecting, 20_000, "code before Run");
+      wait (node.state == StRun);
+      mark = ev_log.size();
+      node.send_time_code(8'(rnd(64)), -1, 1'b1);
+      wait_state(StErrorReset, 5000, "code before Run and a parity error");
+      ticks(2 * CountLag);
+      found = 0;
+      kinds = "";
+      for (int unsigned n = mark; n < ev_log.size(); n++) begin
+        if (ev_log[n].kind < NumErrorKinds) begin
+          found++;
+          kinds = {kinds, " ", ev_name(ev_log[n].kind)};
+        end
+      end
+      if (found != 1)
+        fail($sformatf("code in Connecting before a parity error: %0d error events:%s", found,
+                       kinds));
+      else note($sformatf("code in Connecting before a parity error: one error,%s", kinds));
+      link_up("after the code before Run");
+      errors_allowed = 1'b0;
+    end
     set_rate(8);
     error_case(StStarted, SpwInjEscape);
     error_case(StStarted, SpwInjEscEep);

@@ -29,8 +29,12 @@ module vt_spw_time
   // the period of that tick. The distance stops once its top bit is set, where twice it passes
   // every period.
   period_t distance_d, distance_q;
+  period_t distance_now;
   logic early_q;
   logic fly_last_q;
+
+  // Compare 1 on a strobe tick itself, which the count has not reached yet
+  assign distance_now = strobe_i ? period_t'(1) : distance_q;
 
   always_comb begin
     if (strobe_i) begin
@@ -49,7 +53,7 @@ module vt_spw_time
       fly_last_q <= 1'b0;
     end else begin
       distance_q <= distance_d;
-      early_q    <= {distance_q, 1'b0} < {1'b0, fly_period_i};
+      early_q    <= {distance_now, 1'b0} < {1'b0, fly_period_i};
       if (strobe_i) begin
         fly_last_q <= flywheel_i;
       end

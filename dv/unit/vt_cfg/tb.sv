@@ -531,7 +531,10 @@ module tb;
       .spw_cfg_o(),
       .spw_status_i('0),
       .spw_events_i('0),
-      .spw_abandon_i(1'b0)
+      .spw_abandon_i(1'b0),
+      .spw_tc_cfg_o(),
+      .spw_tc_status_i('0),
+      .spw_tc_events_i('0)
   );
 
   vt_cfg u_cfg (

@@ -127,11 +127,14 @@
       spw_tc_tx_t sent;
       longint taken;
       sent = node.tc_sent[rx_pending[i]];
-      if (sent.first_tick < 0) begin
-        keep.push_back(rx_pending[i]);
+      // A code is received when its data character ends on k. One whose end never came
+      // was cut by the link.
+      if (sent.last_tick < 0) begin
+        if (sent.first_tick >= 0 && t > sent.first_tick + 14 * 240 + 16) tc_dropped++;
+        else keep.push_back(rx_pending[i]);
         continue;
       end
-      if (last_not_run >= sent.first_tick) begin
+      if (last_not_run >= sent.last_tick) begin
         tc_dropped++;
         continue;
       end
@@ -506,6 +509,33 @@
       link_up("after the parity error");
       errors_allowed = 1'b0;
     end
+
+    // A code right behind the node's first FCT, which takes the port to Run while the code's
+    // ESC arrives
+    for (int n = 0; n < 4; n++) begin
+      int unsigned chars;
+      int unsigned taken_before;
+      quiesce();
+      node.run_period_ps = real'((4 + n) * TickPs);
+      node.start_period_ps = real'((4 + n) * TickPs);
+      node.enable = 1'b1;
+      cfg.enable = 1'b1;
+      wait (node.state == StConnecting);
+      chars = node.chars_sent;
+      wait (node.chars_sent > chars);
+      taken_before = tc_taken[0] + tc_taken[1];
+      node.send_time_code({2'b00, spw_time_t'(rnd(64))});
+      wait_run("code behind the first FCT");
+      ticks(1000);
+      if (tc_taken[0] + tc_taken[1] != taken_before + 1)
+        fail($sformatf("code behind the first FCT at node bits of %0d ticks not taken", 4 + n));
+      else note($sformatf("code behind the first FCT at node bits of %0d ticks taken: ESC on tick %0d, k %0d, port in Run from tick %0d",
+                          4 + n, node.tc_sent[$].first_tick, node.tc_sent[$].last_tick,
+                          state_since[StRun]));
+    end
+    node.start_period_ps = 100_000.0;
+    node.run_period_ps = real'(6 * TickPs);
+    link_up("after the codes behind the first FCT");
 
     // Codes in every state but Run
     error_case(StErrorWait, SpwInjTimeCode);

@@ -701,7 +701,7 @@ module vt_tb_spw_node (
               end
             end
             bit_index++;
-            if (unit_span != 0) slot = unit_start + (unit_span * bit_index) / unit_bits;
+            if (unit_span != 0) slot = unit_start + (unit_span * bit_index) / longint'(unit_bits);
             else slot += period;
           end
           if (!alive) break;

@@ -242,3 +242,48 @@ The plan of the SpaceWire port was reviewed by one reviewer who had no part in i
      - low
      - ``P_run`` runs from 2 to 240, and larger values act as 240.
      - ``tb_spw_rate_limits_large``, ``tb_spw_rate_limits_small``, ``spw_unit_rates`` (``P_run`` of 241 and 255 timed at 240 ticks a bit, 2 Mb/s)
+
+SpaceWire time codes
+--------------------
+
+The plan of the time codes was reviewed by one reviewer who had no part in it and who read the requirements, the whole plan, the specification of release 1.5 and the port's RTL. It reported five faults and a lesser sixth, and all six changed the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TC1
+     - A code queued while the link was down left at Run entry ahead of this end's first FCT. The peer, still in Connecting, took it as an error and the link restarted, on about half of the starts after an outage that spanned a strobe. A code held through ErrorReset and ErrorWait also left some 9,500 ticks after its strobe.
+     - high
+     - A waiting code is dropped and counted as lost on every tick on which the link is not in Run, and in Run no code leaves before this end has started an FCT since it last entered Connecting.
+     - ``tb_spw_tc1_start_race_large``, ``tb_spw_tc1_start_race_small``, ``spw_unit_tc_start_2``, ``_5`` and ``_240`` (a strobe just before a link start, with the node's FCT arriving while the port still sends its NULL; the node model checks that no code comes before the port's FCT)
+   * - TC2
+     - With ``FLY_PERIOD`` at its reset value and ``clk_i`` 2 ppm fast, the flywheel strobe and the late PPS 480 ticks later each queued a code, so the network's count stepped twice a second, or a replaced code reached the peer out of step.
+     - high
+     - A PPS strobe less than half a flywheel period after a flywheel strobe neither steps the counter nor queues a code.
+     - ``tb_spw_tc2_late_pps_large``, ``tb_spw_tc2_late_pps_small`` (a PPS a few hundred ticks after each flywheel strobe), ``spw_unit_tc_send_*`` (PPS strobes from one tick after the flywheel strobe to just past half the period)
+   * - TC3
+     - With ``P_run`` at 240 and a flywheel period of 3,000 ticks, a new code always waited when the last one ended and went ahead of everything, so no FCT or EOP left, the queue filled and every request was lost without an interrupt.
+     - medium
+     - After a time code at least one other character (NULL, FCT or N-character) leaves before the next time code.
+     - ``tb_spw_tc3_close_strobes_large``, ``tb_spw_tc3_close_strobes_small``, ``spw_unit_tc_send_*`` (strobes closer together than a code takes, with packets still finished and FCTs still sent)
+   * - TC4
+     - The stated wait of about 2,400 ticks was exceeded behind a time code (3,359 ticks) and at Run entry behind a 48-tick bit, and "the character on the wire" allowed a code between the ESC and the FCT of a NULL, which the peer reads as an escape error.
+     - low
+     - The specification derives the bound from the longest units that can stand before a code, ``s + 3 + max(24 P_run, 48 + 11 P_run)``, and a NULL is one unit of 8 bits.
+     - ``tb_spw_tc4_wait_large``, ``tb_spw_tc4_wait_small``, ``spw_unit_tc_send_*`` and ``spw_unit_tc_start_*`` (every code's wait measured against the bound)
+   * - TC5
+     - A received code with reserved flags (a broadcast code of a later revision of the standard) was taken as a time code, gave a false tick and could move the counter so that the next real tick was lost.
+     - medium
+     - Only flags 00 make a time code. A code with other flags is counted and changes nothing else.
+     - ``tb_spw_tc5_reserved_large``, ``tb_spw_tc5_reserved_small``, ``spw_unit_tc_receive_*`` (codes with each reserved flag value between valid codes)
+   * - TC6
+     - A code's data bits are covered only by the parity bit of the next character, so a code with a flipped bit could give a valid-looking tick before the parity error took the link down.
+     - low
+     - The counter, the tick and the capture wait until the next character's parity has been checked (tick ``m = f + 3``), while the capture keeps the tick count of the code's last bit.
+     - ``tb_spw_tc6_parity_large``, ``tb_spw_tc6_parity_small``, ``spw_unit_tc_receive_*`` (a parity error in the character after a code)

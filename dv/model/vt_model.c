@@ -3626,6 +3626,12 @@ void vt_model_spw_tc_wait(long long *longest, long long *bound)
     *bound = m.tc_wait_bound;
 }
 
+int vt_model_spw_tc_strobe(long long *tick)
+{
+    *tick = m.tc_strobe_tick;
+    return m.tc_strobe_flywheel;
+}
+
 /* Accept stage, pile-up and events */
 
 static struct record *record_current(void)

@@ -99,6 +99,9 @@ void vt_model_spw_tc_run(int in_run, long long first, long long last);
 long long vt_model_spw_tc_codes(int outcome);
 void vt_model_spw_tc_wait(long long *longest, long long *bound);
 
+/* Tick of the last strobe, and 1 when it came from the flywheel */
+int vt_model_spw_tc_strobe(long long *tick);
+
 /* Expected tower_read_o on the tick of the last step */
 unsigned vt_model_tower_read(void);
 

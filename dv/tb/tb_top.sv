@@ -88,6 +88,31 @@ module tb_top;
     node.send_packet(bytes);
   end
 
+  // Time codes: requests to the node, and the node's logs of the codes it sent and received. A sent code
+  // is passed on once the flag after it is known, or once a later whole code shows that the link cut it.
+  int tc_sent_copied = 0;
+  int tc_received_copied = 0;
+
+  always @(posedge bus.clk) begin
+    spw_tc_request_t request;
+    while (node_tc_requests.size() != 0) begin
+      request = node_tc_requests.pop_front();
+      node.send_time_code(request.code, request.at_tick, request.bad_parity, request.in_packet);
+    end
+    while (tc_sent_copied < node.tc_sent.size() &&
+           (node.tc_sent[tc_sent_copied].flag_tick >= 0 ||
+            (tc_sent_copied + 1 < node.tc_sent.size() && node.tc_sent[tc_sent_copied+1].last_tick >= 0))) begin
+      node_tc_sent.push_back(node.tc_sent[tc_sent_copied]);
+      tc_sent_copied++;
+    end
+    while (tc_received_copied < node.tc_received.size()) begin
+      node_tc_received.push_back(node.tc_received[tc_received_copied]);
+      tc_received_copied++;
+    end
+    node_tc_rule_errors = node.tc_rule_errors;
+    node_tc_missed = node.tc_missed;
+  end
+
   // peer observations
   assign peer.state = node.state;
   assign peer.nchars_received = node.nchars_received;

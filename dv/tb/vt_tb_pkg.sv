@@ -47,6 +47,14 @@ package vt_tb_pkg;
   import "DPI-C" function void vt_model_spw_down(input longint first, input longint last);
   import "DPI-C" function longint vt_model_spw_next();
   import "DPI-C" function longint vt_model_spw_abandoned();
+  import "DPI-C" function void vt_model_spw_tc_received(input int code, input longint k, input longint f,
+                                                       input int parity_ok, input int in_run);
+  import "DPI-C" function void vt_model_spw_tc_sent(input int code, input longint pins);
+  import "DPI-C" function void vt_model_spw_tc_cut(input longint pins);
+  import "DPI-C" function void vt_model_spw_tc_run(input int in_run, input longint first, input longint last);
+  import "DPI-C" function longint vt_model_spw_tc_codes(input int outcome);
+  import "DPI-C" function void vt_model_spw_tc_wait(output longint longest, output longint bound);
+  import "DPI-C" function int vt_model_spw_tc_strobe(output longint tick);
 
   // constants of the software register header
   import "DPI-C" function int vt_tb_const(input string name);
@@ -936,7 +944,7 @@ package vt_tb_pkg;
                           "NUM_ECC_WORDS"};
       longint values[$] = '{'h020, 'h030, 'h040, 'h080, 'h100, 'h180, 'h600, 'h1F_F000, 'hE_0000, 'h10_0000,
                             8, 12, 16, 20, 24, 28, 32, 36, 40, 'h004, 'h006, 'hF_0000, 'hF00, 'h1E0_0000,
-                            'h105, 'h000, 'h005, 'hFFFF, 'hF_0000, 20, 'hFFF0_0000, 'h000F_03C0, 0,
+                            'h106, 'h000, 'h005, 'hFFFF, 'hF_0000, 20, 'hFFF0_0000, 'h000F_03C0, 0,
                             25, 'h600_0000, ScopeEnabled, ScopeSet, ScopeNeighbours, ScopeNone, MsgBeats, 0, 'hFFFF,
                             16, 'hFFFF_0000, 32, 'h3_0000_0000, 'h4_0000_0000,
                             // the C side does not see the Verilog defines, so these follow its own BUILD_SMALL

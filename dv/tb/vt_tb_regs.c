@@ -151,6 +151,22 @@ static const struct vt_tb_named vt_tb_table[] = {
     {"SPW_CREDIT_TIMEOUT", VT_SPW_CREDIT_TIMEOUT},
     {"IRQ_SPW", VT_IRQ_SPW},
 
+    /* SpaceWire time codes */
+    {"SPW_TC_CTRL", VT_REG_SPW_TC_CTRL},
+    {"SPW_TC_TX", VT_REG_SPW_TC_TX},
+    {"SPW_TC_RX", VT_REG_SPW_TC_RX},
+    {"SPW_TC_TIME_LO", VT_REG_SPW_TC_TIME_LO},
+    {"SPW_TC_TIME_HI", VT_REG_SPW_TC_TIME_HI},
+    {"SPW_TC_CODE", VT_REG_SPW_TC_CODE},
+    {"SPW_TC_COUNT0", VT_REG_SPW_TC_COUNT0},
+    {"SPW_TC_COUNT1", VT_REG_SPW_TC_COUNT1},
+    {"SPW_TC_COUNT2", VT_REG_SPW_TC_COUNT2},
+    {"SPW_TC_MASTER", VT_SPW_TC_MASTER},
+    {"SPW_TC_TIME_MASK", VT_SPW_TC_TIME_MASK},
+    {"SPW_TC_LAST_MASK", VT_SPW_TC_LAST_MASK},
+    {"SPW_TC_CODE_MASK", VT_SPW_TC_CODE_MASK},
+    {"IRQ_TIME_CODE", VT_IRQ_TIME_CODE},
+
     /* image layout, checked against the testbench's own */
     {"IMG_TRK_BASE", VT_IMG_TRK_BASE},
     {"IMG_ENGINE_BASE", VT_IMG_ENGINE_BASE},

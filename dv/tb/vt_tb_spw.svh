@@ -15,6 +15,75 @@ localparam int SpwPinLag = 3;
 // Node bit period in Run unless a test sets another, fast enough to return credit at 240 Mb/s
 localparam int PeerRunTicks = 6;
 
+// Ticks from the last bit of the node's first FCT at the port's pins to the port's Run, at most
+localparam int SpwRunEntryTicks = 12;
+
+// Character kinds as decoded from the pins
+localparam int SpwCharData = 0;
+localparam int SpwCharFct = 1;
+localparam int SpwCharEop = 2;
+localparam int SpwCharEep = 3;
+localparam int SpwCharEsc = 4;
+
+// Time codes to the node and the node's logs of the codes it sent and received, which tb_top passes on
+typedef struct {
+  byte unsigned code;
+  longint at_tick;
+  bit bad_parity;
+  bit in_packet;
+} spw_tc_request_t;
+
+spw_tc_request_t node_tc_requests[$];
+vt_tb_spw_pkg::spw_tc_tx_t node_tc_sent[$];
+vt_tb_spw_pkg::spw_tc_rx_t node_tc_received[$];
+int unsigned node_tc_rule_errors;
+int unsigned node_tc_missed;
+
+// Characters of one direction of the link, decoded from its pins as seen on each tick. A change after a
+// silence longer than the slowest bit starts a transmitter run, whose first bit begins a character.
+class vt_spw_chars;
+  bit x;
+  longint last_bit = -1;
+  int bits;
+  bit flag;
+  bit [7:0] value;
+  bit escaped;
+  longint char_first;
+  longint esc_first;
+
+  // last character ended
+  int kind;
+  longint first;
+  longint last;
+  bit after_esc;
+
+  function void restart();
+    bits = 0;
+    escaped = 0;
+  endfunction
+
+  // Take the pins of tick t; returns 1 when a character ends on this tick
+  function bit take(longint t, bit d, bit s);
+    if ((d ^ s) == x) return 0;
+    x = d ^ s;
+    if (last_bit < 0 || t - last_bit > SpwMaxPeriod + 10) restart();
+    last_bit = t;
+    if (bits == 0) char_first = t;
+    if (bits == 1) flag = d;
+    if (bits >= 2) value[bits-2] = d;
+    bits++;
+    if (bits < 2 || bits != (flag ? 4 : 10)) return 0;
+    kind = flag ? SpwCharFct + int'({value[0], value[1]}) : SpwCharData;
+    first = char_first;
+    last = t;
+    after_esc = escaped;
+    escaped = kind == SpwCharEsc && !escaped;
+    if (escaped) esc_first = char_first;
+    bits = 0;
+    return 1;
+  endfunction
+endclass
+
 // Cover events of the link
 localparam int SpwEventWhole = 0;
 localparam int SpwEventCut = 1;
@@ -87,6 +156,21 @@ class vt_spw;
   // stream messages of this tick, whose route the link messages complete
   int unsigned stream_seq[$];
 
+  // time codes: characters on both lines, whether the model was told that the port entered Run, the last
+  // code the node sent with the tick it is taken on, and the counts for the report
+  vt_spw_chars port_chars;
+  vt_spw_chars node_chars;
+  bit tc_run_told;
+  longint tc_run_from;
+  vt_tb_spw_pkg::spw_tc_tx_t tc_last_node;
+  longint tc_last_taken;
+  longint tc_node_codes;
+  longint tc_node_in_run;
+  longint tc_port_codes;
+  longint tc_port_cut;
+  int unsigned tc_rule_errors;
+  int unsigned tc_missed;
+
   // cover
   int cov_route;
   int cov_event;
@@ -132,6 +216,8 @@ class vt_spw;
     drain = 1;
     cg_spw_route = new();
     cg_spw_event = new();
+    port_chars = new();
+    node_chars = new();
     apply();
   endfunction
 
@@ -189,6 +275,10 @@ class vt_spw;
       downs++;
       cover_event(SpwEventExit);
     end
+    if ((ctrl & env.c("SPW_ENABLE")) != 0 && (data & env.c("SPW_ENABLE")) == 0 && tc_run_told) begin
+      vt_model_spw_tc_run(0, env.tick + 1, env.tick + SpwPinLag);
+      tc_run_told = 0;
+    end
     ctrl = data;
   endfunction
 
@@ -244,6 +334,59 @@ class vt_spw;
       env.err($sformatf("peer measured %0d bits off their period", peer.rate_errors - rate_errors));
       rate_errors = peer.rate_errors;
     end
+    watch_time_codes();
+  endfunction
+
+  // Time codes. The port enters Run a few ticks after the last bit of the node's first FCT reaches its
+  // pins, and the model hears of it then. Codes the node sent are told with the ticks the node logged,
+  // and codes the node received with the tick their ESC first showed on the port's pins.
+  function void watch_time_codes();
+    if (node_chars.take(env.tick, vif.spw_d_i, vif.spw_s_i) && node_chars.kind == SpwCharFct && !node_chars.after_esc &&
+        sending && !tc_run_told) begin
+      vt_model_spw_tc_run(1, node_chars.last, node_chars.last + SpwRunEntryTicks);
+      tc_run_told = 1;
+      tc_run_from = node_chars.last;
+    end
+    void'(port_chars.take(env.tick, vif.spw_d_o, vif.spw_s_o));
+    while (node_tc_sent.size() != 0) node_code(node_tc_sent.pop_front());
+    while (node_tc_received.size() != 0) begin
+      vt_tb_spw_pkg::spw_tc_rx_t r = node_tc_received.pop_front();
+      vt_model_spw_tc_sent(int'(r.code), longint'(r.first_tick));
+      tc_port_codes++;
+    end
+    if (node_tc_rule_errors != tc_rule_errors) begin
+      env.err($sformatf("peer found %0d time codes against the rules", node_tc_rule_errors - tc_rule_errors));
+      tc_rule_errors = node_tc_rule_errors;
+    end
+    if (node_tc_missed != tc_missed) begin
+      env.err($sformatf("peer sent %0d time codes off their tick", node_tc_missed - tc_missed));
+      tc_missed = node_tc_missed;
+    end
+  endfunction
+
+  // A code the node sent is taken only while both ends are in Run, which a node in Run and a port whose
+  // transmitter has not stopped since its Run show. A code cut before the next flag is never taken.
+  function void node_code(vt_tb_spw_pkg::spw_tc_tx_t e);
+    bit taken_in_run = e.state == vt_tb_spw_pkg::SpwNodeRun && in_run && sending;
+    if (e.flag_tick < 0) return;
+    if (!e.exact) env.err($sformatf("node time code %h with a bit on a clock edge, whose tick cannot be judged", e.code));
+    vt_model_spw_tc_received(int'(e.code), e.last_tick, e.flag_tick, int'(!e.bad_parity), int'(taken_in_run));
+    tc_last_node = e;
+    tc_last_taken = e.flag_tick + 3;
+    tc_node_codes++;
+    if (taken_in_run) tc_node_in_run++;
+  endfunction
+
+  // Tell the model of a code the pins fell inside, and of the port's exit from Run
+  function void time_codes_stopped(longint lo, longint hi);
+    if (port_chars.escaped && port_chars.bits >= 3 && !port_chars.flag) begin
+      vt_model_spw_tc_sent(-1, port_chars.esc_first);
+      tc_port_cut++;
+    end else if (port_chars.escaped) vt_model_spw_tc_cut(port_chars.esc_first);
+    else if (port_chars.bits != 0 && port_chars.bits <= 3) vt_model_spw_tc_cut(port_chars.char_first);
+    port_chars.restart();
+    if (tc_run_told) vt_model_spw_tc_run(0, lo, hi);
+    tc_run_told = 0;
   endfunction
 
   // The transmitter sends one bit every period while it runs, and its pins are low while it is reset.
@@ -308,6 +451,7 @@ class vt_spw;
     stops++;
     stop_lo = lo;
     stop_hi = hi;
+    time_codes_stopped(lo, hi);
     if (no_peer && (hi < first_bit + SpwStartTicks - SpwPinLag - 1 || lo > first_bit + SpwStartTicks + 1))
       env.err($sformatf("start attempt from tick %0d ended on %0d to %0d, not after %0d ticks", first_bit, lo, hi,
                         SpwStartTicks));
@@ -432,9 +576,22 @@ class vt_spw;
     pins = 0;
     in_run = 0;
     down_told = 0;
+    tc_run_told = 0;
+    port_chars.restart();
+    node_tc_sent.delete();
+    node_tc_received.delete();
   endfunction
 
   function void report(string name);
+    if (tc_node_codes != 0 || tc_port_codes != 0 || vt_model_spw_tc_codes(1) != 0) begin
+      longint longest;
+      longint bound;
+      vt_model_spw_tc_wait(longest, bound);
+      $display("%s: %0d time codes from the node, %0d of them in Run; %0d on the port's pins (%0d cut), model: %0d sent, %0d lost, %0d either, %0d waiting",
+               name, tc_node_codes, tc_node_in_run, tc_port_codes, tc_port_cut, vt_model_spw_tc_codes(0),
+               vt_model_spw_tc_codes(1), vt_model_spw_tc_codes(2), vt_model_spw_tc_codes(3));
+      if (longest != 0) $display("%s: longest wait of a time code %0d ticks, its bound %0d", name, longest, bound);
+    end
     if (link_messages == 0 && whole == 0 && cut == 0) return;
     $display("%s: %0d link messages, %0d abandoned, %0d whole packets, %0d cut, %0d repeats, %0d link exits, %0d transmitter stops",
              name, link_messages, abandoned.size(), whole, cut, repeats, downs, stops);
@@ -912,10 +1069,54 @@ class vt_spw_test extends vt_base_test;
     stop_link();
   endtask
 
+  // Time codes both ways beside other traffic until told to stop: the port as time master with a flywheel
+  // period of W ticks and a late PPS a few hundred ticks after every flywheel strobe, and the node sending
+  // the next code about every gap ticks (none for 0), each on a chosen tick
+  bit codes_done;
+
+  task time_codes_on(int period, int gap);
+    env.reg_wr("FLY_PERIOD", period);
+    env.reg_wr("SPW_TC_CTRL", env.c("SPW_TC_MASTER"));
+    codes_done = 0;
+    fork
+      late_pps_after_flywheel(period);
+      node_codes_every(gap);
+    join_none
+  endtask
+
+  task time_codes_off();
+    codes_done = 1;
+    env.reg_wr("SPW_TC_CTRL", 0);
+    env.wait_ticks(2 * SpwMaxPeriod * 14);
+  endtask
+
+  task late_pps_after_flywheel(int period);
+    longint seen = -1;
+    while (!codes_done) begin
+      longint s;
+      if (vt_model_spw_tc_strobe(s) != 0 && s != seen) begin
+        seen = s;
+        env.pps_at(s + env.rng.range(200, period / 2 - 100) - 3);
+      end
+      env.wait_ticks(8);
+    end
+  endtask
+
+  task node_codes_every(int gap);
+    byte unsigned value = 0;
+    while (!codes_done && gap != 0) begin
+      env.wait_ticks(env.rng.range(gap / 2, gap * 3 / 2));
+      if (!env.spw.in_run) continue;
+      value = (value + 1) & 8'h3F;
+      node_tc_requests.push_back('{value, env.tick + 200, 1'b0, 1'b0});
+    end
+  endtask
+
   // Poisson requests at 250 kHz against a 2 us window, every message on the link alone
   task throughput();
     int count = arg("+REQUESTS", 60);
     int period = arg("+RATE", 5);
+    bit codes = $test$plusargs("TIME_CODES");
     vt_image img = new();
     bit [31:0] dead;
     bit [31:0] lost;
@@ -931,7 +1132,9 @@ class vt_spw_test extends vt_base_test;
     start_link(period, 2);
     strobe_counts(dead, lost);
     start = env.tick;
+    if (codes) time_codes_on(6000, 3000);
     env.traffic(1920.0, env.tick + longint'(count) * 1920);
+    if (codes) time_codes_off();
     env.drain(200_000);
     strobe_counts(dead, lost);
     env.note($sformatf("%0d Poisson requests, %0d accepts over %0d ticks at a bit period of %0d ticks", env.events,
@@ -946,10 +1149,16 @@ class vt_spw_test extends vt_base_test;
 endclass
 
 `include "vt_tb_spw_sweep.svh"
+`include "vt_tb_spw_time.svh"
 
 function automatic vt_test make_spw_test(vt_env env, string name);
   vt_spw_test test;
   vt_spw_error_test errors;
+  vt_spw_time_test codes;
+  if (name.substr(0, 5) == "spw_tc") begin
+    codes = new(env, name);
+    return codes;
+  end
   if (name inside {"spw_sweep", "spw_restart_rate", "spw_rate_limits", "spw_throughput_errors"}) begin
     errors = new(env, name);
     return errors;

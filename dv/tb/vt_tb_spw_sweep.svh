@@ -343,12 +343,12 @@ class vt_spw_error_test extends vt_spw_test;
     end
   endfunction
 
-  // Decode the port's characters
+  // Decode the port's characters. A data character after an ESC is a time code, not part of a packet.
   function void take_bit();
     bit value = bit_values.pop_front();
     if (char_bits == 1) begin
       char_flag = value;
-      if (!value && !packet_open) begin
+      if (!value && !packet_open && !escaped) begin
         packet_open = 1;
         packet_bytes = 0;
       end
@@ -357,7 +357,7 @@ class vt_spw_error_test extends vt_spw_test;
     if (char_bits == 3) char_code[0] = value;
     char_bits++;
     if (char_bits == (char_flag ? SpwEopBits : SpwDataBits)) begin
-      if (!char_flag) packet_bytes++;
+      if (!char_flag && !escaped) packet_bytes++;
       else if (char_code == 2'b01 || char_code == 2'b10) packet_open = 0;
       else if (char_code == 2'b00 && !escaped) fcts++;
       escaped = char_flag && char_code == 2'b11;
@@ -770,13 +770,16 @@ class vt_spw_error_test extends vt_spw_test;
     strobe_counts(dead, lost);
     start = env.tick;
 
-    // Inject beside the traffic
+    // Inject beside the traffic. The node sends no time codes here, because an error it injects on the
+    // character after one would change whether the port takes it.
+    if ($test$plusargs("TIME_CODES")) time_codes_on(6000, 0);
     fork
       inject_errors(gap_min, gap_max);
     join_none
     env.traffic(1920.0, env.tick + longint'(count) * 1920);
     traffic_done = 1;
     while (injector_busy) env.wait_ticks(16);
+    if ($test$plusargs("TIME_CODES")) time_codes_off();
 
     // Drain and report
     env.drain(400_000);

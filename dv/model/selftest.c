@@ -2558,6 +2558,18 @@ static void test_tc_send(void)
     check(count_allows(TC_COUNT1, "[31:16]=0..1"), "either on 141");
     check(reg_on(144, TC_COUNT1) == 1u << 16, "1 from 144");
 
+    /* on 125 the pins may still show code 1, replaced on 123, or already code 2: the value tells */
+    scenario(0);
+    spw_write(10, TC_CTRL, 1);
+    vt_model_spw_tc_run(1, 20, 30);
+    pps_tick = 100;
+    advance(110);
+    pps_tick = 120;
+    advance(200);
+    vt_model_spw_tc_sent(2, 125);
+    check(no_model_message() && vt_model_spw_tc_codes(0) == 1 && vt_model_spw_tc_codes(1) == 1,
+          "code 2 on the pins on 125, two ticks after its strobe: code 1 lost");
+
     scenario(0);
     spw_write(10, TC_CTRL, 1);
     vt_model_spw_tc_run(1, 20, 30);

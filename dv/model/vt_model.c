@@ -3507,12 +3507,27 @@ static void tc_received_one(int code, long long k, long long f, int parity_ok, i
     m.tc_node[m.tc_node_count++] = (struct tc_taken){ code & 0xFF, parity_ok && in_run, k, taken };
 }
 
+/* A waiting code that may show on the pins on tick pins */
+static int tc_may_show(const struct tc_code *c, long long pins)
+{
+    return c->state == TC_WAITING && pins > c->strobe + 1 && pins <= tc_latest(c);
+}
+
 /*
- * A code on the pins is the oldest waiting code that may still show then.
- * Older codes that can no longer show are lost.
+ * A code on the pins is the oldest waiting code of its value that may show
+ * then, or else the oldest that may show. The codes before it are lost.
  */
 static void tc_sent_one(int code, long long pins)
 {
+    for (unsigned serial = m.tc_head; code >= 0 && serial != m.tc_tail; serial++) {
+        if (!tc_may_show(tc_at(serial), pins) || tc_at(serial)->value != code)
+            continue;
+        for (unsigned older = m.tc_head; older != serial; older++)
+            if (tc_at(older)->state == TC_WAITING)
+                tc_lose(older);
+        tc_send(serial, pins);
+        return;
+    }
     for (unsigned serial = m.tc_head; serial != m.tc_tail; serial++) {
         struct tc_code *c = tc_at(serial);
         int plain = c->replaced < 0 && c->dropped_lo < 0 && c->maybe_dropped < 0;

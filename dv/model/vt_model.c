@@ -426,6 +426,7 @@ static struct model {
     unsigned abandon_head, abandon_tail;
 
     /* time codes: registers, the capture as held on the tick before, and the latch of a TIME_LO read */
+    uint32_t fly_period_before;
     uint32_t tc_ctrl, tc_tx, tc_rx, tc_last, tc_code, tc_held_code, tc_latched_hi, tc_latched_code;
     uint64_t tc_time, tc_held_time;
 
@@ -2161,7 +2162,7 @@ static void strobe_capture(long long s)
  */
 static void strobe_decide(long long t, int pps)
 {
-    uint32_t held_period = m.held[VT_REG_FLY_PERIOD / 4];
+    uint32_t held_period = m.fly_period_before;
     uint32_t period = held_period < 2 ? 2 : held_period;
     int from_pps = m.strobe_due[t & 7];
 
@@ -2177,6 +2178,12 @@ static void strobe_decide(long long t, int pps)
         m.strobe_prev = STROBE_FLYWHEEL;
     if (m.strobe_prev != STROBE_NONE)
         m.last_strobe = t;
+}
+
+/* Keep FLY_PERIOD as it reads on this tick for the strobe rules of the next */
+static void fly_period_follow(void)
+{
+    m.fly_period_before = m.held[VT_REG_FLY_PERIOD / 4];
 }
 
 /* Rate monitor */
@@ -3310,7 +3317,7 @@ static void tc_send(unsigned serial, long long pins)
  */
 static void tc_strobe(long long t)
 {
-    uint32_t period = m.held[VT_REG_FLY_PERIOD / 4];
+    uint32_t period = m.fly_period_before;
     int late = m.strobe_prev == STROBE_PPS && m.tc_strobe_flywheel && 2 * (t - m.tc_strobe_tick) < (long long)period;
     struct tc_code *c;
     unsigned serial;
@@ -3937,6 +3944,7 @@ static int step_one(const svBitVecVal *lines, int pps, int fe_busy, int acc_last
 
     strobe_decide(t, pps & 1);
     tc_strobe(t);
+    fly_period_follow();
     switch_decide(t);
     spans_quiet(t, quiet_at(t));
     channel_chain(t);
@@ -4485,6 +4493,7 @@ static void reset_one(void)
     m.cfg_bound = VT_CFG_BOUND_RESET;
     m.scrub_ctrl = VT_SCRUB_CTRL_RESET;
     m.fly_period = VT_FLY_PERIOD_RESET;
+    m.fly_period_before = VT_FLY_PERIOD_RESET;
     m.inject_access = -1;
     m.cal_arrival = -1;
     m.cal_drop_until = -1;

@@ -12,7 +12,9 @@ The testbench hands the model every calorimeter sample through ``vt_model_cal_ca
 
 The model also holds the SpaceWire port's side of the message queue. It latches each accept's route from ``SPW_CTRL``, passes the stream port over messages not routed to it, releases messages by the rule of ``doc/interface.rst`` section SpaceWire port, and counts the Fifo test of messages from releases. The link itself is not modelled bit by bit. The testbench tells the model of every whole packet that the node model takes, with the tick on which its EOP's last bit first showed on the pins (``vt_model_spw_packet``), and of every span in which the link left Run (``vt_model_spw_down``). The model then finishes each message ``G`` ticks after its EOP unless the link left Run in between, abandons one waiting message per tick while the link enable is clear, and predicts ``EVT_LEVEL``, ``SPW_RESENT[31:16]``, the interrupt bit of an abandon and every accept that the Fifo test decides. A link event whose tick is seen only within a span (an error, a start timeout, a credit timeout) is handed over with its span, and the count and the interrupt bit it sets are judged as bounded values.
 
-``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the tick of an injection and an injection restarted by a switch) and the track-direction filter (distance classes of chosen tower pairs in both builds, the class of hand-made tower sets and settle spans, the sample sequence for sample values of 0 to 3 and its restart at a switch, and the new image words with the CRC of the default image). It also covers the vote of the three copies, the ticks of the upset flags, count and interrupt, masks 0 to 7 on an active word, the count's saturation after 65,537 one-copy injections, the proposal rule T4, and the read tick of several fields of the active image for injections with requests in flight. For the calorimeter sum it checks hand-worked cases of ``K`` from 1 to 4 with saturation, ``W`` of 8, 256 and 0, thresholds of 0 and equal to the sum, ``S`` of 16, 4, 0 and 127, the four sources, the delay's restart at a switch, an injected ``d`` that gives one sample twice, the energy with ``X`` of 0, 7 and 63 and peaks on ``A + X`` and ``A + X + 1``, monitor strobes on ``a + 9`` and ``a + 10``, and the saturation of ``CAL_ERRORS``. The CRC of the default image is 0x9B6C79AC in the large build and 0x0B0B2183 in the small one, as zlib computes it. The saturation of the link-loss count and a link loss during a running sum stretch are not among the cases. ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
+The model also follows the time codes of ``doc/interface.rst`` section Time codes. For every code that the node model sends, the testbench hands it the tick ``k`` on which the last bit of its data character first reaches the first synchronizer flop, the tick ``f`` of the next character's flag and whether that flag carries a parity error, and the model predicts the receive counter, the last code, each tick with its capture on ``m = f + 3``, the three receive counts and interrupt bit 13. It steps the transmit counter on every snapshot strobe but a late PPS, takes APB writes of ``SPW_TC_TX``, and follows every queued code until it is sent, replaced or dropped. It fails a code that leaves later than the bound ``s + 3 + max(24 P_run, 48 + 11 P_run)``. Where the link leaves Run as a code goes out, the code may count as sent or as lost, and the counts of codes are checked against that range and never falling, not to the tick. While a calorimeter capture is uncertain (see the calorimeter window below), the model keeps one state for each outcome, up to 16, and drops every state that a later read or ``irq_o`` contradicts. It stops with an error, rather than pick one, when the states disagree on an output that the testbench compares.
+
+``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the tick of an injection and an injection restarted by a switch) and the track-direction filter (distance classes of chosen tower pairs in both builds, the class of hand-made tower sets and settle spans, the sample sequence for sample values of 0 to 3 and its restart at a switch, and the new image words with the CRC of the default image). It also covers the vote of the three copies, the ticks of the upset flags, count and interrupt, masks 0 to 7 on an active word, the count's saturation after 65,537 one-copy injections, the proposal rule T4, and the read tick of several fields of the active image for injections with requests in flight. For the calorimeter sum it checks hand-worked cases of ``K`` from 1 to 4 with saturation, ``W`` of 8, 256 and 0, thresholds of 0 and equal to the sum, ``S`` of 16, 4, 0 and 127, the four sources, the delay's restart at a switch, an injected ``d`` that gives one sample twice, the energy with ``X`` of 0, 7 and 63 and peaks on ``A + X`` and ``A + X + 1``, monitor strobes on ``a + 9`` and ``a + 10``, and the saturation of ``CAL_ERRORS``. The CRC of the default image is 0x9B6C79AC in the large build and 0x0B0B2183 in the small one, as zlib computes it. The saturation of the link-loss count and a link loss during a running sum stretch are not among the cases. The model shows a command in ``CFG_STATUS`` from the tick after its command tick, and the command tests read the status on the command tick and on the tick after, both against the model. For time codes the self-test has hand-worked cases of the receive counter, the capture and its latch, the late-PPS rule, replacement and drop. ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
 
 Where the specification gives a bound instead of a tick, the model keeps its own pick inside the bound, and for every register field that the event changes it keeps a span of ticks. Before the span the field must hold its old value, from the end of the span its new value, and inside the span either. A read inside a span must return one of the values that the open spans allow, and ``irq_o`` must lie between the level of the bits that are certainly set and the level of those that may be set. A read or an ``irq_o`` level that shows on which side of its span an event is pins the span, so a field that goes back to its old value, or reaches its new value after its bound, fails. The spans, and the readings that the testbench takes where the specification's words are loose, are listed below. ``w`` is the access tick of the injection and ``E`` the number of ECC words.
 
@@ -37,13 +39,13 @@ Top-level testbench
 
 The testbench (``dv/tb``) is class-based. It has seeded generators for straight proton tracks that cross shadowing tiles, gamma-like tracks that start mid-tower, calorimeter backsplash arriving late in the shield, heavy ions, noisy channels and Poisson trigger traffic, an APB driver, PPS and busy drivers, and two stream sinks with a random ``tready``. Inputs change on the falling edge, so every capture tick is exact. Every tick it compares ``trig_accept_o``, ``tower_read_o`` and ``irq_o`` with the model, and checks that sequence numbers are contiguous with one message and one record per accept, that no accept falls inside a readout window, the AXI4-Stream and APB rules, and at every snapshot that live plus dead time equals the elapsed ticks. Every register read is compared with the model, inside bounded spans too. The tests that raise an interrupt source enable it, so its rise and its clear are seen at the pin. A cycle watchdog ends a hung run. Verilator runs it from a random initial state.
 
-The ``clk_i`` period is 2080 time units (one unit stands for a picosecond), so that the calorimeter clock can be placed finely against it. With ``+CAL_MHZ`` the calorimeter clock runs at 10, 50 or 125 MHz, and with ``+CAL_DRIFT`` its frequency drifts between 40 and 60 MHz. Every rising edge of ``cal_clk_i`` is moved into the window from 260 to 1300 units after a rising edge of ``clk_i``, and the calorimeter inputs change on its falling edge. The testbench applies the capture rule of ``doc/interface.rst`` section Calorimeter energy sum to find the capture tick of every sample. Before a test asserts either reset, it holds ``cal_valid_i`` low until no sample is in flight, because a sample in flight at a reset may be lost.
+The ``clk_i`` period is 2080 time units (one unit stands for a picosecond), so that the calorimeter clock can be placed finely against it. With ``+CAL_MHZ`` the calorimeter clock runs at 10, 50 or 125 MHz, and with ``+CAL_DRIFT`` its frequency drifts between 40 and 60 MHz. Every rising edge of ``cal_clk_i`` is moved into the window from 260 to 1300 units after a rising edge of ``clk_i``, and the calorimeter inputs change on its falling edge. The testbench applies the capture rule of ``doc/interface.rst`` section Calorimeter energy sum to find the capture tick of every sample. Before a test asserts either reset, it holds ``cal_valid_i`` low until no sample is in flight, except in ``cal_flight``, which places samples in that span on purpose and hands the model each sample that the reset may lose as kept or lost. The ``cal_window`` test alone lets edges of ``cal_clk_i`` fall anywhere against ``clk_i``, exact meeting included, and the model then allows the capture window of the specification: a sample whose write edge falls from 100 units before a ``clk_i`` edge up to that edge may be captured one tick late, and every other sample must be exact.
 
 Unless a calorimeter test or ``+CAL_MHZ`` starts it, the calorimeter clock is stopped and ``cal_valid_i`` is low, so the earlier tests run as before. The calorimeter side still gets three clock edges inside the first reset, because in Verilator's two-state random start a flop whose reset is already low when the run starts sees no falling edge of it and is reset only by a clock edge.
 
 A digitizer model gives every generated event an energy: a shower for a gamma-like track, a minimum-ionizing deposit for a proton, a large deposit for a heavy ion or backsplash, and none for a noisy channel. It shapes each energy into a pulse of several samples after the digitizer's latency. It draws from a random generator of its own, so the trigger stimulus of the earlier tests is unchanged. ``+CAL_BAD_PER_MILLE`` sets the rate of parity errors. The testbench's cover points include each source select with a request formed through it, a bad sample, a link loss, each reset alone with traffic, and a record whose peak falls on the last aligned tick of its span with ``X`` above 0.
 
-The SpaceWire node model (``dv/tb/vt_tb_spw_node.sv``) was written from the standard and the specification and plays the peer on the port's pins. It runs in continuous time with a bit period of its own and a settable skew between data and strobe, decodes the port's pins edge by edge, times every bit of the port (48 ticks before Run, ``P_run`` in Run), keeps its own link state machine and both credits, ends a cut packet with EEP, and records every packet with the tick of its EOP. On command it injects a disconnection, a parity error, an escape error (ESC followed by EOP, ESC or EEP), a time code, an EEP, too many FCTs or data without credit at a chosen character, withholds credit, falls silent or sends packets to the port. The link scoreboard checks every packet against the model's message of its sequence number, and that every message routed to the link arrives whole at least once and in order apart from the repeats that follow a link error.
+The SpaceWire node model (``dv/tb/vt_tb_spw_node.sv``) was written from the standard and the specification and plays the peer on the port's pins. It runs in continuous time with a bit period of its own and a settable skew between data and strobe, decodes the port's pins edge by edge, times every bit of the port (48 ticks before Run, ``P_run`` in Run), keeps its own link state machine and both credits, ends a cut packet with EEP, and records every packet with the tick of its EOP. On command it injects a disconnection, a parity error, an escape error (ESC followed by EOP, ESC or EEP), a time code, an EEP, too many FCTs or data without credit at a chosen character, withholds credit, falls silent or sends packets to the port. It sends time codes of any value at the next character boundary, with the first bit on a chosen tick, inside a packet or followed by a character with a wrong parity bit, in Started, Connecting and Run. It logs every code that the port sends with the ticks of its first and last bit, and checks that nothing stands between its ESC and its data character, that no code comes before the port's first FCT and that another character comes between two codes. The link scoreboard checks every packet against the model's message of its sequence number, and that every message routed to the link arrives whole at least once and in order apart from the repeats that follow a link error.
 
 =========================  =====  ==================================================================================
 Test                       Build  What it shows
@@ -123,6 +125,18 @@ spw_throughput             both   250 kHz Poisson requests with a 2 us window an
 spw_sweep                  both   Parity errors, escape errors and disconnections at character positions of a packet, after its EOP and at points inside and just after ``G``. Every message arrives whole at least once and in order apart from repeats, messages finished before the error are not sent again, and the rest are (S1). The CI rows take a few positions drawn by seed, and ``make long`` takes every one
 spw_restart_rate           both   An error in Run at ``P_run`` = 2. The node model times every bit until Run again at 48 ticks and every bit in Run at 2 (S4)
 spw_rate_limits            both   ``SPW_RATE`` written 241, 255, 0 and 1 reads back as written, and the node model times the bits at 240, 240, 2 and 2 ticks (S5)
+cal_window                 both   The calorimeter clock swept through every phase of ``clk_i`` in steps of 1 to 40 units at 48 to 120 MHz, with at least 3 edges meeting exactly. Of 177 samples in the capture window, the 10 whose edges met exactly were captured a tick late, as the model allows, and every other sample was exact
+cal_flight                 both   ``cal_rst_ni`` alone at 50 and 125 MHz and ``rst_ni`` alone at 50 MHz in mid-traffic, each landing with a sample in the input register, in the queue, on its capture tick, on the tick after and just after its span, with a register read and a sample in the first cycle after each reset. Only samples in flight may be lost, and none is changed, repeated or reordered
+spw_tc_receive             both   Valid, out-of-step and reserved-flag codes from the node, with the capture, the counter, the last code, the counts and interrupt bit 13 read against the model, including a capture that lands between the reads of ``SPW_TC_TIME_LO`` and ``SPW_TC_TIME_HI``
+spw_tc_send                both   The port as time master on flywheel strobes, with ``SPW_TC_TX`` written on a strobe's access tick and on the tick before, every code's value and wait checked on the pins
+spw_tc1_start_race         both   Strobes from 34 ticks before to 76 ticks after the node's FCT, which reaches the port during the last bit of its first NULL. Codes before Run are lost, and the node sees no code ahead of the port's first FCT (TC1)
+spw_tc2_late_pps           both   A PPS a few hundred ticks after each flywheel strobe, which neither steps the counter nor queues a code (TC2)
+spw_tc3_close_strobes      both   Strobes closer together than a time code takes, with packets still finished, FCTs still sent and one other character between codes (TC3)
+spw_tc4_wait               both   The wait of every code against the specification's bound at several rates, 240 included (TC4)
+spw_tc5_reserved           both   Codes with each reserved flag value between valid codes: counted, shown as the last code, and no tick or counter change (TC5)
+spw_tc6_parity             both   A parity error in the character after a code: no tick, no counter change, the parity error counted (TC6)
+spw_tc_random              both   Codes from the node at random ticks, inside packets, valid, out of step, with reserved flags and followed by parity errors, while the port is time master and APB writes the transmit counter
+spw_tc_throughput          both   The link throughput run with the port as time master, at ``P_run`` = 2 (large) and 5 (small)
 =========================  =====  ==================================================================================
 
 Unit testbenches
@@ -137,7 +151,7 @@ Testbench                    What it shows
 ``dv/unit/vt_mon``           Exact counts at the maximum edge rate across strobes a few ticks apart (R8, P5), saturation and the detector, and the two counts of sum-primitive edges at every rate up to one edge a tick
 ``dv/unit/vt_l2``            The filter class and the tower set on every tick against the testbench's own model, with random tower vectors and first pairs, settle spans of 0 to 15, random limits (minimum above, at and below maximum, at 0 and 15) for every distance class, read-back of all three images, and resets in traffic (L2)
 ``dv/unit/vt_cal``           Every output of vt_cal on every tick, its read data and its upset flags against the testbench's own model of the sum rules, written from the specification with each field read on its own tick. Calorimeter clocks of 125, 111, 50 and 10 MHz, and one phase above the limit (a 1500-unit period) in which the bench's model takes its samples from the queue's output, so that marked samples are checked. Parity errors, long gaps, frequent commits and restores, injections into every field, copy-mask writes, each reset alone, and a final section that saturates both counts. Each of ``vt_cal`` and ``vt_cal_small`` runs about 322,000 ticks, and together they reach every line of ``vt_cal.sv`` and ``vt_cal_port.sv``
-``dv/unit/vt_spw``           vt_spw against the node model, with the testbench's own model of the queue's link pointer: the start at 10 Mb/s and every ``P_run`` from 0 to 255 timed bit by bit (S5), a restart at 10 Mb/s after an error at ``P_run`` = 2 (S4), every error kind in every state where it can arise with one count per trip to ErrorReset, the timers of every state, receive periods down to 4 ticks with a tick of skew, received packets discarded and counted, packets with and without the address byte, every guard finish exactly ``G`` after its EOP, rewinds, and the credit and start timeouts
+``dv/unit/vt_spw``           vt_spw against the node model, with the testbench's own model of the queue's link pointer: the start at 10 Mb/s and every ``P_run`` from 0 to 255 timed bit by bit (S5), a restart at 10 Mb/s after an error at ``P_run`` = 2 (S4), every error kind in every state where it can arise with one count per trip to ErrorReset, the timers of every state, receive periods down to 4 ticks with a tick of skew, received packets discarded and counted, packets with and without the address byte, every guard finish exactly ``G`` after its EOP, rewinds, and the credit and start timeouts. For time codes (``spw_unit_tc_*`` at ``P_run`` of 2, 5 and 240) the bench drives the strobe, flywheel and period inputs as vt_time would and compares the port on every tick with its own reading of the specification: the receive side exact to the tick (``m = f + 3``, capture of ``k + 2``), every reserved flag value, a parity error after a code, codes in every state, and on the send side each code's value and wait, the late-PPS rule from one tick after a flywheel strobe to past half the period, replacement, drop, writes of the counter, strobes closer than a code takes and the start race of TC1. The longest measured wait was 50, 121 and 5,759 ticks against bounds of 73, 123 and 5,763. ``spw_unit_rate_change`` changes ``P_run`` while a packet is sent and times every bit, and ``spw_unit_error_meet`` makes an escape error meet a credit error in Run and a character sequence error in Started and Connecting on one character, so the one-cause rule chooses the escape error. A disconnection cannot meet a parity or escape error, because both of those need a bit inside the silent 408 ticks
 ===========================  ==============================================================================================
 
 The image bank test (``wrap_img_bank``) runs six benches of ``vt_img_bank`` side by side, each against its own model of the staging, active and last-good images. They cover the held and the look-ahead active view, the registered and the same-tick read, 32-bit words with undefined bits, 39-bit words as the shield map holds them, a single word at address 0, and five words that end at the last image address. Every bench drives seeded random writes and reads of all three images, commits, restores, addresses outside the bank and random read data from the unit's other words on every tick that reads no word of the bank, and compares ``active_o`` and ``cfg_rdata_o`` with the model on every tick. Directed steps put a commit or a restore right after a write to each image, read a word right after a write to active and right after every switch, and reset the bank in mid-traffic with an access on the first tick out of reset. The benches take the simulator's seed unless you give one with ``+seed=N``.

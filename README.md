@@ -1,12 +1,12 @@
 # Vulpecula-TRG
 
-Vulpecula-TRG is the first-level trigger block of a pair-conversion gamma-ray telescope. It samples 584 discriminator lines (16 tracker towers of 12 layer pairs, a 96-tile anticoincidence shield and 8 external lines), forms a three-in-a-row tracker coincidence in every tower, applies a region-of-interest veto through a reloadable tile geometry map, and decides through a menu of 16 engines whether to accept. A track-direction filter compares the first triggering layer pairs of the towers that trigger in a short span after each request, and an engine can remove, or only sample, requests of chosen filter classes. Every accept leaves on `trig_accept_o` exactly 40 ticks (at 480 MHz) after the tick on which its condition first held, together with the towers to read on `tower_read_o`, which the engine's readout scope and a tower enable word choose. The readout window grows with the number of towers read. Each accept produces an accept message at once and, when its readout window closes, an eight-beat summary record, both on 64-bit AXI4-Stream ports. Configuration is written through APB4 into a staging image, checked by CRC-32 and switched in only on a quiet tick, so every event is judged by one image and the record's epoch names it. Every configuration word without check bits is held in three copies, each refreshed from its own two-of-three voter on every tick, and copy disagreements are counted and flagged per unit and image. The calorimeter's energy sum arrives on a clock of its own, crosses into the trigger through a small asynchronous queue and forms two more primitives, which can stand in for or be combined with the calorimeter's discriminator lines, and each record carries the peak sum of its event. The accept messages can leave on the AXI4-Stream port, on a SpaceWire link, or on both, by a route that each message latches at its accept, and the link resends every message that it cannot be sure has arrived.
+Vulpecula-TRG is the first-level trigger block of a pair-conversion gamma-ray telescope. It samples 584 discriminator lines (16 tracker towers of 12 layer pairs, a 96-tile anticoincidence shield and 8 external lines), forms a three-in-a-row tracker coincidence in every tower, applies a region-of-interest veto through a reloadable tile geometry map, and decides through a menu of 16 engines whether to accept. A track-direction filter compares the first triggering layer pairs of the towers that trigger in a short span after each request, and an engine can remove, or only sample, requests of chosen filter classes. Every accept leaves on `trig_accept_o` exactly 40 ticks (at 480 MHz) after the tick on which its condition first held, together with the towers to read on `tower_read_o`, which the engine's readout scope and a tower enable word choose. The readout window grows with the number of towers read. Each accept produces an accept message at once and, when its readout window closes, an eight-beat summary record, both on 64-bit AXI4-Stream ports. Configuration is written through APB4 into a staging image, checked by CRC-32 and switched in only on a quiet tick, so every event is judged by one image and the record's epoch names it. Every configuration word without check bits is held in three copies, each refreshed from its own two-of-three voter on every tick, and copy disagreements are counted and flagged per unit and image. The calorimeter's energy sum arrives on a clock of its own, crosses into the trigger through a small asynchronous queue and forms two more primitives, which can stand in for or be combined with the calorimeter's discriminator lines, and each record carries the peak sum of its event. The accept messages can leave on the AXI4-Stream port, on a SpaceWire link, or on both, by a route that each message latches at its accept, and the link resends every message that it cannot be sure has arrived. The link also carries SpaceWire time codes both ways: the block can be the link's time master, sending a code on every second, and it takes each valid code that it receives as a tick with its own tick count captured.
 
 A small build (4 towers of 8 layer pairs, 32 tiles, 136 lines) comes from the same RTL, selected by `rtl/vt_small.f`.
 
-## Release 1.5
+## Release 1.6
 
-This tree is release 1.5 of the block, which the `VERSION` register reads as 0x00000105. Release 1.5 adds a SpaceWire-class readout port to release 1.4: the pins `spw_d_o`, `spw_s_o`, `spw_d_i` and `spw_s_i`, and the block `vt_spw` with its transmitter, receiver, link state machine and packetizer. It follows the character, exchange and packet levels of ECSS-E-ST-50-12C at 2 to 240 Mb/s, starts at 10 Mb/s, and sends each accept message as one packet. The message queue of vt_evt now has a reader per port and releases a message when every port of its route has finished it, and the link finishes a message only a guard time after its EOP, so a link error makes it send again every message it has not finished. The Fifo class counts releases. Registers 0x120 to 0x140 and interrupt bit 12 control and report the link. With the route at its reset value every decision, message, record and counter is that of release 1.4. Release 1.4 added the calorimeter sum input, release 1.3 the triple-redundant configuration store, release 1.2 partial readout and release 1.1 the track-direction filter. The tree contains:
+This tree is release 1.6 of the block, which the `VERSION` register reads as 0x00000106. Release 1.6 adds SpaceWire time codes to the port of release 1.5, through the time-code interface of ECSS-E-ST-50-12C. The port receives time codes in Run, keeps a receive counter, takes a code only once the parity of the character after it has been checked, counts valid, out-of-step and reserved-flag codes, and captures the 64-bit tick count of every valid tick, which you read coherently like `TIME_LO` and `TIME_HI`. As the time master it steps a transmit counter on every snapshot strobe but a late PPS and sends the code as one 14-bit unit ahead of FCTs and N-characters, never before this end's first FCT of a start and never twice in a row. The new block `vt_spw_time` holds the time master. Registers 0x144 to 0x164 and interrupt bit 13 control and report the time codes. With the time master off, every decision, message, record and counter is that of release 1.5, apart from the counts and capture of codes received from the peer, which release 1.5 ignored. The release also fixes the tick on which `CFG_STATUS` shows a command, gives the message and record streams one output register module, and adds tests of the calorimeter crossing with edges that meet and of samples in flight at either reset. Release 1.5 added the SpaceWire port, release 1.4 the calorimeter sum input, release 1.3 the triple-redundant configuration store, release 1.2 partial readout and release 1.1 the track-direction filter. The tree contains:
 
 - the RTL of every unit in both builds, with the register header `sw/vt_regs.h`,
 - the specification `doc/interface.rst`, the design review and the verification notes,
@@ -53,9 +53,9 @@ Every check of `make lint test elab coverage formal mutants` passes through `.ci
                                                               +--------+
 ```
 
-vt_l2 takes the towers and first pairs from vt_trk beside vt_menu and hands the menu each request's filter class and tower set, from which the menu works out the towers read and the window length. vt_ro gives the menu the readout settings of the image in use. The units vt_in, vt_trk, vt_l2, vt_acd, vt_menu, vt_ro and vt_pu each keep their own part of the staging, active and last-good images, which vt_cfg reads and writes over the image bus and switches in every unit on the same quiet tick. Each of them also sends vt_cfg one upset flag per image, which vt_cfg gathers with the flag of its own cells. vt_cfg also blocks or holds request formation in vt_menu and gives vt_evt the epoch. The accept also goes to vt_evt and vt_mon directly, and vt_pu takes the low-threshold tile edges from vt_in. vt_time sends the tick count and the snapshot strobe to vt_ro, vt_evt, vt_mon and vt_regs, and vt_regs reads the rate counters of vt_mon and sets its detector. vt_cal holds the only logic on `cal_clk_i`, an input register and the write side of its queue. In the trigger domain it hands the menu the two sum primitives on the same tick as the shield's, vt_pu the moving sum in accept time for the energy, vt_mon the edges of both primitives and vt_regs its status, error counts and interrupt event. It keeps its own images like the other banked units.
+vt_l2 takes the towers and first pairs from vt_trk beside vt_menu and hands the menu each request's filter class and tower set, from which the menu works out the towers read and the window length. vt_ro gives the menu the readout settings of the image in use. The units vt_in, vt_trk, vt_l2, vt_acd, vt_menu, vt_ro and vt_pu each keep their own part of the staging, active and last-good images, which vt_cfg reads and writes over the image bus and switches in every unit on the same quiet tick. Each of them also sends vt_cfg one upset flag per image, which vt_cfg gathers with the flag of its own cells. vt_cfg also blocks or holds request formation in vt_menu and gives vt_evt the epoch. The accept also goes to vt_evt and vt_mon directly, and vt_pu takes the low-threshold tile edges from vt_in. vt_time sends the tick count and the snapshot strobe to vt_ro, vt_evt, vt_mon, vt_regs and vt_spw, and vt_regs reads the rate counters of vt_mon and sets its detector. vt_cal holds the only logic on `cal_clk_i`, an input register and the write side of its queue. In the trigger domain it hands the menu the two sum primitives on the same tick as the shield's, vt_pu the moving sum in accept time for the energy, vt_mon the edges of both primitives and vt_regs its status, error counts and interrupt event. It keeps its own images like the other banked units.
 
-vt_spw reads the message at the link's pointer in vt_evt and tells vt_evt when a packet starts, when its EOP is taken, when its guard time is over and when the link leaves Run. vt_regs holds its settings and counts its events. It keeps no image words, since its settings are plain registers.
+vt_spw reads the message at the link's pointer in vt_evt and tells vt_evt when a packet starts, when its EOP is taken, when its guard time is over and when the link leaves Run. vt_regs holds its settings and counts its events. It keeps no image words, since its settings are plain registers. Inside vt_spw the time master `vt_spw_time` steps the transmit counter on the strobes and hands the transmitter each waiting code, and the link unit takes received codes and captures the tick count for each tick.
 
 ## Features
 
@@ -72,6 +72,7 @@ vt_spw reads the message at the link's pointer in vt_evt and tells vt_evt when a
 - A triple-redundant store: every image word without check bits and the configuration master's state in cells of three copies, each reloaded from its own voter on every tick and kept whole through synthesis, with per-unit, per-image upset flags, a saturating count of their rises, an interrupt, and injection into chosen copies.
 - A calorimeter energy-sum input on its own clock of 10 to 125 MHz, through an asynchronous queue with Gray pointers and a mark after a dropped sample, each side reset by either reset. The sum has an alignment delay, a link test with a timeout, odd parity with a bad sample replaced by the last good one, a moving sum of 1 to 4 samples, low and high thresholds with edges and stretches, source selects for CAL_LO and CAL_HI, and the peak moving sum over a span of 0 to 63 ticks in every record.
 - A SpaceWire-class readout port: data-strobe encoding with parity, NULL, FCT and EOP, the link state machine with its timers and five error kinds, credit-based flow control, a start at 10 Mb/s and 2 to 240 Mb/s in Run, a receiver that takes bit periods down to 4 ticks, an optional address byte, a route per message, a guard time after each EOP, resend from the oldest unfinished message after a link error, abandon while the link is disabled, and counts of every error kind, resent, abandoned, received and sent packets.
+- SpaceWire time codes both ways: a receive counter with the validity rule, a take after the next character's parity check, counts of valid, out-of-step and reserved-flag codes, a 64-bit capture of each tick read coherently, an interrupt, and a time master that steps on every strobe but a late PPS, sends each code as one unit ahead of FCTs and N-characters after the first FCT of a start, keeps another character between two codes, and counts codes sent and lost.
 - A rate monitor with per-channel and per-engine counters in three banks, and a noisy-channel detector that writes mask bits into staging only.
 - An APB4 register block with interrupts and ID, BUILD and VERSION registers, and the C register header `sw/vt_regs.h`.
 
@@ -159,15 +160,15 @@ The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in b
 - No mutant row lies on the units' upset-flag registers. The rows of release 1.3 were drawn from the cell, the image word and bank, the configuration master and the register block, and the flag registers are checked by the top-level upset tests.
 - The unit testbench of vt_l2 drives first pairs up to the build's highest layer pair (11 or 7), as the tracker reports them, so class limits of 12 to 15 are seen only as limits above every difference. Near a switch that changes the settle span, it accepts a tower set computed under either span in use, not only the one that the image of the request's tick gives. A stricter check of the same RTL, run once outside the suite over three seeds a build, found no difference.
 - The menu has no unit testbench. Its readout stages are checked at the top level against the model, by their own assertions, and once by a bench outside the suite that compared them with an independent model over about 80,000 requests a build.
-- The specification does not say on which tick `CFG_STATUS` first shows a command. A read whose setup tick is the command tick shows it in the model and not yet in the RTL, so the tests read the status from the tick after.
-- The testbench keeps the edges of `cal_clk_i` apart from those of `clk_i` so that every capture tick is exact. When the two clocks' rising edges nearly meet, the capture can slip by one tick, and no test makes that happen.
-- A sample in flight when a reset is asserted may be lost, and the tests keep samples out of that span, so no test judges such a sample.
-- The SpaceWire port sends no time codes and ignores those it receives in Run, so it cannot distribute time on the link. A router beyond the link can still lose a packet that this end has finished, which the port cannot recover, as the specification says.
+- A router beyond the link can still lose a packet that this end has finished, which the port cannot recover, as the specification says.
 - The reference model does not follow the link bit by bit. The testbench hands it the tick of every EOP that the node model takes and the span in which the link left Run, and the model judges the counts and interrupt bit of link events inside bounded spans. The testbench tells the model of a link exit only after 51 ticks of silence, and the model refuses to judge an exit whose span holds the end of a guard time, so the top-level tests keep their errors at least about 55 ticks before those ends (the sweep's latest point is 3,350 ticks after the EOP). The vt_spw unit testbench checks the guard's end to the tick.
 - The link scoreboard knows a packet by its sequence number, so a packet cut before its fourth byte is not tied to a message, and `SPW_RESENT` is judged by the model only where every cut packet can be placed. The sweep tests place them from the pins.
 - The model checks `SPW_STATUS` from reset until the link is first enabled. After that the tests judge the state against the node model's and both credits against their bounds, not tick by tick.
-- No test writes `SPW_RATE` while a packet is being sent, and none makes two link errors meet on one tick. The link's assertion that each trip to ErrorReset counts one cause holds in every test, but no test makes it choose between two.
-- Mutant M80 (the receiver's escape error flag set in reset) is caught by the receiver's own assertion and not by a check of the testbench, because the link ignores receiver reports in ErrorReset and the ports never change.
 - The Murphi model leaves out the link enable and abandons, routes, the release rule and the Fifo test, the message bytes, time codes, counters and the interrupt, and packets sent by the peer. The tests cover these.
-- The tests of release 1.4 and earlier were not run in the simulator on release 1.5's RTL, only the new ones. Verilator runs every test with the property checkers bound.
-- vt_evt_msg's stream output register repeats the one in vt_evt_stream, which the record stream still uses, and vt_spw_rx clears the same registers in its reset branch and its disabled branch. One shared output-register module and one clear signal would remove the repetition. They were left as they are because the release's CI, synthesis and layout figures are of this RTL.
+- The calorimeter crossing's constraint allows the pointer up to one tick of delay, while the specification's capture window is 100 ps. The layout's actual crossing delay was not measured against the window.
+- With strobes closer together than a time code takes and a peer that sends faster than this end, the one other character between two codes can be an FCT every time, because FCTs go first, so the port's own packets can wait until the strobes space out. The specification allows this, and the close-strobe tests throttle the node's traffic. At the flywheel periods of normal use (one second) it cannot happen.
+- The specification asks the link to be in Run from a received code to the tick it is taken. The RTL checks this from the tick the code reaches the link (`k + 2`), and the unit testbench's reading from `k`. No test could tell the two apart, because the port is already in Run a few ticks before any code that the node can send after its first FCT.
+- The tests accept a code that the link cuts as it leaves Run as either sent or lost, and the top-level tests check the time-code counts against a range and never falling, not to the tick. They read those counts at quiet times, away from a link exit that the testbench has not yet seen.
+- A disconnection cannot meet a parity or escape error on one tick, because both need a bit inside the 408 silent ticks, so `spw_unit_error_meet` makes the escape error meet a credit error in Run and a character sequence error in Started and Connecting instead.
+- The top-level random time-code test covers codes from the node in its Run state and in Started with the port in Ready, not in every state. The link sweeps run without time codes, and the throughput runs under link errors have time codes from the port only.
+- The calorimeter tests show the kept outcome of a sample in flight at a reset only in the model's self-test, because the RTL lost every such sample that the tests placed.

@@ -595,6 +595,9 @@ class vt_cal_test extends vt_base_test;
   int lossy_lost;
   int reads_skipped;
 
+  // setup tick of the latest first access after a cal_rst_ni
+  longint first_setup = -10;
+
   function new(vt_env env, string name);
     super.new(env, name);
   endfunction
@@ -1028,7 +1031,8 @@ class vt_cal_test extends vt_base_test;
   // whose capture is open is read with its setup on k + d + 10, where the sum shows it only if it was
   // captured on k (or not lost), so the model keeps the one outcome that the read shows. Other samples
   // are read on k + d + 9 and k + d + 10 in turn. The tests run K = 2, so a repeated sample changes the
-  // sum too.
+  // sum too. A read that would hold the bus in the setup of the first access after a cal_rst_ni steps
+  // aside, and an open sample's read then follows that access.
   task observe_reads();
     int turn = 0;
     forever begin
@@ -1037,6 +1041,8 @@ class vt_cal_test extends vt_base_test;
       int serial;
       vt_apb_txn t;
       bit open;
+      bit aside;
+      longint land;
       while (env.cal.observed.size() == 0) @(env.tick_ev);
       h = env.cal.observed.pop_front();
       serial = env.cal.trigger_resets;
@@ -1045,15 +1051,25 @@ class vt_cal_test extends vt_base_test;
       if (!open) turn++;
       while ((env.in_reset || env.tick < setup - 1) && serial == env.cal.trigger_resets) @(env.tick_ev);
       if (serial != env.cal.trigger_resets) continue;
-      if (env.tick != setup - 1 || env.apb_state != 0 || env.apb_q.size() != 0) begin
+
+      // Decide on the read's own post tick, which always comes after the first access was planned
+      aside = setup >= first_setup - 1 && setup <= first_setup + 1;
+      if (aside && !open) begin
         reads_skipped++;
-        if (open) env.err($sformatf("no read on tick %0d for the sample captured on %0d", setup, h.tick));
+        continue;
+      end
+      land = aside ? first_setup + 3 : setup + 1;
+      while (env.tick < land - 2 && serial == env.cal.trigger_resets) @(env.tick_ev);
+      if (serial != env.cal.trigger_resets) continue;
+      if (env.tick != land - 2 || (env.apb_state != 0 && !aside) || env.apb_q.size() != 0) begin
+        reads_skipped++;
+        if (open) env.err($sformatf("no read on tick %0d for the sample captured on %0d", land - 1, h.tick));
         continue;
       end
       t = env.post(0, CalStatusAddr, 0);
       while (!t.done) @(env.tick_ev);
       if (t.aborted) continue;
-      if (t.tick != setup + 1) env.err($sformatf("timed read landed on tick %0d, not %0d", t.tick, setup + 1));
+      if (t.tick != land) env.err($sformatf("timed read landed on tick %0d, not %0d", t.tick, land));
       if (!open) continue;
 
       // Tell the outcome from the moving sum of K = 2, which the model has checked
@@ -1225,6 +1241,9 @@ class vt_cal_test extends vt_base_test;
       longint released;
       env.cal.lossy_from = r - 1;
       env.cal.lossy_to = r;
+
+      // Plan the first access ahead of the reads that it must keep off the bus
+      first_setup = r + length + 1;
       env.wait_tick(r);
       vif_cal_reset(0);
       env.cal.cal_reset_asserted();

@@ -100,26 +100,31 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Measured results
 
-The figures below are those of release 1.5. `make synth` ran on commit `3356dd6`, whose RTL is that of commit `d8a9265`. The layout of the small build and of vt_spw ran on the same RTL, with the constraints before commit `3356dd6` declared `spw_d_i` and `spw_s_i` asynchronous, so it also held them to the 20 ps minimum input delay of a clocked input, which it met, and that of every other unit of the large build on the RTL of commit `90820cd`, which differs only in vt_spw's transmitter, a unit that none of them holds. The runs of `make long` that release 1.4 had and the four link throughput runs ran on the RTL of commit `754b496`, which differs from the final RTL only in the transmitter's EEP code and its reload on a fall of Run, both unreachable, which commit `e8f032d` removed. The link-error sweeps and the throughput runs under link errors ran on the final RTL. The twelve runs ran in three groups, not in one call of `make long`. `.ci/run` ran on commit `6e15839` on eight cores and on commit `d8a9265` pinned to two CPUs. The commits after `6e15839` change only the documents.
+The figures below are those of release 1.6 unless a row names release 1.5. `make synth` ran on commit `a20fe2d`, and `make pnr` on commit `b77ff16`, for the small build, vt_evt, vt_regs and vt_spw. Their RTL is that of the final commit: the commits after `b77ff16` change only the testbench, the model, the mutant table and the documents. The other units of the large build were laid out in release 1.5, on the RTL of commit `90820cd`, and their RTL has not changed since, so their rows are those of release 1.5. `make long` ran as one call on commit `f3da9ee`, whose testbench differs from the final one only in the reads of the `cal_flight` test, which no long run uses. `make model` ran on the final tree. `.ci/run` ran on commit `937bed9`, on eight cores and pinned to two CPUs at the same time.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency from the aligned tick of the condition to `trig_accept_o` | exactly 40 ticks in both builds | 40 ticks on every accept, both builds, over random legal settings and across commits, with and without the filter, under every readout scope, through every CAL source select, and with messages on the link | `make test` (`tb_latency_*`, every `tb_filter_*`, `tb_readout_*`, `tb_cal_latency_*` and `tb_spw_*` test) |
-| Decisions with the route at its reset value | release 1.4's decisions | every test of release 1.4 passes against the model in both builds, and with every route at 1 the new message queue equals the old one on every tick. The only changes to those tests are the VERSION value, a list of unmapped addresses that held 0x120, and the new ports tied off in the vt_cfg unit testbench | `make test`, `make formal` (`vt_evt same`) |
-| Link delivery without errors | every message whole, none repeated, in sequence order, no record lost | every message whole and once, in order, no record lost: 7,000 accepts (`P_run` = 2) and 6,984 (`P_run` = 5) in the small build, 1,461 and 1,514 in the large build, under 250 kHz Poisson requests with a 2 µs window and every message on the link. No tick was Fifo and no request was lost to it | `make long` (`spw_throughput_*`) |
-| Link delivery under errors | every message whole at least once, in order apart from repeats | every message whole at least once and in order apart from repeats, no record lost: 93 errors in each build (parity, escape and disconnection at all 26 character positions of a packet and at 5 points around the end of `G`, with the 99 repeats predicted and seen), and 53 and 10 random link errors in throughput runs of 7,039 (small, `P_run` = 2) and 1,440 accepts (large, `P_run` = 5) | `make test` (`tb_spw_sweep_*`, `tb_spw_resend_*`), `make long` |
+| Latency from the aligned tick of the condition to `trig_accept_o` | exactly 40 ticks in both builds | 40 ticks on every accept, both builds, over random legal settings and across commits, with and without the filter, under every readout scope, through every CAL source select, with messages on the link and with the port as time master | `make test` (`tb_latency_*`, every `tb_filter_*`, `tb_readout_*`, `tb_cal_latency_*`, `tb_spw_*` and `tb_spw_tc_*` test) |
+| Decisions with the time master off | release 1.5's decisions | every test of release 1.5 passes against the model in both builds. The only changes to those tests are the VERSION value, an unmapped address that moved past 0x164, the new ports tied off in the vt_cfg unit testbench, the command tests that now read `CFG_STATUS` on the command tick, and the sweep's scoreboard, which no longer counts a time code's data character as a packet byte. The long throughput and commit runs give the same requests and accepts as in release 1.5 (10,552 and 7,026 small, 2,221 and 1,447 large; 113 and 147 accepts around the 1,000 commits) | `make test`, `make long` |
+| Link delivery without errors, time codes on | every message whole, none repeated, in sequence order, no record lost | every message whole and once, in order, no record lost: 7,055 accepts (`P_run` = 2) and 7,022 (`P_run` = 5) in the small build, 1,455 and 1,495 in the large build, under 250 kHz Poisson requests with a 2 µs window, every message on the link, the port as time master on a flywheel period of 6,000 ticks with a late PPS after every flywheel strobe, and codes from the node. No tick was Fifo and no request was lost to it | `make long` (`spw_throughput_*`), `make test` (`tb_spw_tc_throughput_*`) |
+| Link delivery under errors | every message whole at least once, in order apart from repeats | every message whole at least once and in order apart from repeats, no record lost: 93 errors in each build (parity, escape and disconnection at all 26 character positions of a packet and at 5 points around the end of `G`, with the 99 repeats predicted and seen), and 58 and 11 random link errors in throughput runs of 6,966 (small, `P_run` = 2) and 1,466 accepts (large, `P_run` = 5) with the port as time master | `make test` (`tb_spw_sweep_*`, `tb_spw_resend_*`), `make long` |
+| Time codes received (TC5, TC6) | a tick for each valid code on `m = f + 3`, the capture of `k + 2`, reserved flags and a code before a parity error changing nothing | exact to the tick in the unit testbench at `P_run` of 2, 5 and 240, and equal to the model at the top level in both builds, a capture between the two reads included | `make test` (`spw_unit_tc_receive_*`, `tb_spw_tc_receive_*`, `tb_spw_tc5_reserved_*`, `tb_spw_tc6_parity_*`, `tb_spw_tc_random_*`) |
+| Time codes sent (TC1, TC2, TC3) | no code before the first FCT of a start, none for a late PPS, another character between two codes | as required in every test: strobes around a link start with the node's FCT racing the port's NULL, a PPS one tick to half a period after a flywheel strobe, and strobes closer than a code takes with packets finished and FCTs sent | `make test` (`spw_unit_tc_send_*`, `spw_unit_tc_start_*`, `tb_spw_tc1_start_race_*`, `tb_spw_tc2_late_pps_*`, `tb_spw_tc3_close_strobes_*`) |
+| Wait of a queued code (TC4) | at most `s + 3 + max(24 P_run, 48 + 11 P_run)` | longest wait 50, 121 and 5,759 ticks against bounds of 73, 123 and 5,763 at `P_run` of 2, 5 and 240 in the unit testbench, and 3,373 against 5,763 at the top level | `make test` (`spw_unit_tc_*`, `tb_spw_tc4_wait_*`) |
+| Calorimeter capture window | `k` or `k + 1` only for samples whose edge falls in the window, `k` exactly for every other | of 177 samples in the window in each build, the 10 whose edges met a `clk_i` edge exactly were captured a tick late, and every other sample was exact | `make test` (`tb_cal_window_*`) |
+| Samples at a reset of either domain | only samples in flight lost, none changed, repeated or reordered | with each reset alone at every point of a sample's span and just after it: the 8 samples in flight at `cal_rst_ni` lost as allowed, every other sample read | `make test` (`tb_cal_flight_*`) |
 | Fifo class with a slow link (S2) | the model's Fifo ticks, losses and accepts, no message lost | equal to the model at `P_run` = 240 with routes 2 and 3 and a stopped sink, both builds | `make test` (`tb_spw_slow_*`) |
 | Dead link (S3) | the queue freed once the link is disabled | with no peer and with a peer that grants no credit, the interrupt, the abandoned count and the live trigger after the enable is cleared all equal the model's | `make test` (`tb_spw_no_peer_*`, `tb_spw_withhold_*`) |
 | Bit rates (S4, S5) | 10 Mb/s until Run, 2 to 240 Mb/s in Run | every bit before Run timed at 48 ticks, after a restart from `P_run` = 2 too, and `P_run` of 241 and 255 timed at 240 ticks | `make test` (`spw_unit_*`, `tb_spw_restart_rate_*`, `tb_spw_rate_limits_*`) |
 | Link rules | at-least-once, in order apart from repeats, no character without credit, no deadlock | all 11,645 states of the Murphi model of both ends checked in 1 s, with up to two errors detected by each end on its own | `make model` |
 | Credit | no character without credit, credits within 56 | proved without a bound with every input of the port free | `make formal` (`vt_spw_credit`) |
-| Throughput at 250 kHz Poisson, 2 µs window, record sink ready 75% | no record lost or duplicated | none lost or duplicated over 10,552 requests and 7,026 accepts in the small build and 2,221 requests and 1,447 accepts in the large build, with calorimeter samples at 50 MHz and drifting between 40 and 60 MHz. The record port carries beats on 0.3% of ticks, and the message port's `tvalid` is high on 0.12% (small) and 0.11% (large) | `make long` |
+| Throughput at 250 kHz Poisson, 2 µs window, record sink ready 75% | no record lost or duplicated | none lost or duplicated over 10,552 requests and 7,026 accepts in the small build and 2,221 requests and 1,447 accepts in the large build, with calorimeter samples at 50 MHz and drifting between 40 and 60 MHz | `make long` |
 | Commit cost | at most 44 dead ticks per commit | at most 44 Config ticks on each of 1,000 random commits under 100 kHz traffic in each build, with calorimeter samples at 125 MHz and 10 MHz | `make long`, `make test` (`tb_held_commit_large`) |
 | Records judged by the image their epoch names | every record over 1,000 commits | every record of both 1,000-commit runs (147 and 113 accepts) matches the model's prediction from that image | `make long`, `make test` |
 | Accounting | live plus dead equals elapsed at every PPS | exact at every snapshot that the tests read | `make test` |
-| Clock of the large build, slow corner | 480 MHz (2,083 ps) | +125 ps in synthesis's estimate with wires, +427.6 ps setup and +12.2 ps hold without wires before clock-tree synthesis | `make synth` |
-| Units synthesized alone, estimate with wires | 100 ps on every path | at least +102.7 ps on every unit (vt_pu +102.7 ps, vt_l2 +103.2 ps, vt_cal +105.3 ps, vt_mon +105.6 ps, vt_in +106.2 ps, vt_cfg +109.6 ps, vt_acd +116.7 ps, vt_ro +121.2 ps, vt_evt +123.0 ps, vt_menu +181.0 ps, vt_time +233.2 ps, vt_spw +337.1 ps, vt_regs +338.3 ps, vt_trk +384.0 ps) | `make synth` |
-| Size of the large build | | 580,858 cells, 110,985 of them registers, 93,085 µm² (release 1.4: 578,838 cells, 110,318 registers, 92,708 µm²) | `make synth` |
+| Clock of the large build, slow corner | 480 MHz (2,083 ps) | +103 ps in synthesis's estimate with wires, +405.3 ps setup and +13.6 ps hold without wires before clock-tree synthesis. The worst estimated path is in vt_mon, which release 1.6 did not change | `make synth` |
+| Units synthesized alone, estimate with wires | 100 ps on every path | at least +102.7 ps on every unit (vt_pu +102.7 ps, vt_l2 +103.2 ps, vt_cal +105.3 ps, vt_mon +105.6 ps, vt_in +106.2 ps, vt_cfg +109.6 ps, vt_acd +116.7 ps, vt_ro +121.2 ps, vt_evt +123.0 ps, vt_menu +181.0 ps, vt_spw +232.6 ps, vt_time +233.2 ps, vt_regs +297.5 ps, vt_trk +384.0 ps) | `make synth` |
+| Size of the large build | | 585,707 cells, 111,335 of them registers, 93,632 µm² (release 1.5: 580,858 cells, 110,985 registers, 93,085 µm²) | `make synth` |
 | Three copies per stored bit | three registers, each fed by its own voter | 11,981 stored bits with 35,943 copies and 35,943 voters in the large build, as many as the RTL elaborates, and the same check on every unit and every routed block | `make synth`, `make pnr` |
 | Proofs | proved | 19 of 19: the fifteen of release 1.4, three of the message queue (its release rule and readers, their cover trace, and its sameness to release 1.4's queue at route 1) and the port's credit | `make formal` |
 | Mutants | every row killed, at most 2 waived | 85 killed, 2 waived with their reasons, out of 87 deliberate faults (20 of them drawn in release 1.5 from the SpaceWire port, the message queue and the register lines that the port changed, all killed) | `make mutants` |
@@ -127,13 +132,13 @@ The figures below are those of release 1.5. `make synth` ran on commit `3356dd6`
 | CI on this 8-core machine | half an hour | 276 checks passed in 28 minutes on a clean clone of `6e15839` with an empty HOME, while the two-CPU run below and a long run shared the machine (lint 37 s, elab 1 s, formal 348 s beside them, test 571 s, mutants 735 s, coverage 5 s). The large top-level model took 449 s to compile | `.ci/run` |
 | CI pinned to two CPUs | well inside two hours | 270 checks passed in 67 minutes on a clean clone of `d8a9265` with an empty HOME, pinned to two CPUs while other runs used the other six (lint 24 s, elab 2 s, formal 275 s beside them, test 1,483 s, mutants 2,287 s, coverage 3 s). That commit lacks the six rows of the link-error tests that `6e15839` adds to the test list. The large top-level model took 545 s to compile | `.ci/run` |
 
-The new tests of release 1.5 (the eight `spw_unit_*` tests and the 24 top-level SpaceWire rows) also passed in the simulator, most of them on the RTL before the transmitter's last change, as `doc/verification.rst` records. The tests of release 1.4 and earlier were not run in the simulator again.
+The whole test list also ran once in the simulator (`make test SIM=poppy SIM_JOBS_poppy=3`, outside CI) on commit `6ebd4a7`, whose RTL is the final RTL: 198 of 199 passed, model self-test included. The one failure, `tb_cal_flight_large`, was a race between two processes of its testbench, which the two simulators ordered differently, and commit `937bed9` removed it. After that, `tb_cal_flight_large` and `tb_cal_flight_small` passed in the simulator, and `tb_cal_flight_large` also passed with ten more seeds there. The rest of the list was not run in the simulator again.
 
-Place and route (`make pnr`, one run of 44 minutes on six of the eight CPUs while tests and long runs shared them) takes the small build whole and every unit of the large build from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays, and the small build and vt_cal with `cal_clk_i` at 125 MHz. Every block below has every net routed, no router violation, no negative setup or hold slack at WC and BC, is proved equal to its RTL, and passed the copy check. The crossings column says whether the timing report shows every path between the two clocks under its delay limit. After the transmitter's change the small build and vt_spw were laid out again alone (`tools/pnr.sh`), and their rows below are from that run. The small build's equivalence check, which gave no answer in release 1.4, now names both resets held low at the start and proves the netlist equal. The small build's synthesized netlist leaves reset from X with every control output known and passes the `latency` test.
+Place and route (`make pnr PNR_UNITS="vt_evt vt_regs vt_spw"`, one run of 17 minutes while tests shared the machine) takes the small build whole and the three units of the large build whose RTL changed since release 1.5 from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays, and the small build with `cal_clk_i` at 125 MHz. The other rows are those of release 1.5. Every block below has every net routed, no router violation, no negative setup or hold slack at WC and BC, is proved equal to its RTL, and passed the copy check. The crossings column says whether the timing report shows every path between the two clocks under its delay limit. The small build's synthesized netlist leaves reset from X with every control output known. Its `latency` test on the netlist failed inside that run, because the testbench of commit `b77ff16` still expected VERSION 0x00000105, and it passed when run again by hand on the same netlist with the final testbench.
 
 | Block | Cells | Area (µm²) | WC setup (ps) | BC hold (ps) | Router violations | Crossings | Equivalence | Copy check |
 |---|---|---|---|---|---|---|---|---|
-| small build | 281,364 | 44,225.4 | +157.1 | +17.8 | 0 | limited | proved | passed, 4,337 bits |
+| small build | 284,852 | 44,584.4 | +171.6 | +13.2 | 0 | limited | proved | passed, 4,337 bits |
 | vt_in | 330,983 | 46,020.5 | +387.8 | +16.6 | 0 | none | proved | passed, 9,000 bits |
 | vt_trk | 28,599 | 3,792.5 | +760.7 | +19.0 | 0 | none | proved | passed, 960 bits |
 | vt_l2 | 15,879 | 2,343.0 | +876.7 | +18.3 | 0 | none | proved | passed, 276 bits |
@@ -142,12 +147,12 @@ Place and route (`make pnr`, one run of 44 minutes on six of the eight CPUs whil
 | vt_ro | 12,295 | 1,568.9 | +699.7 | +20.8 | 0 | none | proved | passed, 144 bits |
 | vt_pu | 14,878 | 2,119.9 | +343.0 | +20.0 | 0 | none | proved | passed, 30 bits |
 | vt_time | 1,007 | 142.5 | +573.9 | +23.0 | 0 | none | proved | passed, no cells |
-| vt_evt | 19,426 | 2,528.3 | +403.5 | +28.4 | 0 | none | proved | passed, no cells |
+| vt_evt | 19,281 | 2,515.1 | +413.3 | +28.2 | 0 | none | proved | passed, no cells |
 | vt_cfg | 5,134 | 669.0 | +200.2 | +20.4 | 0 | none | proved | passed, 23 bits |
-| vt_regs | 5,891 | 733.3 | +559.4 | +24.6 | 0 | none | proved | passed, no cells |
+| vt_regs | 6,995 | 864.3 | +559.1 | +31.5 | 0 | none | proved | passed, no cells |
 | vt_mon | 98,606 | 17,360.0 | +90.2 | +13.3 | 0 | none | proved | passed, no cells |
 | vt_cal | 8,447 | 1,292.1 | +764.3 | +18.1 | 0 | limited | proved | passed, 183 bits |
-| vt_spw | 2,959 | 414.3 | +605.8 | +21.8 | 0 | none | proved | passed, no cells |
+| vt_spw | 4,524 | 603.8 | +391.2 | +20.9 | 0 | none | proved | passed, no cells |
 
 The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in back-to-back pairs with each pin edge facing its own channel of cells and every pin on an M4 track halfway between M5 tracks. The automatic macro placement left its pins off the tracks, and the router could not clear the pin edges.
 
@@ -172,3 +177,5 @@ The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in b
 - A disconnection cannot meet a parity or escape error on one tick, because both need a bit inside the 408 silent ticks, so `spw_unit_error_meet` makes the escape error meet a credit error in Run and a character sequence error in Started and Connecting instead.
 - The top-level random time-code test covers codes from the node in its Run state and in Started with the port in Ready, not in every state. The link sweeps run without time codes, and the throughput runs under link errors have time codes from the port only.
 - The calorimeter tests show the kept outcome of a sample in flight at a reset only in the model's self-test, because the RTL lost every such sample that the tests placed.
+- In the simulator, `tb_cal_flight_large` with `+SEED=9` and the testbench before commit `937bed9` also showed accepts that the model predicted and the design did not give 40 ticks after a `rst_ni`, followed by missing records. Verilator on the same testbench and seed showed only the two access-timing errors of the race. With the final testbench that seed passes in the simulator, but its stimulus after the reset is no longer the same, so the mismatch was not explained.
+- Verilator's line coverage counts no hits inside the link's functions (the timer load, the credit update that both credits now share, and the legal-step check of its assertion), so those 17 lines of `vt_spw_link.sv` show as not hit although every call of them runs.

@@ -433,11 +433,13 @@ commits1000_long_small   937,572     182       92       1,000    83 s
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 87 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 49 of them in control logic and 38 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Release 1.3 added M50 to M56: two from the new unit vt_tmr (the copy and the cell, against ``wrap_tmr_cell``), two from vt_img (the image bank and word, against ``wrap_img_bank``), two from vt_cfg and one from vt_regs (against ``vt_cfg_small``), the units whose files the store changed most. The draw asked for three rows from vt_tmr and found only one line of control logic there, so it gave two. Rows whose lines moved in release 1.3 were moved with them. In the CI runs of release 1.3 (commits ``3d25767`` and ``2ae63b7``) 51 rows were killed and the 2 waived rows survived as their reasons say.
+``dv/mutants/mutants.tsv`` holds 104 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 58 of them in control logic and 46 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Release 1.3 added M50 to M56: two from the new unit vt_tmr (the copy and the cell, against ``wrap_tmr_cell``), two from vt_img (the image bank and word, against ``wrap_img_bank``), two from vt_cfg and one from vt_regs (against ``vt_cfg_small``), the units whose files the store changed most. The draw asked for three rows from vt_tmr and found only one line of control logic there, so it gave two. Rows whose lines moved in release 1.3 were moved with them. In the CI runs of release 1.3 (commits ``3d25767`` and ``2ae63b7``) 51 rows were killed and the 2 waived rows survived as their reasons say.
 
 Release 1.4 added M57 to M70: four from the queue (unit vt_cdc, against ``wrap_cdc_fifo_drift``), six from vt_cal (against ``vt_cal_small``), and four from the lines that the calorimeter input changed in vt_menu, vt_pu, vt_mon_engine and vt_regs (unit vt_calsum). The last four were drawn with the script's ``--since`` option, which draws only from lines changed since a given revision, and each runs against the small calorimeter test that exercises its line (``tb_cal_latency_small``, ``tb_cal_sweep_small``, ``tb_cal_monitor_small`` or ``tb_cal_link_small``). Rows whose lines moved in release 1.4 were moved with them (M07 to M10, M12 to M15, M22, M29, M30, M49 and M54 to M56).
 
 Release 1.5 added M71 to M90. M71 to M82 were drawn from the SpaceWire port (unit vt_spw, every ``rtl/vt_spw*.sv`` file) and run against ``spw_unit_errors``, which kills all twelve. One of them (M82, a credit timeout raised on any tick without credit) first survived, and the unit testbench now checks the tick of every credit timeout against ``SPW_CREDIT_TO``. M83 to M90 were drawn with ``--since`` from the lines that the port changed in the message queue, vt_evt and vt_regs (unit vt_queue) and run against the small SpaceWire tests. Three of them first survived their unit's default test and name the test that kills them: M88 (a write to ``SPW_STATUS`` taken) runs against ``tb_spw_routes_small``, which now writes every read-only register of the port and expects ``pslverr``, M89 (an unmapped address answered) against ``vt_cfg_small``, and M90 (the started flag never set, so no packet counts as sent again) against ``tb_spw_resend_small``. Rows whose lines moved in release 1.5 were moved with them (M14, M15, M22, M49, M56, M63, M73, M77, M79 and M81).
+
+Release 1.6 added M91 to M108, drawn with ``--since`` from the lines that release 1.6 changed. M91 to M104 come from the port's time master, transmitter, link and receiver (unit vt_tc) and run against ``spw_unit_tc_send_5`` or ``spw_unit_tc_receive_5``, and M105 to M108 from the register module of the port (unit vt_tcregs) against ``tb_spw_tc_receive_small``. All 18 were killed at their first run. The single clear of the receiver and transmitter, the shared credit update of the link, the split of the register block and the shared stream output register moved or rewrote the lines of 25 older rows (M14, M15, M23, M48, M56, M63, M71 to M79 and M81 to M90), which were moved with them. Where the statement was rewritten or realigned (M48, M72, M75 to M77, M79, M81, M88, M89) the row keeps its fault on the new text. M80, the receiver's escape error flag set in reset, left the table, because the single clear removed its line. In the eight-core CI run of commit ``937bed9`` 102 rows were killed and the 2 waived rows survived as their reasons say.
 
 The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Each row is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
 

@@ -126,10 +126,10 @@ The figures below are those of release 1.6 unless a row names release 1.5. `make
 | Units synthesized alone, estimate with wires | 100 ps on every path | at least +102.7 ps on every unit (vt_pu +102.7 ps, vt_l2 +103.2 ps, vt_cal +105.3 ps, vt_mon +105.6 ps, vt_in +106.2 ps, vt_cfg +109.6 ps, vt_acd +116.7 ps, vt_ro +121.2 ps, vt_evt +123.0 ps, vt_menu +181.0 ps, vt_spw +232.6 ps, vt_time +233.2 ps, vt_regs +297.5 ps, vt_trk +384.0 ps) | `make synth` |
 | Size of the large build | | 585,707 cells, 111,335 of them registers, 93,632 µm² (release 1.5: 580,858 cells, 110,985 registers, 93,085 µm²) | `make synth` |
 | Three copies per stored bit | three registers, each fed by its own voter | 11,981 stored bits with 35,943 copies and 35,943 voters in the large build, as many as the RTL elaborates, and the same check on every unit and every routed block | `make synth`, `make pnr` |
-| Proofs | proved | 19 of 19: the fifteen of release 1.4, three of the message queue (its release rule and readers, their cover trace, and its sameness to release 1.4's queue at route 1) and the port's credit | `make formal` |
-| Mutants | every row killed, at most 2 waived | 85 killed, 2 waived with their reasons, out of 87 deliberate faults (20 of them drawn in release 1.5 from the SpaceWire port, the message queue and the register lines that the port changed, all killed) | `make mutants` |
-| Coverage of the RTL | 90% of lines and branches, every cover point | 98.3% of lines (2,928 of 2,979), 97.9% of branches (709 of 724), 350 of 350 cover points, among them every link state, every error kind, a resend, an abandon and each route. Excluded with their reasons: the tick counter's carry and the queue's drop arm (two lines), each proved instead | `make coverage` |
-| CI on this 8-core machine | half an hour | 276 checks passed in 28 minutes on a clean clone of `6e15839` with an empty HOME, while the two-CPU run below and a long run shared the machine (lint 37 s, elab 1 s, formal 348 s beside them, test 571 s, mutants 735 s, coverage 5 s). The large top-level model took 449 s to compile | `.ci/run` |
+| Proofs | proved | 19 of 19, the same proofs as release 1.5, with the time master and the new inputs of the port free in the credit proof | `make formal` |
+| Mutants | every row killed, at most 2 waived | 102 killed, 2 waived with their reasons, out of 104 deliberate faults (18 of them drawn in release 1.6 from the lines that time codes changed in the port and its registers, all killed) | `make mutants` |
+| Coverage of the RTL | 90% of lines and branches, every cover point | 98.1% of lines (3,000 of 3,058), 97.9% of branches (744 of 760), 366 of 366 cover points, among them a valid tick, an out-of-step code, each reserved flag value, a code followed by a parity error, a code sent inside a packet, a code dropped, a code replaced and a late PPS ignored. Excluded with their reasons: the tick counter's carry and the queue's drop arm (two lines), each proved instead | `make coverage` |
+| CI on this 8-core machine | half an hour | 328 checks passed in 32 minutes on a clean clone of `937bed9` with an empty HOME, while the two-CPU run below shared the machine (lint 27 s, elab 1 s, formal 368 s beside them, test 647 s, mutants 926 s, coverage 5 s). The large top-level model took 418 s to compile | `.ci/run` |
 | CI pinned to two CPUs | well inside two hours | 270 checks passed in 67 minutes on a clean clone of `d8a9265` with an empty HOME, pinned to two CPUs while other runs used the other six (lint 24 s, elab 2 s, formal 275 s beside them, test 1,483 s, mutants 2,287 s, coverage 3 s). That commit lacks the six rows of the link-error tests that `6e15839` adds to the test list. The large top-level model took 545 s to compile | `.ci/run` |
 
 The whole test list also ran once in the simulator (`make test SIM=poppy SIM_JOBS_poppy=3`, outside CI) on commit `6ebd4a7`, whose RTL is the final RTL: 198 of 199 passed, model self-test included. The one failure, `tb_cal_flight_large`, was a race between two processes of its testbench, which the two simulators ordered differently, and commit `937bed9` removed it. After that, `tb_cal_flight_large` and `tb_cal_flight_small` passed in the simulator, and `tb_cal_flight_large` also passed with ten more seeds there. The rest of the list was not run in the simulator again.

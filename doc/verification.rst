@@ -441,7 +441,7 @@ Release 1.5 added M71 to M90. M71 to M82 were drawn from the SpaceWire port (uni
 
 Release 1.6 added M91 to M108, drawn with ``--since`` from the lines that release 1.6 changed. M91 to M104 come from the port's time master, transmitter, link and receiver (unit vt_tc) and run against ``spw_unit_tc_send_5`` or ``spw_unit_tc_receive_5``, and M105 to M108 from the register module of the port (unit vt_tcregs) against ``tb_spw_tc_receive_small``. All 18 were killed at their first run. The single clear of the receiver and transmitter, the shared credit update of the link, the split of the register block and the shared stream output register moved or rewrote the lines of 25 older rows (M14, M15, M23, M48, M56, M63, M71 to M79 and M81 to M90), which were moved with them. Where the statement was rewritten or realigned (M48, M72, M75 to M77, M79, M81, M88, M89) the row keeps its fault on the new text. M80, the receiver's escape error flag set in reset, left the table, because the single clear removed its line. In the eight-core CI run of commit ``937bed9`` 102 rows were killed and the 2 waived rows survived as their reasons say.
 
-The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Each row is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
+The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Each row is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. The copy of a killed or waived row is removed once the row is judged, and the copy of any other row is kept to be looked at, because the copies of all 104 rows took about 24 GB. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
 
 Coverage
 --------
@@ -471,13 +471,13 @@ ccache keeps the objects in ``build/ccache``. A mutant's model is built with the
 
 Verilator's hierarchical build, which would compile each unit apart and so rebuild only the unit of a fault, was tried on the small top-level model and is not used. Verilator refuses a block's library while the file list holds the testbench package, whose classes have delays under ``--timing``. With that worked around by editing its generated files, the generated main crashed while writing coverage because it deletes the blocks first, the checkers bound into vt_evt could not reach into a block, and the one test timed ran 2.3 times as slowly.
 
-The runs below are of ``.ci/run`` on clean clones with an empty HOME. The two-CPU run (commit ``f26f436``) was pinned to two CPUs while layout, synthesis, long and simulator runs used the other six. The eight-core run (commit ``8575842``, the same RTL and tests) shared the machine with an equivalence check at the lowest priority. Lint and elab run beside formal, so the total is the sum of formal, test, mutants and coverage.
+The runs below are of ``.ci/run`` on clean clones of commit ``937bed9`` with an empty HOME, both started at once, one on all eight cores and one pinned to two CPUs. Lint and elab run beside formal, so the total is the sum of formal, test, mutants and coverage. The two-CPU run did not reach its end: its mutant stage reported rows as not built once the disk had filled with the copies of both runs' mutant rows, after 69 rows had been killed or waived, and it was stopped. Its lint, elab, formal and test stages passed, the test stage while the eight-core run shared its two CPUs for the first half hour. Release 1.5's two-CPU run took 67 minutes.
 
 ==================  ======  ====  ======  =======  =======  ========  ========  ================
 CPUs                lint    elab  formal  test     mutants  coverage  total     checks
 ==================  ======  ====  ======  =======  =======  ========  ========  ================
-2 (pinned)          35 s    1 s   292 s   1,065 s  2,285 s  4 s       61 min    220 passed
-8                   51 s    2 s   375 s   448 s    639 s    2 s       24 min    220 passed
+2 (pinned)          28 s    1 s   342 s   1,819 s  stopped  not run   none      not counted
+8                   27 s    1 s   368 s   647 s    926 s    5 s       32 min    328 passed
 ==================  ======  ====  ======  =======  =======  ========  ========  ================
 
-The large top-level model took 470 s to compile in the two-CPU run and 372 s in the eight-core run. An earlier eight-core run of the same commit stopped in its mutant stage when the machine's disk filled with other build folders, after its lint, elab, formal and test stages had passed.
+The large top-level model took 695 s to compile in the two-CPU run and 418 s in the eight-core run.

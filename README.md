@@ -13,7 +13,7 @@ This tree is release 1.6 of the block, which the `VERSION` register reads as 0x0
 - the reference model, the top-level and unit testbenches, the proofs, the link model and the mutant table,
 - the synthesis and layout scripts with their constraints, and the figures below.
 
-Every check of `make lint test elab coverage formal mutants` passes through `.ci/run`, and so do `make synth`, `make pnr`, `make long` and `make model` outside CI. `.ci/run` takes 28 minutes on eight cores and 67 minutes pinned to two CPUs.
+Every check of `make lint test elab coverage formal mutants` passes through `.ci/run`, and so do `make synth`, `make pnr` (for the blocks that release 1.6 changed), `make long` and `make model` outside CI. `.ci/run` took 32 minutes on eight cores. The run pinned to two CPUs was not timed to its end, as the known issues say.
 
 ## Block diagram
 
@@ -100,7 +100,7 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Measured results
 
-The figures below are those of release 1.6 unless a row names release 1.5. `make synth` ran on commit `a20fe2d`, and `make pnr` on commit `b77ff16`, for the small build, vt_evt, vt_regs and vt_spw. Their RTL is that of the final commit: the commits after `b77ff16` change only the testbench, the model, the mutant table and the documents. The other units of the large build were laid out in release 1.5, on the RTL of commit `90820cd`, and their RTL has not changed since, so their rows are those of release 1.5. `make long` ran as one call on commit `f3da9ee`, whose testbench differs from the final one only in the reads of the `cal_flight` test, which no long run uses. `make model` ran on the final tree. `.ci/run` ran on commit `937bed9`, on eight cores and pinned to two CPUs at the same time.
+The figures below are those of release 1.6 unless a row names release 1.5. `make synth` ran on commit `a20fe2d`, and `make pnr` on commit `b77ff16`, for the small build, vt_evt, vt_regs and vt_spw. Their RTL is that of the final commit: the commits after `b77ff16` change only the testbench, the model, the mutant table and the documents. The other units of the large build were laid out in release 1.5, on the RTL of commit `90820cd`, and their RTL has not changed since, so their rows are those of release 1.5. `make long` ran as one call on commit `f3da9ee`, whose testbench differs from the final one only in the reads of the `cal_flight` test, which no long run uses. `make model` ran on the final tree. `.ci/run` ran on commit `937bed9`, on eight cores and pinned to two CPUs at the same time. The commits after `937bed9` change the documents and make the mutant script remove the tree copy of every killed or waived row.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -130,7 +130,7 @@ The figures below are those of release 1.6 unless a row names release 1.5. `make
 | Mutants | every row killed, at most 2 waived | 102 killed, 2 waived with their reasons, out of 104 deliberate faults (18 of them drawn in release 1.6 from the lines that time codes changed in the port and its registers, all killed) | `make mutants` |
 | Coverage of the RTL | 90% of lines and branches, every cover point | 98.1% of lines (3,000 of 3,058), 97.9% of branches (744 of 760), 366 of 366 cover points, among them a valid tick, an out-of-step code, each reserved flag value, a code followed by a parity error, a code sent inside a packet, a code dropped, a code replaced and a late PPS ignored. Excluded with their reasons: the tick counter's carry and the queue's drop arm (two lines), each proved instead | `make coverage` |
 | CI on this 8-core machine | half an hour | 328 checks passed in 32 minutes on a clean clone of `937bed9` with an empty HOME, while the two-CPU run below shared the machine (lint 27 s, elab 1 s, formal 368 s beside them, test 647 s, mutants 926 s, coverage 5 s). The large top-level model took 418 s to compile | `.ci/run` |
-| CI pinned to two CPUs | well inside two hours | 270 checks passed in 67 minutes on a clean clone of `d8a9265` with an empty HOME, pinned to two CPUs while other runs used the other six (lint 24 s, elab 2 s, formal 275 s beside them, test 1,483 s, mutants 2,287 s, coverage 3 s). That commit lacks the six rows of the link-error tests that `6e15839` adds to the test list. The large top-level model took 545 s to compile | `.ci/run` |
+| CI pinned to two CPUs | well inside two hours | not measured to the end. The run of `937bed9` passed lint, elab, formal (342 s) and test (1,819 s, while the eight-core run shared its CPUs for the first half hour), and its mutant stage had killed or waived 69 of the 104 rows when the disk filled with the mutant copies of both runs and rows failed to build, so it was stopped. Release 1.5 took 67 minutes | `.ci/run` |
 
 The whole test list also ran once in the simulator (`make test SIM=poppy SIM_JOBS_poppy=3`, outside CI) on commit `6ebd4a7`, whose RTL is the final RTL: 198 of 199 passed, model self-test included. The one failure, `tb_cal_flight_large`, was a race between two processes of its testbench, which the two simulators ordered differently, and commit `937bed9` removed it. After that, `tb_cal_flight_large` and `tb_cal_flight_small` passed in the simulator, and `tb_cal_flight_large` also passed with ten more seeds there. The rest of the list was not run in the simulator again.
 
@@ -179,3 +179,4 @@ The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in b
 - The calorimeter tests show the kept outcome of a sample in flight at a reset only in the model's self-test, because the RTL lost every such sample that the tests placed.
 - In the simulator, `tb_cal_flight_large` with `+SEED=9` and the testbench before commit `937bed9` also showed accepts that the model predicted and the design did not give 40 ticks after a `rst_ni`, followed by missing records. Verilator on the same testbench and seed showed only the two access-timing errors of the race. With the final testbench that seed passes in the simulator, but its stimulus after the reset is no longer the same, so the mismatch was not explained.
 - Verilator's line coverage counts no hits inside the link's functions (the timer load, the credit update that both credits now share, and the legal-step check of its assertion), so those 17 lines of `vt_spw_link.sv` show as not hit although every call of them runs.
+- `.ci/run` pinned to two CPUs was not timed to its end in release 1.6. Its run filled the disk together with the eight-core run, whose mutant copies took about 24 GB, and was stopped in its mutant stage after its other stages had passed. The mutant script now removes the copy of every killed or waived row. The two-CPU figure of release 1.5 was 67 minutes, and release 1.6 adds 18 mutant rows and 23 tests.

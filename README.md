@@ -180,3 +180,4 @@ The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in b
 - In the simulator, `tb_cal_flight_large` with `+SEED=9` and the testbench before commit `937bed9` also showed accepts that the model predicted and the design did not give 40 ticks after a `rst_ni`, followed by missing records. Verilator on the same testbench and seed showed only the two access-timing errors of the race. With the final testbench that seed passes in the simulator, but its stimulus after the reset is no longer the same, so the mismatch was not explained.
 - Verilator's line coverage counts no hits inside the link's functions (the timer load, the credit update that both credits now share, and the legal-step check of its assertion), so those 17 lines of `vt_spw_link.sv` show as not hit although every call of them runs.
 - `.ci/run` pinned to two CPUs was not timed to its end in release 1.6. Its run filled the disk together with the eight-core run, whose mutant copies took about 24 GB, and was stopped in its mutant stage after its other stages had passed. The mutant script now removes the copy of every killed or waived row. The two-CPU figure of release 1.5 was 67 minutes, and release 1.6 adds 18 mutant rows and 23 tests.
+- In `cal_flight`, a timed read of a sample whose capture is open steps aside for the first access after `cal_rst_ni` and lands behind it when their setup ticks meet. No seed that was run made such a read step aside, so that path of the testbench has not run.

@@ -468,7 +468,7 @@ Time codes spread one time base over a SpaceWire network (ECSS-E-ST-50-12C, clau
 Receiving
 ^^^^^^^^^
 
-The port keeps a 6-bit receive counter, cleared by ``rst_ni`` and by nothing else. A code received in any state but Run is the character sequence error of the table of errors. A code received in Run is taken only once the parity bit of the character after it has been checked, because that bit is the only one that covers the code's data bits. Let ``k`` be the tick on which the first synchronizer flop first holds the level that carries the last bit of the code's data character, and ``f`` the tick on which it first holds the flag of the next character, two bit periods later. The code is taken on tick ``m = f + 3`` when that flag shows no parity error and the link is in Run on every tick from the code to ``m``. Otherwise it changes nothing, and a parity error takes the link to ErrorReset as for any character.
+The port keeps a 6-bit receive counter, cleared by ``rst_ni`` and by nothing else. A code received in any state but Run is the character sequence error of the table of errors. A code received in Run is taken only once the parity bit of the character after it has been checked, because that bit is the only one that covers the code's data bits. Let ``k`` be the tick on which the first synchronizer flop first holds the level that carries the last bit of the code's data character, and ``f`` the tick on which it first holds the flag of the next character, two bit periods later. The code is taken on tick ``m = f + 3`` when that flag shows no parity error and the link is in Run on every tick from ``k + 2`` to ``m``. Run cannot be entered or re-entered on ``k + 1`` or ``k + 2``, because it is entered only on an FCT that arrives before the code's ESC and a link that leaves Run stays in ErrorReset for 3,072 ticks, so the rule is the same as Run on every tick from ``k`` to ``m``. Otherwise the code changes nothing, and a parity error takes the link to ErrorReset as for any character.
 
 ===========================  =============================================================================================
 Code taken on ``m``          Effect from tick ``m``

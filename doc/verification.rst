@@ -151,7 +151,7 @@ Testbench                    What it shows
 ``dv/unit/vt_mon``           Exact counts at the maximum edge rate across strobes a few ticks apart (R8, P5), saturation and the detector, and the two counts of sum-primitive edges at every rate up to one edge a tick
 ``dv/unit/vt_l2``            The filter class and the tower set on every tick against the testbench's own model, with random tower vectors and first pairs, settle spans of 0 to 15, random limits (minimum above, at and below maximum, at 0 and 15) for every distance class, read-back of all three images, and resets in traffic (L2)
 ``dv/unit/vt_cal``           Every output of vt_cal on every tick, its read data and its upset flags against the testbench's own model of the sum rules, written from the specification with each field read on its own tick. Calorimeter clocks of 125, 111, 50 and 10 MHz, and one phase above the limit (a 1500-unit period) in which the bench's model takes its samples from the queue's output, so that marked samples are checked. Parity errors, long gaps, frequent commits and restores, injections into every field, copy-mask writes, each reset alone, and a final section that saturates both counts. Each of ``vt_cal`` and ``vt_cal_small`` runs about 322,000 ticks, and together they reach every line of ``vt_cal.sv`` and ``vt_cal_port.sv``
-``dv/unit/vt_spw``           vt_spw against the node model, with the testbench's own model of the queue's link pointer: the start at 10 Mb/s and every ``P_run`` from 0 to 255 timed bit by bit (S5), a restart at 10 Mb/s after an error at ``P_run`` = 2 (S4), every error kind in every state where it can arise with one count per trip to ErrorReset, the timers of every state, receive periods down to 4 ticks with a tick of skew, received packets discarded and counted, packets with and without the address byte, every guard finish exactly ``G`` after its EOP, rewinds, and the credit and start timeouts. For time codes (``spw_unit_tc_*`` at ``P_run`` of 2, 5 and 240) the bench drives the strobe, flywheel and period inputs as vt_time would and compares the port on every tick with its own reading of the specification: the receive side exact to the tick (``m = f + 3``, capture of ``k + 2``), every reserved flag value, a parity error after a code, codes in every state, and on the send side each code's value and wait, the late-PPS rule from one tick after a flywheel strobe to past half the period, replacement, drop, writes of the counter, strobes closer than a code takes and the start race of TC1. The longest measured wait was 50, 121 and 5,759 ticks against bounds of 73, 123 and 5,763. ``spw_unit_rate_change`` changes ``P_run`` while a packet is sent and times every bit, and ``spw_unit_error_meet`` makes an escape error meet a credit error in Run and a character sequence error in Started and Connecting on one character, so the one-cause rule chooses the escape error. A disconnection cannot meet a parity or escape error, because both of those need a bit inside the silent 408 ticks
+``dv/unit/vt_spw``           vt_spw against the node model, with the testbench's own model of the queue's link pointer: the start at 10 Mb/s and every ``P_run`` from 0 to 255 timed bit by bit (S5), a restart at 10 Mb/s after an error at ``P_run`` = 2 (S4), every error kind in every state where it can arise with one count per trip to ErrorReset, the timers of every state, receive periods down to 4 ticks with a tick of skew, received packets discarded and counted, packets with and without the address byte, every guard finish exactly ``G`` after its EOP, rewinds, and the credit and start timeouts. For time codes (``spw_unit_tc_*`` at ``P_run`` of 2, 5 and 240) the bench drives the strobe, flywheel and period inputs as vt_time would and compares the port on every tick with its own reading of the specification: the receive side exact to the tick (``m = f + 3``, Run on every tick from ``k + 2`` to ``m``, capture of ``k + 2``), every reserved flag value, a parity error after a code, codes in every state, and on the send side each code's value and wait, the late-PPS rule from one tick after a flywheel strobe to past half the period, replacement, drop, writes of the counter, strobes closer than a code takes and the start race of TC1. The longest measured wait was 50, 121 and 5,759 ticks against bounds of 73, 123 and 5,763. ``spw_unit_tc_exit_*`` (``P_run`` of 2, 5 and 240, node bits of 4 to 7 ticks) clears the link enable so that the link first shows another state than Run on each tick from ``k - 2`` to ``m + 1`` around a received code, puts a parity error on the flag after a code (out of Run on ``m``) and makes the node fall silent after a code (out of Run 411 ticks after ``k``, with no flag). Each case is judged by the rule on the states seen from ``k + 2`` to ``m``, with the tick pulse, counter, last code and capture. Only the exit on ``m + 1`` lets the code through, and in no case was the link in Run from ``k + 2`` but not from ``k``. The node stops sending when the fall of the port's pins makes it find an error, so a case whose code or flag never came is tried again. ``spw_unit_rate_change`` changes ``P_run`` while a packet is sent and times every bit, and ``spw_unit_error_meet`` makes an escape error meet a credit error in Run and a character sequence error in Started and Connecting on one character, so the one-cause rule chooses the escape error. A disconnection cannot meet a parity or escape error, because both of those need a bit inside the silent 408 ticks
 ===========================  ==============================================================================================
 
 The image bank test (``wrap_img_bank``) runs six benches of ``vt_img_bank`` side by side, each against its own model of the staging, active and last-good images. They cover the held and the look-ahead active view, the registered and the same-tick read, 32-bit words with undefined bits, 39-bit words as the shield map holds them, a single word at address 0, and five words that end at the last image address. Every bench drives seeded random writes and reads of all three images, commits, restores, addresses outside the bank and random read data from the unit's other words on every tick that reads no word of the bank, and compares ``active_o`` and ``cfg_rdata_o`` with the model on every tick. Directed steps put a commit or a restore right after a write to each image, read a word right after a write to active and right after every switch, and reset the bank in mid-traffic with an access on the first tick out of reset. The benches take the simulator's seed unless you give one with ``+seed=N``.

@@ -1232,6 +1232,7 @@ module tb_vt_spw;
       "credit": test_credit();
       "errors": test_errors();
       "tc_receive": test_tc_receive();
+      "tc_exit": test_tc_exit();
       "tc_send": test_tc_send();
       "tc_start": test_tc_start();
       "rate_change": test_rate_change();

@@ -72,6 +72,8 @@
   bit loose_capture = 1'b0;
   int unsigned tc_taken[3] = '{default: 0};
   int unsigned tc_dropped = 0;
+  int unsigned tick_pulses = 0;
+  longint tick_pulse_at = -1;
 
   // Reference of the transmit side
   spw_time_t ref_tx_time = '0;
@@ -118,7 +120,8 @@
     time_reset();
   endtask
 
-  // Take the codes that the node sent, on m = f + 3, when the link stayed in Run from the code
+  // Take the codes that the node sent, on m = f + 3, when the link was in Run on every tick
+  // from k + 2 to m
   task automatic receive_reference(longint t, int unsigned state, output logic [2:0] expect_events);
     int unsigned keep[$];
     expect_events = '0;
@@ -134,7 +137,7 @@
         else keep.push_back(rx_pending[i]);
         continue;
       end
-      if (last_not_run >= sent.last_tick) begin
+      if (last_not_run >= sent.last_tick + 2) begin
         tc_dropped++;
         continue;
       end
@@ -313,6 +316,10 @@
     if (tc_events.lost) lost_seen.push_back(t);
 
     // Receive side, exact to the tick
+    if (tc_events.tick) begin
+      tick_pulses++;
+      tick_pulse_at = t;
+    end
     receive_reference(t, state, expect_events);
     seen_events = {tc_events.tick, tc_events.out_of_step, tc_events.reserved};
     if (seen_events !== expect_events)
@@ -546,6 +553,215 @@
     if (node.tc_missed != 0) fail($sformatf("node missed the tick of %0d codes", node.tc_missed));
     node.run_period_ps = 100_000.0;
     expect_no_errors("time codes received");
+  endtask
+
+  // Exit from Run around a received code: the enable cleared so that the link first shows a
+  // state other than Run on every tick from k - 2 to m + 1, a parity error on the flag after
+  // the code, and a node that falls silent after it. Each case is judged on the states seen
+  // from k + 2 to m.
+  typedef enum int unsigned {
+    ExitEnable,
+    ExitParity,
+    ExitSilent
+  } exit_cause_e;
+
+  int unsigned exit_cases = 0;
+  int unsigned exit_taken = 0;
+  int unsigned exit_retries = 0;
+  int unsigned exit_readings_differ = 0;
+
+  function automatic string exit_name(exit_cause_e cause);
+    case (cause)
+      ExitEnable: return "enable cleared";
+      ExitParity: return "parity error on the flag";
+      default: return "node silent after the code";
+    endcase
+  endfunction
+
+  function automatic string from_k(longint offset);
+    return (offset < 0) ? $sformatf("k - %0d", -offset) : $sformatf("k + %0d", offset);
+  endfunction
+
+  function automatic string states_text(longint from, longint to);
+    string text;
+    text = "";
+    for (longint t = from; t <= to; t++)
+      text = {text, state_at.exists(t) ? $sformatf("%0d", state_at[t]) : "?"};
+    return text;
+  endfunction
+
+  // Try one case, and clear placed when the exit or the code missed its tick
+  task automatic exit_attempt(exit_cause_e cause, int offset, int unsigned period, output bit placed);
+    int unsigned index;
+    spw_code_t code;
+    spw_time_t counter_before;
+    time_t capture_before;
+    spw_code_t capture_code_before;
+    int unsigned pulses_before;
+    int unsigned valid_before;
+    int unsigned parity_before;
+    int unsigned disconnect_before;
+    longint left_before;
+    longint at;
+    longint k_plan;
+    longint exit_tick;
+    longint k;
+    longint f;
+    longint m;
+    bit in_run;
+    bit expect_taken;
+    bit taken;
+    spw_tc_tx_t sent;
+    placed = 1'b0;
+    ticks(20 + rnd(3 * period));
+    index = node.tc_sent.size();
+    code = {2'b00, spw_time_t'(ref_rx_time + 1)};
+    counter_before = tc_status.rx_time;
+    capture_before = tc_status.capture_time;
+    capture_code_before = tc_status.capture_code;
+    pulses_before = tick_pulses;
+    valid_before = tc_taken[0];
+    parity_before = ev_count[EvParity];
+    disconnect_before = ev_count[EvDisconnect];
+    left_before = left_run_tick;
+
+    // Send the code and place the exit
+    at = longint'(node.tick) + 200 + rnd(40);
+    k_plan = at + 13 * longint'(period);
+    node.send_time_code(code, at, cause == ExitParity);
+    case (cause)
+      ExitEnable: begin
+        during(k_plan + offset - 1);
+        cfg.enable = 1'b0;
+      end
+      ExitSilent: begin
+        wait (node.tc_sent.size() > index);
+        node.inject(SpwInjDisconnect, 0);
+      end
+      default: ;
+    endcase
+
+    // Wait for the exit and the tick after m
+    for (int unsigned i = 0; i < 20 * period + 2000 && left_run_tick == left_before; i++)
+      @(negedge clk);
+    exit_tick = left_run_tick;
+    ticks(2 * period + 20);
+    if (exit_tick == left_before) begin
+      fail($sformatf("%s: the link did not leave Run", exit_name(cause)));
+      return;
+    end
+    if (node.tc_sent.size() <= index) begin
+      fail($sformatf("%s: the node sent no code", exit_name(cause)));
+      return;
+    end
+    sent = node.tc_sent[index];
+    k = sent.last_tick;
+    f = sent.flag_tick;
+    m = (f < 0) ? -1 : f + 3;
+    // The node stops sending when the fall of the port's pins cuts a character into an error,
+    // so retry an exit whose code or flag never came
+    if (sent.first_tick != at || k < 0 ||
+        (cause == ExitEnable && (exit_tick != k + offset || f < 0))) begin
+      note($sformatf("%s at %s: out of Run on tick %0d, code from tick %0d to %0d, flag on %0d, tried again",
+                     exit_name(cause), from_k(offset), exit_tick, sent.first_tick, k, f));
+      exit_retries++;
+      return;
+    end
+    placed = 1'b1;
+
+    // Judge by the rule: flag without parity error, Run on every tick from k + 2 to m
+    in_run = 1'b1;
+    if (m >= 0) begin
+      for (longint t = k + 2; t <= m; t++)
+        if (!state_at.exists(t) || state_at[t] != StRun) in_run = 1'b0;
+    end
+    expect_taken = m >= 0 && !sent.bad_parity && in_run;
+
+    // Count the cases that Run from k itself would judge otherwise
+    if (in_run && (state_at[k] != StRun || state_at[k+1] != StRun)) exit_readings_differ++;
+    taken = tick_pulses != pulses_before;
+    exit_cases++;
+    if (taken) exit_taken++;
+    note($sformatf("%s: out of Run from tick %0d (%s), k %0d, f %0d, m %0d, states k - 2 to k + 2 %s: code %s %s",
+                   exit_name(cause), exit_tick, from_k(exit_tick - k), k, f, m,
+                   states_text(k - 2, k + 2), code_text(code),
+                   taken ? $sformatf("taken on tick %0d", tick_pulse_at) : "not taken"));
+    if (tc_taken[0] != valid_before + int'(expect_taken))
+      fail($sformatf("%s at %s: the bench's reference took %0d codes, the rule %0d",
+                     exit_name(cause), from_k(exit_tick - k), tc_taken[0] - valid_before, expect_taken));
+    if (expect_taken) begin
+      if (tick_pulses != pulses_before + 1 || tick_pulse_at != m)
+        fail($sformatf("%s at %s: %0d tick pulses, the last on tick %0d, expected one on %0d",
+                       exit_name(cause), from_k(exit_tick - k), tick_pulses - pulses_before,
+                       tick_pulse_at, m));
+      if (tc_status.rx_time != code[5:0] || tc_status.last_code != code ||
+          tc_status.capture_time != time_t'(k + 2) || tc_status.capture_code != code)
+        fail($sformatf("%s at %s: counter %0d, last code %02h, capture %0d of %02h, expected %0d, %02h, %0d",
+                       exit_name(cause), from_k(exit_tick - k), tc_status.rx_time, tc_status.last_code,
+                       tc_status.capture_time, tc_status.capture_code, code[5:0], code, k + 2));
+    end else begin
+      if (taken)
+        fail($sformatf("%s at %s: code taken on tick %0d, expected none", exit_name(cause),
+                       from_k(exit_tick - k), tick_pulse_at));
+      if (tc_status.rx_time != counter_before || tc_status.capture_time != capture_before ||
+          tc_status.capture_code != capture_code_before)
+        fail($sformatf("%s at %s: counter or capture changed by a code not taken",
+                       exit_name(cause), from_k(exit_tick - k)));
+    end
+
+    // Check where each error placed the exit
+    if (cause == ExitParity &&
+        (exit_tick != m || ev_count[EvParity] != parity_before + 1))
+      fail($sformatf("parity error on the flag: out of Run on tick %0d with %0d parity events, expected tick m = %0d and one",
+                     exit_tick, ev_count[EvParity] - parity_before, m));
+    if (cause == ExitSilent &&
+        (f >= 0 || ev_count[EvDisconnect] != disconnect_before + 1 ||
+         exit_tick - k < DisconnectTicks || exit_tick - k > DisconnectTicks + 4))
+      fail($sformatf("node silent after the code: flag on %0d, %0d disconnect events, out of Run %0d ticks after k",
+                     f, ev_count[EvDisconnect] - disconnect_before, exit_tick - k));
+  endtask
+
+  task automatic exit_case(exit_cause_e cause, int offset, int unsigned period);
+    bit placed;
+    placed = 1'b0;
+    for (int attempt = 0; attempt < 12 && !placed; attempt++) begin
+      link_up("exit around a code");
+      exit_attempt(cause, offset, period, placed);
+    end
+    if (!placed)
+      fail($sformatf("%s at %s: not placed in 12 attempts", exit_name(cause), from_k(offset)));
+  endtask
+
+  task automatic test_tc_exit();
+    int unsigned period;
+    int offset_last;
+    quiesce();
+    set_rate(run_rate);
+    period = 4 + rnd(4);
+    node.run_period_ps = real'(period * TickPs);
+    errors_allowed = 1'b1;
+    link_up("exit around a code");
+    note($sformatf("P_run %0d, node bits of %0d ticks, so m = k + %0d", clamp_rate(run_rate),
+                   period, 2 * period + 3));
+
+    // Enable cleared, the link out of Run from every tick of k - 2 to m + 1
+    offset_last = 2 * int'(period) + 4;
+    for (int offset = -2; offset <= offset_last; offset++) exit_case(ExitEnable, offset, period);
+
+    // Errors at the pins: the flag after the code, and silence after the code
+    exit_case(ExitParity, 0, period);
+    exit_case(ExitSilent, 0, period);
+
+    link_up("after the exits");
+    errors_allowed = 1'b0;
+    node_code({2'b00, spw_time_t'(ref_rx_time + 1)}, 1'b0, "after the exits");
+    note($sformatf("%0d cases, %0d codes taken, %0d attempts tried again", exit_cases,
+                   exit_taken, exit_retries));
+    note($sformatf("%0d cases in Run from k + 2 but not from k", exit_readings_differ));
+    if (exit_cases != offset_last + 3 + 2)
+      fail($sformatf("%0d cases judged, expected %0d", exit_cases, offset_last + 3 + 2));
+    if (node.tc_missed != 0) fail($sformatf("node missed the tick of %0d codes", node.tc_missed));
+    node.run_period_ps = 100_000.0;
   endtask
 
   // Keep packets going both ways

@@ -31,7 +31,8 @@ module vt_in_chan
 
   vt_sync #(
       .Width(1),
-      .ResetValue(1'b0)
+      .ResetValue(1'b0),
+      .ResetCapture(1'b0)
   ) u_sync (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

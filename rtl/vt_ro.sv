@@ -83,7 +83,8 @@ module vt_ro
   // level of tick k+3, decided on tick k+2.
   vt_sync #(
       .Width(NumBusy),
-      .ResetValue('0)
+      .ResetValue('0),
+      .ResetCapture(1'b0)
   ) u_busy_sync (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

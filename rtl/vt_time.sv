@@ -64,7 +64,8 @@ module vt_time
   // Synchronize the PPS input
   vt_sync #(
       .Width(1),
-      .ResetValue(1'b0)
+      .ResetValue(1'b0),
+      .ResetCapture(1'b0)
   ) u_pps_sync (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

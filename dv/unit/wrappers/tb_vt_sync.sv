@@ -10,9 +10,11 @@ module tb_vt_sync;
   logic                    rst_n;
   logic        [Width-1:0] d;
   logic        [Width-1:0] q;
+  logic        [Width-1:0] line_q;
   logic                    rst_sync_n;
 
   logic        [Width-1:0] history     [3];
+  logic        [Width-1:0] levels      [2];
   int unsigned             since_reset;
   int                      errors;
 
@@ -24,6 +26,17 @@ module tb_vt_sync;
       .rst_ni(rst_n),
       .d_i   (d),
       .q_o   (q)
+  );
+
+  vt_sync #(
+      .Width       (Width),
+      .ResetValue  (ResetValue),
+      .ResetCapture(1'b0)
+  ) u_line_sync (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .d_i   (d),
+      .q_o   (line_q)
   );
 
   vt_rst_sync u_rst_sync (
@@ -49,16 +62,36 @@ module tb_vt_sync;
     end
   end
 
-  // Check both outputs between edges
+  // Record the level at every edge, in reset too
+  always @(posedge clk) begin
+    levels[1] <= levels[0];
+    levels[0] <= d;
+  end
+
+  // Check every output between edges
+  // The line synchronizer captures in reset too, so its first output after a release
+  // is the level of the last edge in reset.
   task automatic check();
     logic [Width-1:0] expected;
+    logic [Width-1:0] expected_line;
     logic expected_rst_n;
     expected = (rst_n && since_reset >= 2) ? history[1] : ResetValue;
+    expected_line = (rst_n && since_reset >= 1) ? levels[1] : ResetValue;
     expected_rst_n = rst_n && since_reset >= 2;
     if (q !== expected) begin
       errors++;
       if (errors < 10)
         $error("sync: q %b, expected %b (%0d edges out of reset)", q, expected, since_reset);
+    end
+    if (line_q !== expected_line) begin
+      errors++;
+      if (errors < 10)
+        $error(
+            "line sync: q %b, expected %b (%0d edges out of reset)",
+            line_q,
+            expected_line,
+            since_reset
+        );
     end
     if (rst_sync_n !== expected_rst_n) begin
       errors++;

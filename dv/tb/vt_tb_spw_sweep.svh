@@ -33,6 +33,17 @@ localparam int SpwSweepNodeTicks = 4;
 // Pairs let pass per aimed error
 localparam int SpwAimPairs = 12;
 
+// Bits of a time code, an ESC and a data character
+localparam int SpwCodeBits = 14;
+
+// What became of the port's time code at an error
+localparam int SpwCodeWaiting = 0;
+localparam int SpwCodeInFlight = 1;
+localparam int SpwCodeWhole = 2;
+localparam int SpwCodeLate = 3;
+localparam int SpwCodeUnclear = 4;
+localparam int SpwCodeOutcomes = 5;
+
 class vt_spw_error_test extends vt_spw_test;
   // port bit period in Run
   int run_ticks;
@@ -108,9 +119,24 @@ class vt_spw_error_test extends vt_spw_test;
   bit injector_busy;
   int injected[SpwKinds];
 
+  // time codes at the error points
+  bit time_codes;
+  vt_spw_chars unit_chars;
+  longint unit_starts[$];
+  byte unsigned node_value;
+  bit code_reached[SpwKinds][SpwPacketChars+1][2];
+  int code_outcomes[SpwCodeOutcomes];
+  int node_codes_sent;
+  int restart_strobes;
+  int restart_sent;
+  int restart_lost;
+
   function new(vt_env env, string name);
     super.new(env, name);
     run_ticks = SpwStartPeriod;
+    time_codes = $test$plusargs("TIME_CODES");
+    unit_chars = new();
+    node_value = 1;
     foreach (lag_sum[k]) begin
       lag_min[k] = -1;
       lag_max[k] = -1;
@@ -203,6 +229,7 @@ class vt_spw_error_test extends vt_spw_test;
       watch_node();
       watch_chars();
       watch_packets();
+      if (time_codes) watch_units();
     end
   endtask
 
@@ -426,9 +453,14 @@ class vt_spw_error_test extends vt_spw_test;
   // its next pick, given when the test knows it.
   task error_now(int kind, output longint fall, input longint pick = -1);
     longint stops = env.spw.stops;
+    env.spw.inject(node_kind(kind), 0);
+    await_error(kind, stops, fall, pick);
+  endtask
+
+  // Wait for the pins to fall after an error of the node, then tell the model of it and record the lag
+  task await_error(int kind, longint stops, output longint fall, input longint pick);
     longint at = env.tick;
     longint took;
-    env.spw.inject(node_kind(kind), 0);
     wait_for("stops", stops + 1, lag_high(kind) + 2000);
     if (env.spw.stops == stops) begin
       env.err($sformatf("no exit from Run after a %s error injected on tick %0d", kind_name(kind), at));
@@ -485,8 +517,6 @@ class vt_spw_error_test extends vt_spw_test;
     longint eop[2];
     longint deadline;
     int n;
-    int copies;
-    int expected;
 
     reached_position = -1;
     for (int pair = 0; pair < SpwAimPairs; pair++) begin
@@ -546,21 +576,229 @@ class vt_spw_error_test extends vt_spw_test;
       wait_run();
       settle_link();
 
-      // Check the repeats
-      for (int i = 0; i < 2; i++) begin
-        int unsigned seq = first_seq + i;
-        copies = env.spw.copies.exists(seq) ? env.spw.copies[seq] : 0;
-        if (eop[i] >= 0 && eop[i] + SpwGuard >= env.spw.stop_lo && eop[i] + SpwGuard <= env.spw.stop_hi) continue;
-        expected = (eop[i] >= 0 && eop[i] + SpwGuard > env.spw.stop_hi) ? 2 : 1;
-        resent_expected += expected - 1;
-        if (copies != expected)
-          env.err($sformatf("message %0d (EOP on %0d, exit on %0d to %0d) arrived whole %0d times, expected %0d", seq,
-                            eop[i], env.spw.stop_lo, env.spw.stop_hi, copies, expected));
-      end
+      check_repeats(first_seq, eop);
       read_counts();
       return;
     end
     env.note($sformatf("no node character could put a %s error at %s in %0d pairs", kind_name(kind),
+                       position >= 0 ? $sformatf("position %0d", position) : $sformatf("%0d ticks after the EOP", guard),
+                       SpwAimPairs));
+  endtask
+
+  // Check how often each message of a pair arrived against the exit's span
+  function void check_repeats(int unsigned first_seq, longint eop[2]);
+    for (int i = 0; i < 2; i++) begin
+      int unsigned seq = first_seq + i;
+      int copies = env.spw.copies.exists(seq) ? env.spw.copies[seq] : 0;
+      int expected;
+      if (eop[i] >= 0 && eop[i] + SpwGuard >= env.spw.stop_lo && eop[i] + SpwGuard <= env.spw.stop_hi) continue;
+      expected = (eop[i] >= 0 && eop[i] + SpwGuard > env.spw.stop_hi) ? 2 : 1;
+      resent_expected += expected - 1;
+      if (copies != expected)
+        env.err($sformatf("message %0d (EOP on %0d, exit on %0d to %0d) arrived whole %0d times, expected %0d", seq,
+                          eop[i], env.spw.stop_lo, env.spw.stop_hi, copies, expected));
+    end
+  endfunction
+
+  // Time codes at the error points
+
+  // Note the first bit of every unit the port sends, a character that does not follow a lone ESC
+  function void watch_units();
+    if ($isunknown({env.vif.spw_d_o, env.vif.spw_s_o})) return;
+    void'(unit_chars.take(env.tick, env.vif.spw_d_o, env.vif.spw_s_o));
+    if (unit_chars.last_bit != env.tick || unit_chars.bits != 1 || unit_chars.escaped) return;
+    unit_starts.push_back(env.tick);
+    if (unit_starts.size() > 16) void'(unit_starts.pop_front());
+  endfunction
+
+  // Tell what became of the code of the strobe on s when the pins fell. The port sends a waiting code
+  // ahead of every other unit, so the first unit it starts after the strobe is the code. A unit that
+  // starts within 4 ticks of the strobe may have been chosen before the code waited.
+  function int code_outcome(longint s, longint fall, longint exit_from, longint whole0);
+    if (env.spw.tc_port_codes != whole0) return SpwCodeWhole;
+    foreach (unit_starts[i])
+      if (unit_starts[i] >= s + 2 && unit_starts[i] < fall)
+        return unit_starts[i] <= s + 5 ? SpwCodeUnclear : SpwCodeInFlight;
+    return s + 1 < exit_from ? SpwCodeWaiting : SpwCodeLate;
+  endfunction
+
+  // Ticks from the first bit of the node's erroneous character at the port's first flop to the first tick
+  // on which the specification lets the port find the error: the flag after a wrong parity bit, the last
+  // bit of ESC EOP, or 408 ticks after the code's last bit
+  function longint detect_ticks(int kind);
+    case (kind)
+      SpwKindParity: return SpwSweepNodeTicks;
+      SpwKindEscape: return (2 * SpwEopBits - 1) * SpwSweepNodeTicks;
+      default: return SpwDisconnect - SpwSweepNodeTicks;
+    endcase
+  endfunction
+
+  function string outcome_name(int outcome);
+    case (outcome)
+      SpwCodeWaiting: return "waiting";
+      SpwCodeInFlight: return "in flight";
+      SpwCodeWhole: return "sent whole";
+      SpwCodeLate: return "queued after the exit";
+      default: return "unclear";
+    endcase
+  endfunction
+
+  // Codes of the transmit side by outcome in the model: sent, lost, either
+  function void model_codes(output longint codes[3]);
+    for (int i = 0; i < 3; i++) codes[i] = vt_model_spw_tc_codes(i);
+  endfunction
+
+  // Read the time-code registers, each checked by the model
+  task read_time_codes(output bit [31:0] rx);
+    string names[$] = '{"SPW_TC_TX", "SPW_TC_RX", "SPW_TC_COUNT0", "SPW_TC_COUNT1", "SPW_TC_COUNT2"};
+    bit [31:0] v[5];
+    foreach (names[i]) env.reg_rd(names[i], v[i]);
+    env.note($sformatf("time codes: tx %h, rx %h, counts %h %h %h", v[0], v[1], v[2], v[3], v[4]));
+    rx = v[1];
+  endtask
+
+  // Put one error on a pair of messages as trial does, with the port's code waiting or in flight when the
+  // pins fall and the node's code on tick at, just ahead of its erroneous character. A parity error is
+  // requested with the code, so that the node logs the code's next flag as bad, and the other kinds are
+  // armed on the character after the code.
+  task trial_codes(int kind, int position, int guard, int wanted, output int reached_position, output int outcome);
+    int unsigned chars0;
+    int unsigned first_seq;
+    longint a_start;
+    longint deadline;
+    longint boundary;
+    longint length;
+    longint point;
+    longint nulls;
+    longint low;
+    longint high;
+    longint aim;
+    longint strobe;
+    longint exit_from;
+    longint pick;
+    longint at;
+    longint stops;
+    longint fall;
+    longint whole0;
+    longint eop[2];
+    longint codes0[3];
+    longint codes1[3];
+    bit [31:0] rx;
+    int n;
+
+    reached_position = -1;
+    outcome = -1;
+    for (int pair = 0; pair < SpwAimPairs; pair++) begin
+      chars0 = env.spw.nchars;
+      deadline = env.tick + 4000;
+      void'(requests(2, 80, 120));
+      while (env.spw.nchars == chars0 && env.tick < deadline) env.wait_ticks(1);
+      if (env.spw.nchars == chars0) begin
+        env.err("pair of packets never started");
+        return;
+      end
+      first_seq = 32'(vt_model_spw_next());
+      a_start = env.tick - (SpwDataBits - 1) * run_ticks;
+
+      // Find the unit of the port that the error falls in. NULLs follow the second EOP back to back.
+      if (position >= 0) begin
+        boundary = char_start(a_start, SpwPacketChars + position);
+        length = position < SpwMessageBytes ? SpwDataBits : (position == SpwMessageBytes ? SpwEopBits : 2 * SpwEopBits);
+        length *= run_ticks;
+        point = -1;
+      end else begin
+        nulls = char_start(a_start, 2 * SpwPacketChars);
+        point = nulls - run_ticks + guard;
+        length = 2 * SpwEopBits * run_ticks;
+        boundary = point - (wanted == SpwCodeWaiting ? 48 : 45);
+        boundary = nulls + (boundary - nulls + length - 1) / length * length;
+      end
+
+      // Place the fall inside that unit with the code waiting since its start and its strobe before the
+      // earliest exit, or inside a code that starts the unit, whose strobe comes 10 ticks before it
+      if (wanted == SpwCodeWaiting) begin
+        low = boundary + 5 + lag(kind) - detect_ticks(kind);
+        if (low < boundary + 10) low = boundary + 10;
+        high = boundary + length - run_ticks - 2;
+      end else begin
+        low = boundary + 8;
+        high = boundary + SpwCodeBits * run_ticks - 10;
+      end
+      if (point >= 0) begin
+        if (low < point - 15) low = point - 15;
+        if (high > point + 15) high = point + 15;
+      end
+      if (high < low) high = low;
+      aim = low + longint'(env.rng.range(0, int'(high - low)));
+      pick = aim - lag(kind);
+      at = pick - SpwCodeBits * SpwSweepNodeTicks;
+      exit_from = pick + detect_ticks(kind);
+      strobe = boundary - 11;
+      if (wanted == SpwCodeWaiting) begin
+        high = aim - 7 < exit_from - 3 ? aim - 7 : exit_from - 3;
+        strobe = boundary + 2 + (high > boundary + 2 ? longint'(env.rng.range(0, int'(high - boundary - 2))) : 0);
+      end
+      if (at < env.tick + 100 || strobe < env.tick + 8) begin
+        passed_pairs++;
+        settle_link();
+        continue;
+      end
+
+      // Send the strobe and the node's code, and arm the error
+      trials++;
+      stops = env.spw.stops;
+      whole0 = env.spw.tc_port_codes;
+      model_codes(codes0);
+      env.pps_at(strobe - 3);
+      node_tc_requests.push_back('{node_value, at, kind == SpwKindParity, 1'b0});
+      node_codes_sent++;
+      env.wait_tick(at - 6);
+      if (kind != SpwKindParity) env.spw.inject(node_kind(kind), 1);
+      await_error(kind, stops, fall, at + SpwCodeBits * SpwSweepNodeTicks);
+      if (fall < 0) return;
+      outcome = code_outcome(strobe, fall, exit_from, whole0);
+      code_outcomes[outcome]++;
+
+      // Find the position reached
+      n = int'(chars_at_fall - chars0);
+      reached_position = n < SpwPacketChars ? -1 :
+          (n > 2 * SpwPacketChars ? SpwPacketChars : n - SpwPacketChars);
+      for (int i = 0; i < 2; i++) eop[i] = eop_of.exists(first_seq + i) ? eop_of[first_seq+i] : -1;
+      env.note($sformatf("%s error aimed at %s, pins fell on tick %0d (aimed at %0d) after %0d characters of the pair; port's code of the strobe on %0d %s, node's code %h from tick %0d",
+                         kind_name(kind), position >= 0 ? $sformatf("position %0d", position) :
+                         $sformatf("%0d ticks after the EOP", guard), fall, aim, n, strobe, outcome_name(outcome),
+                         node_value, at));
+
+      // Check the model's outcome of the port's code once the link is in ErrorReset
+      while (env.peer.state != vt_tb_spw_pkg::SpwNodeConnecting && !env.spw.in_run && env.tick < fall + 40_000)
+        env.wait_ticks(4);
+      model_codes(codes1);
+      if (outcome != SpwCodeUnclear &&
+          (codes1[0] + codes1[1] + codes1[2] != codes0[0] + codes0[1] + codes0[2] + 1 ||
+           (outcome inside {SpwCodeWaiting, SpwCodeLate} && codes1[1] == codes0[1]) ||
+           (outcome == SpwCodeWhole && codes1[0] == codes0[0]) || (outcome == SpwCodeInFlight && codes1[1] != codes0[1])))
+        env.err($sformatf("port's code %s at the fall, the model has %0d more sent, %0d lost and %0d either",
+                          outcome_name(outcome), codes1[0] - codes0[0], codes1[1] - codes0[1], codes1[2] - codes0[2]));
+
+      // Strobe again while the link starts, before or after its Run, and let its code go before the next pair
+      restart_strobes++;
+      strobe = env.tick + longint'(env.rng.range(4, 700));
+      env.pps_at(strobe - 3);
+      env.wait_tick(strobe + 300);
+      wait_run();
+      settle_link();
+      while (vt_model_spw_tc_codes(3) != 0 && env.tick < strobe + 40_000) env.wait_ticks(16);
+      model_codes(codes0);
+      restart_sent += int'(codes0[0] - codes1[0]);
+      restart_lost += int'(codes0[1] - codes1[1]);
+
+      check_repeats(first_seq, eop);
+      read_counts();
+      read_time_codes(rx);
+      node_value = 8'((rx[5:0] + 1) & 6'h3F);
+      return;
+    end
+    env.note($sformatf("no pair could take a %s error at %s in %0d pairs", kind_name(kind),
                        position >= 0 ? $sformatf("position %0d", position) : $sformatf("%0d ticks after the EOP", guard),
                        SpwAimPairs));
   endtask
@@ -572,7 +810,10 @@ class vt_spw_error_test extends vt_spw_test;
     int offsets[SpwGuardPoints] = '{100, 1000, 2500, 3350, SpwGuard + 50};
     int kinds[3] = '{SpwKindParity, SpwKindEscape, SpwKindDisconnect};
     int got;
+    int outcome;
     int missing = 0;
+    int guards_missed = 0;
+    bit [31:0] rx;
     vt_image img = link_image(64);
 
     // Start at 5 ticks a bit, the node at 4
@@ -580,6 +821,12 @@ class vt_spw_error_test extends vt_spw_test;
     env.configure(img);
     env.spw.run_period_ps = real'(SpwSweepNodeTicks * Period);
     start_link(run_ticks, 2);
+
+    // Make the port the time master. FLY_PERIOD keeps its reset value, so only the test's PPS strobes step it.
+    if (time_codes) begin
+      env.reg_wr("SPW_TC_CTRL", env.c("SPW_TC_MASTER"));
+      env.note("time codes at every error point: the port's code waiting or in flight, the node's code ahead of the error");
+    end
 
     // Sweep each kind
     foreach (kinds[i]) begin
@@ -601,16 +848,33 @@ class vt_spw_error_test extends vt_spw_test;
       // Aim at each position, twice more when missed
       for (int pass = 0; pass < 3; pass++)
         foreach (chosen[p])
-          if (!reached[kind][chosen[p]]) begin
+          if (!time_codes && !reached[kind][chosen[p]]) begin
             trial(kind, chosen[p], 0, got);
             if (got >= 0) reached[kind][got] = 1;
             if (got >= 0 && got != chosen[p])
               env.note($sformatf("%s error aimed at position %0d reached %0d", kind_name(kind), chosen[p], got));
+          end else if (time_codes) begin
+            for (int w = SpwCodeWaiting; w <= SpwCodeInFlight; w++)
+              if (!code_reached[kind][chosen[p]][w]) begin
+                trial_codes(kind, chosen[p], 0, w, got, outcome);
+                if (got >= 0) reached[kind][got] = 1;
+                if (got >= 0 && outcome inside {SpwCodeWaiting, SpwCodeInFlight}) code_reached[kind][got][outcome] = 1;
+                if (got != chosen[p] || outcome != w)
+                  env.note($sformatf("%s error aimed at position %0d with the port's code %s reached %0d with it %s",
+                                     kind_name(kind), chosen[p], outcome_name(w), got, outcome_name(outcome)));
+              end
           end
       foreach (chosen[p])
         if (!reached[kind][chosen[p]]) begin
           missing++;
           env.err($sformatf("no %s error reached position %0d", kind_name(kind), chosen[p]));
+        end else if (time_codes) begin
+          for (int w = SpwCodeWaiting; w <= SpwCodeInFlight; w++)
+            if (!code_reached[kind][chosen[p]][w]) begin
+              missing++;
+              env.err($sformatf("no %s error reached position %0d with the port's code %s", kind_name(kind), chosen[p],
+                                outcome_name(w)));
+            end
         end
 
       // Aim at the guard points
@@ -621,7 +885,18 @@ class vt_spw_error_test extends vt_spw_test;
         int t = order[g];
         order[g] = order[j];
         order[j] = t;
-        trial(kind, -1, offsets[order[g]], got);
+        if (!time_codes) trial(kind, -1, offsets[order[g]], got);
+        else
+          for (int w = SpwCodeWaiting; w <= SpwCodeInFlight; w++) begin
+            outcome = -1;
+            for (int attempt = 0; attempt < 3 && outcome != w; attempt++)
+              trial_codes(kind, -1, offsets[order[g]], w, got, outcome);
+            if (outcome != w) begin
+              guards_missed++;
+              env.err($sformatf("no %s error %0d ticks after the EOP with the port's code %s", kind_name(kind),
+                                offsets[order[g]], outcome_name(w)));
+            end
+          end
       end
     end
 
@@ -630,6 +905,16 @@ class vt_spw_error_test extends vt_spw_test;
     read_counts();
     env.note($sformatf("%0d trials, %0d pairs let pass, %0d packets expected again, %0d repeats seen, %0d positions missed",
                        trials, passed_pairs, resent_expected, env.spw.repeats, missing));
+    if (time_codes) begin
+      read_time_codes(rx);
+      env.note($sformatf("%0d node codes ahead of the errors; port's codes at the falls: %0d waiting, %0d in flight, %0d sent whole, %0d queued after the exit, %0d unclear; %0d guard points missed",
+                         node_codes_sent, code_outcomes[SpwCodeWaiting], code_outcomes[SpwCodeInFlight],
+                         code_outcomes[SpwCodeWhole], code_outcomes[SpwCodeLate], code_outcomes[SpwCodeUnclear],
+                         guards_missed));
+      env.note($sformatf("%0d strobes while the link started again, %0d of their codes sent and %0d lost", restart_strobes,
+                         restart_sent, restart_lost));
+      if (vt_model_spw_tc_codes(3) != 0) env.err($sformatf("%0d time codes still waiting", vt_model_spw_tc_codes(3)));
+    end
     stop_link();
   endtask
 

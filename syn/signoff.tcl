@@ -12,9 +12,10 @@ if {[info commands ord::get_db_block] eq ""} {
     open {Open nets} "nets without wires"
     drc {DRC} "router violations"
     crossings {Crossings} "crossing paths"
+    window {Window (ps)} "capture window"
     equivalence {Equivalence} "equivalence"
   }
-  set format "%-10s %8s %11s %14s %13s %10s %6s %10s %12s"
+  set format "%-10s %8s %11s %14s %13s %10s %6s %10s %15s %12s"
   set header [list Block]
   foreach {key title label} $columns {
     lappend header $title
@@ -101,6 +102,104 @@ if {[llength $clocks] < 2} {
   puts $summary "crossing paths: FAILED ([join $crossings {, }])"
 } else {
   puts $summary "crossing paths: limited ([join $crossings {, }])"
+}
+
+# Capture window of the calorimeter queue's write pointer at each corner, as offsets
+# from the clk_i edge at the pins. An earlier write edge is surely captured on that
+# edge and a later one surely not. The start takes the latest pointer arrival against
+# the earliest clk_i insertion delay and the setup, the end the earliest arrival
+# against the latest insertion delay and the hold. The uncertainty of the constraints
+# is left out, so these are the figures of the layout as timed.
+set write_pointer [get_cells -quiet {u_cal.u_queue.wr_gray_q* u_queue.wr_gray_q*}]
+set write_capture [get_cells -quiet \
+  {u_cal.u_queue.u_wr_gray_sync.capture_q* u_queue.u_wr_gray_sync.capture_q*}]
+set window_report $::env(REPORTS_DIR)/window.rpt
+file delete -force $window_report
+if {[llength [get_clocks -quiet cal_clk]] == 0} {
+  puts $summary "capture window: none (no calorimeter clock)"
+} elseif {[llength $write_pointer] == 0 || [llength $write_capture] == 0} {
+  puts "signoff: the write pointer or its synchronizer was not found"
+} else {
+  set window_start {}
+  set window_end {}
+  foreach corner $::env(CORNERS) {
+    # Insertion delay of cal_clk at each pointer flop, early and late
+    set launch [dict create]
+    foreach end [find_timing_paths -corner $corner -to $write_pointer -path_delay min_max \
+      -group_path_count 1000 -endpoint_path_count 1] {
+      set flop [get_full_name [[[$end vertex] pin] instance]]
+      dict set launch $flop [$end min_max] [expr {[$end target_clk_delay] * 1e12}]
+    }
+
+    # Pointer paths into the first synchronizer flops
+    set found 0
+    set complete 1
+    set delays {max {} min {}}
+    set insertions {cal_clk {} clk {}}
+    set start_offsets {}
+    set end_offsets {}
+    foreach end [find_timing_paths -corner $corner -from $write_pointer -to $write_capture \
+      -path_delay min_max -group_path_count 1000 -endpoint_path_count 4] {
+      set side [$end min_max]
+      set flop [get_full_name [[[[$end path] start_path] pin] instance]]
+      set arrival [expr {[$end data_arrival_time] * 1e12}]
+      set capture [expr {[$end target_clk_delay] * 1e12}]
+      set margin [expr {[$end margin] * 1e12}]
+      dict lappend insertions clk $capture
+      if {$side eq "max"} {
+        lappend start_offsets [expr {$capture - $margin - $arrival}]
+      } else {
+        lappend end_offsets [expr {$capture + $margin - $arrival}]
+      }
+      incr found
+
+      # A late arrival starts from the late insertion delay, an early one from the early
+      set timing [expr {$side eq "max" ? "min" : "max"}]
+      if {[dict exists $launch $flop $timing]} {
+        set insertion [dict get $launch $flop $timing]
+        dict lappend delays $side [expr {$arrival - $insertion}]
+        dict lappend insertions cal_clk $insertion
+      } else {
+        puts "signoff: no insertion delay found for $flop at $corner"
+        set complete 0
+      }
+    }
+    if {[llength $start_offsets] == 0 || [llength $end_offsets] == 0} {
+      puts "signoff: no write pointer path at $corner"
+      continue
+    }
+    set start [tcl::mathfunc::min {*}$start_offsets]
+    set end [tcl::mathfunc::max {*}$end_offsets]
+    lappend window_start $start
+    lappend window_end $end
+    puts $summary [format "%s capture window: from %.1f to %.1f ps" $corner $start $end]
+
+    # Leave the delay and insertion lines out, so failing the block, when a pointer
+    # flop's own insertion delay was not found
+    if {$complete} {
+      puts $summary [format "%s write pointer delay: %.1f ps max, %.1f ps min" $corner \
+        [tcl::mathfunc::max {*}[dict get $delays max]] \
+        [tcl::mathfunc::min {*}[dict get $delays min]]]
+      foreach clock {cal_clk clk} {
+        set values [dict get $insertions $clock]
+        puts $summary [format "%s %s insertion delay: %.1f to %.1f ps" $corner $clock \
+          [tcl::mathfunc::min {*}$values] [tcl::mathfunc::max {*}$values]]
+      }
+    }
+
+    # Keep the paths and the latency of both trees
+    set channel [open $window_report a]
+    puts $channel "Corner $corner, $found write pointer paths"
+    close $channel
+    report_checks -corner $corner -from $write_pointer -to $write_capture \
+      -path_delay min_max -group_path_count 1000 -endpoint_path_count 1 \
+      -format full_clock_expanded -digits 1 >> $window_report
+    report_clock_latency -corner $corner -digits 1 >> $window_report
+  }
+  if {[llength $window_start] == [llength $::env(CORNERS)]} {
+    puts $summary [format "capture window: %.1f..%.1f ps" \
+      [tcl::mathfunc::min {*}$window_start] [tcl::mathfunc::max {*}$window_end]]
+  }
 }
 
 # Count the routed signal nets and those without wires

@@ -54,20 +54,43 @@ set_false_path -from [get_ports {rst_ni cal_rst_ni}] \
 # every delay limit between them. Each crossing gets a limit of its own instead.
 set queue u_cal.u_queue
 
-# Limit each Gray pointer bit to one clk_i period from its flop to the first flop of the
-# other side's synchronizer, without clock tree latency, so that the bits of one pointer
-# step are never seen more than one capture edge apart. Hold has no meaning between
-# unrelated edges, so the minimum delay is 0.
-set pointers [list \
-  [get_cells $queue.wr_gray_q*] [get_cells $queue.u_wr_gray_sync.capture_q*] \
-  [get_cells $queue.rd_gray_q*] [get_cells $queue.u_rd_gray_sync.capture_q*]]
-foreach {from to} $pointers {
-  set_max_delay $clock_period -ignore_clock_latency -from $from -to $to
-  set_min_delay 0 -ignore_clock_latency -from $from -to $to
+# Uncertainty between the clocks
+# The capture window is measured from the edges as they reach the pins, so the jitter of
+# either clock moves the window with its edge and is left out. The 10 ps on each side
+# cover the skew that the extracted trees do not show, as for hold within clk.
+foreach {from to} {cal_clk clk clk cal_clk} {
+  set_clock_uncertainty -setup 10 -from [get_clocks $from] -to [get_clocks $to]
+  set_clock_uncertainty -hold 10 -from [get_clocks $from] -to [get_clocks $to]
 }
 
-# Limit the paths from the queue slots to the read-side registers in the same way. A slot
-# is written on the edge that moves the write pointer and is taken two clk_i edges or more
-# after the pointer is captured, so one period keeps it ahead of the edge that reads it.
-set_max_delay $clock_period -ignore_clock_latency -from [get_cells $queue.mem_q*]
-set_min_delay 0 -ignore_clock_latency -from [get_cells $queue.mem_q*]
+# Time the write pointer against the specification's capture window of 300 ps, with both
+# clocks' insertion delays. A write edge more than 300 ps ahead of a clk_i edge must be
+# captured on that edge, so each bit must reach the first synchronizer flop, setup
+# included, within 300 ps of its write edge. A write edge after the clk_i edge must never
+# be captured on it, so each bit must arrive after the flop's hold even when both edges
+# meet. The window is this wide because the pointer is delayed by hold buffers to make up
+# for the difference of the two insertion delays, which grows more from the fast corner
+# to the slow one than the clock trees do.
+set capture_window 300
+set write_pointer [get_cells $queue.wr_gray_q*]
+set write_capture [get_cells $queue.u_wr_gray_sync.capture_q*]
+set_max_delay $capture_window -from $write_pointer -to $write_capture
+set_min_delay 0 -from $write_pointer -to $write_capture
+
+# The read pointer only frees slots, which at 125 MHz never holds up a sample, so it
+# needs only to keep the bits of one step apart. Limit each bit to one clk_i period
+# without clock latency, which all bits share. Hold has no meaning between unrelated
+# edges, so the minimum delay is 0.
+set read_pointer [get_cells $queue.rd_gray_q*]
+set read_capture [get_cells $queue.u_rd_gray_sync.capture_q*]
+set_max_delay $clock_period -ignore_clock_latency -from $read_pointer -to $read_capture
+set_min_delay 0 -ignore_clock_latency -from $read_pointer -to $read_capture
+
+# A slot is written on the edge that moves the write pointer and read two clk_i edges
+# after the edge that captures the pointer. The capture window puts that edge at or
+# after the write edge, so one clk_i period with both insertion delays leaves a period
+# to spare. A slot is not written again until its read has crossed back, so the minimum
+# delay is 0 without clock latency.
+set slots [get_cells $queue.mem_q*]
+set_max_delay $clock_period -from $slots -to [get_clocks clk]
+set_min_delay 0 -ignore_clock_latency -from $slots -to [get_clocks clk]

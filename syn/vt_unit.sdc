@@ -63,16 +63,28 @@ if {$cal_unit} {
   set_false_path -from [get_ports {async_rst_ni cal_rst_ni}] \
     -to [get_cells u_queue.u_*_rst_sync.release_q*]
 
-  # Limit the Gray pointer and slot crossings to one clk_i period without clock tree
-  # latency, with a minimum delay of 0 in place of a hold check, as at the top level.
-  # Asynchronous clock groups would drop these limits.
-  set pointers [list \
-    [get_cells u_queue.wr_gray_q*] [get_cells u_queue.u_wr_gray_sync.capture_q*] \
-    [get_cells u_queue.rd_gray_q*] [get_cells u_queue.u_rd_gray_sync.capture_q*]]
-  foreach {from to} $pointers {
-    set_max_delay $clock_period -ignore_clock_latency -from $from -to $to
-    set_min_delay 0 -ignore_clock_latency -from $from -to $to
+  # Queue crossings, with the limits and reasons of the top level. The clocks are not
+  # put in asynchronous groups, which would drop these limits.
+  foreach {from to} {cal_clk clk clk cal_clk} {
+    set_clock_uncertainty -setup 10 -from [get_clocks $from] -to [get_clocks $to]
+    set_clock_uncertainty -hold 10 -from [get_clocks $from] -to [get_clocks $to]
   }
-  set_max_delay $clock_period -ignore_clock_latency -from [get_cells u_queue.mem_q*]
-  set_min_delay 0 -ignore_clock_latency -from [get_cells u_queue.mem_q*]
+
+  # Write pointer within the capture window, with both insertion delays
+  set write_pointer [get_cells u_queue.wr_gray_q*]
+  set write_capture [get_cells u_queue.u_wr_gray_sync.capture_q*]
+  set capture_window 300
+  set_max_delay $capture_window -from $write_pointer -to $write_capture
+  set_min_delay 0 -from $write_pointer -to $write_capture
+
+  # Read pointer bits one clk_i period apart at most
+  set read_pointer [get_cells u_queue.rd_gray_q*]
+  set read_capture [get_cells u_queue.u_rd_gray_sync.capture_q*]
+  set_max_delay $clock_period -ignore_clock_latency -from $read_pointer -to $read_capture
+  set_min_delay 0 -ignore_clock_latency -from $read_pointer -to $read_capture
+
+  # Slots within one clk_i period
+  set slots [get_cells u_queue.mem_q*]
+  set_max_delay $clock_period -from $slots -to [get_clocks clk]
+  set_min_delay 0 -ignore_clock_latency -from $slots -to [get_clocks clk]
 }

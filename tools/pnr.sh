@@ -98,16 +98,35 @@ layout() {
 }
 
 # Judge the sign-off figures: all nets routed, no violation, no negative slack, every
-# crossing between the clocks under its delay limit, and every figure present
+# crossing between the clocks under its delay limit, the calorimeter capture window
+# inside the specification's 300 ps at both corners, and every figure present
 judge() {
-  local summary=$1
-  awk -F': ' '
+  local summary=$1 top=$2 queue=0
+  if [[ $(clocks "$top") == *cal_clk_i* ]]; then
+    queue=1
+  fi
+  awk -F': ' -v queue="$queue" -v window=300 '
     /worst slack/ { slacks++; if ($2 + 0 < 0) bad = 1 }
     /nets without wires|router violations/ { counts++; if ($2 + 0 != 0) bad = 1 }
     /^routed nets/ { routed = $2 + 0 }
     /^cells|^cell area/ { sizes++ }
     /^crossing paths/ { crossings++; if ($2 !~ /^(limited|none) /) bad = 1 }
-    END { exit (bad || routed == 0 || slacks != 4 || counts != 2 || sizes != 2 || crossings != 1) }
+    /^capture window: none / { none++ }
+    /^capture window: [-0-9]/ { totals++ }
+    /^(WC|BC) capture window: / {
+      split($2, field, " ")
+      number = "^-?[0-9]+[.][0-9]+$"
+      if (field[1] != "from" || field[2] !~ number || field[4] !~ number) bad = 1
+      else if (field[2] + 0 < -window || field[4] + 0 > 0) bad = 1
+      windows++
+    }
+    /^(WC|BC) write pointer delay: / { delays++ }
+    /^(WC|BC) (cal_clk|clk) insertion delay: / { insertions++ }
+    END {
+      if (queue) shown = (windows == 2 && delays == 2 && insertions == 4 && totals == 1 && !none)
+      else shown = (none == 1 && !windows && !totals)
+      exit (bad || !shown || routed == 0 || slacks != 4 || counts != 2 || sizes != 2 || crossings != 1)
+    }
   ' "$summary"
 }
 
@@ -206,7 +225,7 @@ block() {
   fi
   local reports=$dir/flow/reports/asap7/$name/base
   cp "$reports/signoff.txt" "$dir/summary.txt"
-  if judge "$dir/summary.txt"; then
+  if judge "$dir/summary.txt" "$top"; then
     result "$name layout" pass
   else
     result "$name layout" fail "see $dir/summary.txt"

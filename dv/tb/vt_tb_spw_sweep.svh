@@ -123,6 +123,8 @@ class vt_spw_error_test extends vt_spw_test;
   bit time_codes;
   vt_spw_chars unit_chars;
   longint unit_starts[$];
+  longint unit_stops;
+  int units_cut;
   byte unsigned node_value;
   bit code_reached[SpwKinds][SpwPacketChars+1][2];
   int code_outcomes[SpwCodeOutcomes];
@@ -606,9 +608,25 @@ class vt_spw_error_test extends vt_spw_test;
   function void watch_units();
     if ($isunknown({env.vif.spw_d_o, env.vif.spw_s_o})) return;
     void'(unit_chars.take(env.tick, env.vif.spw_d_o, env.vif.spw_s_o));
+    if (env.spw.stops != unit_stops) begin
+      unit_stops = env.spw.stops;
+      tell_unit_cut();
+    end
     if (unit_chars.last_bit != env.tick || unit_chars.bits != 1 || unit_chars.escaped) return;
     unit_starts.push_back(env.tick);
     if (unit_starts.size() > 16) void'(unit_starts.pop_front());
+  endfunction
+
+  // When the fall of the pins ends the first character of a unit as its fourth bit, the link scoreboard
+  // sees a whole control character and tells the model of no code. That unit can be a code cut in its
+  // ESC, so tell the model so before it settles the waiting code.
+  function void tell_unit_cut();
+    if (unit_chars.last != env.spw.last_change || unit_chars.after_esc || unit_chars.kind inside {SpwCharData, SpwCharEsc})
+      return;
+    vt_model_spw_tc_cut(unit_chars.first);
+    units_cut++;
+    env.note($sformatf("unit from tick %0d cut in its first character by the fall of the pins on %0d", unit_chars.first,
+                       env.spw.last_change));
   endfunction
 
   // Tell what became of the code of the strobe on s when the pins fell. The port sends a waiting code
@@ -911,8 +929,8 @@ class vt_spw_error_test extends vt_spw_test;
                          node_codes_sent, code_outcomes[SpwCodeWaiting], code_outcomes[SpwCodeInFlight],
                          code_outcomes[SpwCodeWhole], code_outcomes[SpwCodeLate], code_outcomes[SpwCodeUnclear],
                          guards_missed));
-      env.note($sformatf("%0d strobes while the link started again, %0d of their codes sent and %0d lost", restart_strobes,
-                         restart_sent, restart_lost));
+      env.note($sformatf("%0d strobes while the link started again, %0d of their codes sent and %0d lost; %0d units cut in their first character told to the model",
+                         restart_strobes, restart_sent, restart_lost, units_cut));
       if (vt_model_spw_tc_codes(3) != 0) env.err($sformatf("%0d time codes still waiting", vt_model_spw_tc_codes(3)));
     end
     stop_link();

@@ -2546,8 +2546,8 @@ static void test_tc_send(void)
     advance(110);
     pps_tick = 120;
     advance(124);
-    check(count_allows(TC_COUNT2, "[15:0]=0..0") && count_allows(TC_COUNT1, "[31:16]=0..1"),
-          "on 123 nothing lost yet, and code 1 may be sent");
+    check(count_allows(TC_COUNT2, "[15:0]=0..1") && count_allows(TC_COUNT1, "[31:16]=0..1"),
+          "on 123 code 1 may be sent or lost until the pins tell");
     advance(130);
     vt_model_spw_tc_sent(2, 140);
     check(no_model_message(), "code 1 replaced on 123, code 2 on the pins on 140");
@@ -2622,6 +2622,47 @@ static void test_tc_send(void)
     advance(1000);
     check(vt_model_spw_tc_codes(2) == 1 && count_allows(TC_COUNT1, "[31:16]=0..1") && count_allows(TC_COUNT2, "[15:0]=0..1"),
           "cut on 150: sent or lost");
+    check(may_read_now(TC_COUNT1, 1u << 16) && vt_model_spw_tc_codes(5) == 0, "a read of sent count 1 settles it as sent");
+    check(!may_read_now(TC_COUNT2, 1) && may_read_now(TC_COUNT2, 0) && no_model_message(), "so the lost count stays 0");
+    scenario(0);
+    spw_write(10, TC_CTRL, 1);
+    vt_model_spw_tc_run(1, 20, 30);
+    pps_tick = 100;
+    advance(200);
+    vt_model_spw_tc_cut(150);
+    vt_model_spw_tc_run(0, 152, 160);
+    advance(1000);
+    check(may_read_now(TC_COUNT2, 1) && !may_read_now(TC_COUNT1, 1u << 16) && vt_model_spw_tc_codes(5) == 0,
+          "and a read of lost count 1 as lost");
+
+    /* reads on a tick on which a code is undecided are judged once it is */
+    for (int seen = 0; seen < 2; seen++) {
+        scenario(0);
+        spw_write(10, TC_CTRL, 1);
+        vt_model_spw_tc_run(1, 20, 30);
+        pps_tick = 100;
+        advance(110);
+        pps_tick = 120;
+        advance(124);
+        check(may_read_now(TC_COUNT2, (unsigned)seen) && vt_model_spw_tc_codes(4) == 1,
+              seen ? "lost count 1 on 123 kept until code 1 is decided" : "lost count 0 on 123 kept");
+        vt_model_spw_tc_sent(2, 140);
+        advance(142);
+        check(vt_model_spw_tc_codes(4) == 0 && no_model_message() == !seen,
+              seen ? "and fails: code 1, replaced on 123, counts from 124" : "and passes");
+    }
+    for (int tick = 240; tick <= 300; tick += 60) {
+        scenario(0);
+        spw_write(10, TC_CTRL, 1);
+        vt_model_spw_tc_run(1, 20, 30);
+        pps_tick = 100;
+        advance(tick + 1);
+        check(may_read_now(TC_COUNT2, 1), "a lost count of 1 before the testbench has seen the exit");
+        vt_model_spw_tc_run(0, 250, 260);
+        advance(1100);
+        check(vt_model_spw_tc_codes(4) == 0 && no_model_message() == (tick == 300),
+              tick == 300 ? "passes on 300, after the exit on 250 to 260" : "fails on 240, before it");
+    }
 }
 
 /*

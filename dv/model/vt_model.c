@@ -211,7 +211,8 @@ struct spw_change { int field, key; long long due; };
  * first bit to the pins and from an event to its count, the bits of a code,
  * and the ticks from the flag after a received code to the tick it is taken
  */
-enum { TC_FIELDS = VT_SPW_TC_NUM_COUNTS, TC_STEPS = 256, TC_CODES = 64, TC_RECEIVED = 16, TC_COUNT_MAX = 0xFFFF };
+enum { TC_FIELDS = VT_SPW_TC_NUM_COUNTS, TC_STEPS = 1024, TC_CODES = 64, TC_RECEIVED = 16, TC_COUNT_MAX = 0xFFFF };
+enum { TC_READS = 2048 };
 enum { TC_PIN_LAG = 3, TC_SHOW_LAG = 4, TC_CODE_BITS = 14, TC_TAKE_LAG = 3 };
 enum { SPW_START_PERIOD = 48, SPW_MIN_PERIOD = 2, SPW_MAX_PERIOD = 240 };
 
@@ -221,20 +222,30 @@ enum { SPW_START_PERIOD = 48, SPW_MIN_PERIOD = 2, SPW_MAX_PERIOD = 240 };
  */
 enum { TC_REPORT_SLACK = 2 * SPW_START_PERIOD + 16 };
 
-enum { TC_SENT, TC_LOST, TC_EITHER, TC_WAITING };
+enum { TC_SENT, TC_LOST, TC_EITHER, TC_WAITING, TC_READS_OPEN, TC_PAIRS_OPEN };
+
+/* A count step is sure, open until its code is decided, or one of a pair of which exactly one steps */
+enum { STEP_OPEN, STEP_SURE, STEP_PAIR };
 
 /* A code queued by a strobe, until the pins show it or it is known lost */
 struct tc_code {
-    uint8_t value, lost_open;
+    uint8_t value;
     int state;
     long long strobe, replaced, dropped_lo, dropped_hi, maybe_dropped, cut, period;
 };
 
 /* A step of a time-code count, shown from a tick in lo to hi, or undecided from lo on */
 struct tc_step {
-    int field, sure;
+    int field, kind;
     unsigned serial;
     long long lo, hi;
+};
+
+/* A read of a count register, judged once every code that may show on its tick is decided */
+struct tc_read {
+    unsigned addr;
+    long long tick;
+    uint32_t seen;
 };
 
 /* A code from the node, taken or not on its tick due */
@@ -442,7 +453,9 @@ static struct model {
     /* counts: steps still open, the steps every read sees, the last value read, and codes sent or lost */
     struct tc_step tc_steps[TC_STEPS];
     int tc_step_count;
-    uint32_t tc_base[TC_FIELDS], tc_seen[TC_FIELDS], tc_either;
+    uint32_t tc_base[TC_FIELDS], tc_seen[TC_FIELDS];
+    struct tc_read tc_reads[TC_READS];
+    int tc_read_count, tc_decided;
 
     /* codes from the node still to be taken */
     struct tc_taken tc_node[TC_RECEIVED];
@@ -3225,43 +3238,53 @@ static struct tc_code *tc_at(unsigned serial)
     return &m.tc_queue[serial % TC_CODES];
 }
 
-static void tc_step_add(int field, int sure, unsigned serial, long long lo, long long hi)
+static void tc_step_add(int field, int kind, unsigned serial, long long lo, long long hi)
 {
     if (m.tc_step_count == TC_STEPS) {
         model_error("more than %d time-code count steps open", TC_STEPS);
         return;
     }
-    m.tc_steps[m.tc_step_count++] = (struct tc_step){ field, sure, serial, lo, hi };
+    m.tc_steps[m.tc_step_count++] = (struct tc_step){ field, kind, serial, lo, hi };
 }
 
-/* Drop the undecided steps of a code, and keep the count it did step, if any */
+/* Drop the open steps of a code, and keep the count it did step, if any */
 static void tc_step_decide(unsigned serial, int field, long long lo, long long hi)
 {
     int kept = 0;
 
     for (int i = 0; i < m.tc_step_count; i++)
-        if (m.tc_steps[i].sure || m.tc_steps[i].serial != serial)
+        if (m.tc_steps[i].kind != STEP_OPEN || m.tc_steps[i].serial != serial)
             m.tc_steps[kept++] = m.tc_steps[i];
     m.tc_step_count = kept;
+    m.tc_decided = 1;
     if (field >= 0)
-        tc_step_add(field, 1, serial, lo, hi);
+        tc_step_add(field, STEP_SURE, serial, lo, hi);
 }
 
-/* A code that may now be lost: its lost count may step from tick lo on */
-static void tc_lost_open(unsigned serial, long long lo)
+/* Settle the pair of a code: the step of the given field is sure and its partner is dropped */
+static void tc_pair_settle(unsigned serial, int field)
 {
-    struct tc_code *c = tc_at(serial);
+    int kept = 0;
 
-    if (c->lost_open)
-        return;
-    c->lost_open = 1;
-    tc_step_add(VT_SPW_TC_LOST, 0, serial, lo, NEVER);
+    for (int i = 0; i < m.tc_step_count; i++) {
+        struct tc_step s = m.tc_steps[i];
+        if (s.kind == STEP_PAIR && s.serial == serial) {
+            if (s.field != field)
+                continue;
+            s.kind = STEP_SURE;
+        }
+        m.tc_steps[kept++] = s;
+    }
+    m.tc_step_count = kept;
+    m.tc_decided = 1;
+    trace("time code %u of the pins' fall counted as %s", serial, field == VT_SPW_TC_SENT ? "sent" : "lost");
 }
 
 /*
  * A waiting code that the pins can no longer show: lost on the first of
- * its replacement and its drop, or either sent or lost when the pins fell
- * inside an ESC it may have begun.
+ * its replacement and its drop. When the pins fell inside an ESC that may
+ * have begun it, it was either sent on the pins or lost at the exit, and
+ * exactly one of the two counts steps, which a later read can tell.
  */
 static void tc_lose(unsigned serial)
 {
@@ -3270,9 +3293,12 @@ static void tc_lose(unsigned serial)
 
     if (c->cut >= 0) {
         trace("time code %02x of the strobe on %lld cut on the pins", c->value, c->strobe);
+        lo = c->dropped_lo >= 0 ? c->dropped_lo : c->cut - TC_PIN_LAG;
+        hi = c->dropped_hi >= 0 ? c->dropped_hi : m.tick;
         tc_step_decide(serial, -1, 0, 0);
+        tc_step_add(VT_SPW_TC_SENT, STEP_PAIR, serial, c->cut - TC_PIN_LAG, c->cut + TC_SHOW_LAG);
+        tc_step_add(VT_SPW_TC_LOST, STEP_PAIR, serial, lo + 1, hi + TC_SHOW_LAG);
         c->state = TC_EITHER;
-        m.tc_either++;
         m.tc_outcome[TC_EITHER]++;
         return;
     }
@@ -3335,10 +3361,8 @@ static void tc_strobe(long long t)
 
     for (serial = m.tc_head; serial != m.tc_tail; serial++) {
         c = tc_at(serial);
-        if (c->state == TC_WAITING && c->replaced < 0) {
+        if (c->state == TC_WAITING && c->replaced < 0)
             c->replaced = t;
-            tc_lost_open(serial, t + 1);
-        }
     }
     if (m.tc_tail - m.tc_head == TC_CODES) {
         model_error("more than %d time codes open", TC_CODES);
@@ -3353,14 +3377,13 @@ static void tc_strobe(long long t)
     c->replaced = c->dropped_lo = c->dropped_hi = c->maybe_dropped = c->cut = -1;
     c->period = tc_period();
     trace("time code %02x waits from %lld", c->value, t + 1);
-    tc_step_add(VT_SPW_TC_SENT, 0, serial, t + 2, NEVER);
+    tc_step_add(VT_SPW_TC_SENT, STEP_OPEN, serial, t + 2, NEVER);
+    tc_step_add(VT_SPW_TC_LOST, STEP_OPEN, serial, t + 2, NEVER);
     if (!tc_may_run(t + 1)) {
         c->dropped_lo = c->dropped_hi = t + 1;
         tc_lose(serial);
-    } else if (!tc_in_run(t + 1)) {
+    } else if (!tc_in_run(t + 1))
         c->maybe_dropped = t + 1;
-        tc_lost_open(serial, t + 2);
-    }
 }
 
 /* The stepped transmit counter shows from the tick after the strobe */
@@ -3372,14 +3395,18 @@ static void tc_edge(long long t)
     }
 }
 
+static void tc_reads_judge(void);
+
 /*
  * Take the node's codes due on tick t, settle the codes whose last tick to
- * show on the pins, and the report of that, have passed, and fold the
- * count steps that every read now sees into the counts.
+ * show on the pins, and the report of that, have passed, judge the reads
+ * that waited for a code decided since, and fold the count steps that
+ * every read now sees, and every read still to judge saw, into the counts.
  */
 static void tc_tick(long long t)
 {
     int kept = 0;
+    long long oldest = NEVER;
 
     for (int i = 0; i < m.tc_node_count; i++) {
         const struct tc_taken *r = &m.tc_node[i];
@@ -3407,7 +3434,7 @@ static void tc_tick(long long t)
         if (field != VT_SPW_TC_RESERVED)
             m.tc_rx = value;
         trace("time code %02x from the node taken, count %d", r->code, field);
-        tc_step_add(field, 1, 0, t + 1, t + TC_SHOW_LAG);
+        tc_step_add(field, STEP_SURE, 0, t + 1, t + TC_SHOW_LAG);
     }
     m.tc_node_count = kept;
 
@@ -3421,10 +3448,16 @@ static void tc_tick(long long t)
         m.tc_head++;
     }
 
+    if (m.tc_decided)
+        tc_reads_judge();
+    m.tc_decided = 0;
+    for (int i = 0; i < m.tc_read_count; i++)
+        if (m.tc_reads[i].tick < oldest)
+            oldest = m.tc_reads[i].tick;
     kept = 0;
     for (int i = 0; i < m.tc_step_count; i++) {
         const struct tc_step *s = &m.tc_steps[i];
-        if (s->sure && s->hi < t - 1) {
+        if (s->kind == STEP_SURE && s->hi < t - 1 && s->hi <= oldest) {
             if (m.tc_base[s->field] < TC_COUNT_MAX)
                 m.tc_base[s->field]++;
         } else
@@ -3433,24 +3466,58 @@ static void tc_tick(long long t)
     m.tc_step_count = kept;
 }
 
-/* Lowest and highest value a count may show on tick t */
-static void tc_count_range(int field, long long t, uint32_t *low, uint32_t *high)
+/* Lowest and highest value a count may show on tick t; returns 1 while a code that may show is undecided */
+static int tc_count_range(int field, long long t, uint32_t *low, uint32_t *high)
 {
     uint32_t must = m.tc_base[field], may = 0;
+    int open = 0;
 
     for (int i = 0; i < m.tc_step_count; i++) {
         const struct tc_step *s = &m.tc_steps[i];
         if (s->field != field || s->lo > t)
             continue;
-        if (s->sure && s->hi <= t)
+        if (s->kind == STEP_SURE && s->hi <= t)
             must++;
         else
             may++;
+        open |= s->kind == STEP_OPEN;
     }
-    if (field == VT_SPW_TC_SENT || field == VT_SPW_TC_LOST)
-        may += m.tc_either;
     *low = must > TC_COUNT_MAX ? TC_COUNT_MAX : must;
     *high = must + may > TC_COUNT_MAX ? TC_COUNT_MAX : must + may;
+    return open;
+}
+
+/*
+ * A count read on tick t with every other step of it settled by then
+ * tells how many of the pairs that show by t stepped it: all or none
+ * settles them.
+ */
+static void tc_pairs_settle(int field, long long t, uint32_t got)
+{
+    unsigned pairs[TC_CODES];
+    uint32_t must = m.tc_base[field];
+    int count = 0;
+
+    for (int i = 0; i < m.tc_step_count; i++) {
+        const struct tc_step *s = &m.tc_steps[i];
+        if (s->field != field || s->lo > t)
+            continue;
+        if (s->kind == STEP_OPEN || s->hi > t || (s->kind == STEP_PAIR && count == TC_CODES))
+            return;
+        if (s->kind == STEP_SURE)
+            must++;
+        else
+            pairs[count++] = s->serial;
+    }
+    if (count == 0 || must + (uint32_t)count >= TC_COUNT_MAX || (got != must && got != must + (uint32_t)count))
+        return;
+    for (int k = 0; k < count; k++)
+        tc_pair_settle(pairs[k], got == must ? (field == VT_SPW_TC_SENT ? VT_SPW_TC_LOST : VT_SPW_TC_SENT) : field);
+}
+
+static int tc_field_of(unsigned addr, int half)
+{
+    return (int)(addr - VT_REG_SPW_TC_COUNT0) / 2 + half;
 }
 
 /* Count register as it holds on tick t, with every open step still to come */
@@ -3459,30 +3526,35 @@ static uint32_t tc_count_word(unsigned addr, long long t)
     uint32_t word = 0;
 
     for (int half = 0; half < 2; half++) {
-        int field = (int)(addr - VT_REG_SPW_TC_COUNT0) / 2 + half;
+        int field = tc_field_of(addr, half);
         uint32_t low, high;
 
         if (field >= TC_FIELDS)
             break;
-        tc_count_range(field, t, &low, &high);
+        (void)tc_count_range(field, t, &low, &high);
         word |= low << (16 * half);
     }
     return word;
 }
 
-/* Check both halves of a count register read on tick t. A count never falls. */
+/*
+ * Check both halves of a count register read on tick t. A count never
+ * falls. A read on a tick on which a code that may show is not yet
+ * decided is kept and judged again once it is.
+ */
 static int tc_count_check(unsigned addr, long long t, uint32_t seen)
 {
-    int ok = 1;
+    int ok = 1, open = 0;
     size_t used = 0;
 
     m.allowed[0] = 0;
     for (int half = 0; half < 2; half++) {
-        int field = (int)(addr - VT_REG_SPW_TC_COUNT0) / 2 + half;
+        int field = tc_field_of(addr, half);
         uint32_t got = (seen >> (16 * half)) & TC_COUNT_MAX, low = 0, high = 0;
 
         if (field < TC_FIELDS) {
-            tc_count_range(field, t, &low, &high);
+            tc_pairs_settle(field, t, got);
+            open |= tc_count_range(field, t, &low, &high);
             if (m.tc_seen[field] > low)
                 low = m.tc_seen[field];
         }
@@ -3495,7 +3567,49 @@ static int tc_count_check(unsigned addr, long long t, uint32_t seen)
         used += (size_t)snprintf(m.allowed + used, sizeof m.allowed - used, "%s[%d:%d]=%u..%u", half ? "," : "",
                                  16 * half + 15, 16 * half, low, high);
     }
+    if (ok && open) {
+        if (m.tc_read_count == TC_READS)
+            model_error("more than %d reads of the time-code counts wait for their codes", TC_READS);
+        else
+            m.tc_reads[m.tc_read_count++] = (struct tc_read){ addr, t, seen };
+    }
     return ok;
+}
+
+/* Judge the reads whose codes are all decided now, against the counts of their own ticks */
+static void tc_reads_judge(void)
+{
+    int kept = 0;
+
+    for (int i = 0; i < m.tc_read_count; i++) {
+        const struct tc_read *r = &m.tc_reads[i];
+        int open = 0;
+
+        for (int half = 0; half < 2; half++) {
+            int field = tc_field_of(r->addr, half);
+            uint32_t low, high;
+            if (field < TC_FIELDS)
+                open |= tc_count_range(field, r->tick, &low, &high);
+        }
+        if (open) {
+            m.tc_reads[kept++] = *r;
+            continue;
+        }
+        for (int half = 0; half < 2; half++) {
+            int field = tc_field_of(r->addr, half);
+            uint32_t got = (r->seen >> (16 * half)) & TC_COUNT_MAX, low, high;
+
+            if (field >= TC_FIELDS)
+                continue;
+            tc_pairs_settle(field, r->tick, got);
+            (void)tc_count_range(field, r->tick, &low, &high);
+            if (got < low || got > high)
+                model_error("time-code count register 0x%03x [%d:%d] read on tick %lld: %u, the codes decided since allow %u..%u",
+                            r->addr, 16 * half + 15, 16 * half, r->tick, got, low, high);
+        }
+        trace("read of 0x%03x on tick %lld judged", r->addr, r->tick);
+    }
+    m.tc_read_count = kept;
 }
 
 static void tc_received_one(int code, long long k, long long f, int parity_ok, int in_run)
@@ -3591,7 +3705,6 @@ static void tc_run_one(int in_run, long long first, long long last)
             continue;
         c->dropped_lo = first > queued ? first : queued;
         c->dropped_hi = last > queued ? last : queued;
-        tc_lost_open(serial, c->dropped_lo + 1);
     }
 }
 
@@ -3637,6 +3750,13 @@ long long vt_model_spw_tc_codes(int outcome)
 
     if (outcome >= TC_SENT && outcome <= TC_EITHER)
         return m.tc_outcome[outcome];
+    if (outcome == TC_READS_OPEN)
+        return m.tc_read_count;
+    if (outcome == TC_PAIRS_OPEN) {
+        for (int i = 0; i < m.tc_step_count; i++)
+            waiting += m.tc_steps[i].kind == STEP_PAIR && m.tc_steps[i].field == VT_SPW_TC_SENT;
+        return waiting;
+    }
     for (unsigned serial = m.tc_head; serial != m.tc_tail; serial++)
         waiting += tc_at(serial)->state == TC_WAITING;
     return waiting;

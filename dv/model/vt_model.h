@@ -93,8 +93,9 @@ void vt_model_spw_tc_run(int in_run, long long first, long long last);
 
 /*
  * Codes of the transmit side so far by outcome (0 sent, 1 lost, 2 either,
- * 3 waiting), and the longest wait from a strobe to the pins with the
- * bound of that code
+ * 3 waiting), with 4 the count reads not yet judged and 5 the codes cut
+ * by a link exit that no read has yet shown as sent or lost, and the
+ * longest wait from a strobe to the pins with the bound of that code
  */
 long long vt_model_spw_tc_codes(int outcome);
 void vt_model_spw_tc_wait(long long *longest, long long *bound);

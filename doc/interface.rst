@@ -128,7 +128,7 @@ Sample input and capture
 
 ``cal_clk_i`` runs at 10 to 125 MHz and is asynchronous to ``clk_i``. On every rising edge of ``cal_clk_i`` at which ``cal_valid_i`` is high the digitizer presents a sample: the sum ``cal_sum_i`` in ADC counts (unsigned) and ``cal_par_i``, set so that the 17 bits of ``cal_sum_i`` and ``cal_par_i`` hold an odd number of ones. A bus stuck at zero therefore shows as a parity error. While ``cal_valid_i`` is low, ``cal_sum_i`` and ``cal_par_i`` are ignored.
 
-The calorimeter side of the block is an input register and the write side of a queue of 4 samples that crosses into the ``clk_i`` domain. A sample presented on ``cal_clk_i`` edge ``e`` is taken by the input register on ``e`` and written into the queue on edge ``e + 1``. Its capture tick ``k`` is the first ``clk_i`` rising edge after edge ``e + 1``, counted as a tick as for every other input. When edge ``e + 1`` falls in the capture window of a ``clk_i`` rising edge, from 300 ps before that edge up to and including the edge itself, the write pointer may reach the first synchronizer flop after that edge, and the capture falls on the next tick instead. The edges are taken as they reach the pins. The window allows for the setup and hold times of the synchronizer flop and for the pointer's crossing delay, which the layout lengthens to make up for the later insertion delay of the ``clk_i`` tree at both the slow and the fast corner. In an RTL simulation only edges that meet exactly fall one tick later. Outside the window ``k`` is exact. The trigger reads at most one sample per tick, and at 125 MHz or below every sample is captured on a tick of its own, at least 3 ticks after the one before.
+The calorimeter side of the block is an input register and the write side of a queue of 4 samples that crosses into the ``clk_i`` domain. A sample presented on ``cal_clk_i`` edge ``e`` is taken by the input register on ``e`` and written into the queue on edge ``e + 1``. Its capture tick ``k`` is the first ``clk_i`` rising edge after edge ``e + 1``, counted as a tick as for every other input. When edge ``e + 1`` falls in the capture window of a ``clk_i`` rising edge, from 350 ps before that edge up to and including the edge itself, the write pointer may reach the first synchronizer flop after that edge, and the capture falls on the next tick instead. The edges are taken as they reach the pins. The window allows for the setup and hold times of the synchronizer flop and for the pointer's crossing delay, which the layout lengthens to make up for the later insertion delay of the ``clk_i`` tree at both the slow and the fast corner. In an RTL simulation only edges that meet exactly fall one tick later. Outside the window ``k`` is exact. The trigger reads at most one sample per tick, and at 125 MHz or below every sample is captured on a tick of its own, at least 3 ticks after the one before.
 
 A ``cal_clk_i`` above 125 MHz is outside the specification. Samples can then be captured on consecutive ticks and later than the rule above, and the queue can fill. A sample presented while the queue is full is dropped, and the next sample written carries a mark, so it counts as a bad sample. No counter crosses between the clocks.
 

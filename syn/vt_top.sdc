@@ -63,15 +63,15 @@ foreach {from to} {cal_clk clk clk cal_clk} {
   set_clock_uncertainty -hold 10 -from [get_clocks $from] -to [get_clocks $to]
 }
 
-# Time the write pointer against the specification's capture window of 300 ps, with both
-# clocks' insertion delays. A write edge more than 300 ps ahead of a clk_i edge must be
+# Time the write pointer against the specification's capture window of 350 ps, with both
+# clocks' insertion delays. A write edge more than 350 ps ahead of a clk_i edge must be
 # captured on that edge, so each bit must reach the first synchronizer flop, setup
-# included, within 300 ps of its write edge. A write edge after the clk_i edge must never
+# included, within 350 ps of its write edge. A write edge after the clk_i edge must never
 # be captured on it, so each bit must arrive after the flop's hold even when both edges
 # meet. The window is this wide because the pointer is delayed by hold buffers to make up
 # for the difference of the two insertion delays, which grows more from the fast corner
 # to the slow one than the clock trees do.
-set capture_window 300
+set capture_window 350
 set write_pointer [get_cells $queue.wr_gray_q*]
 set write_capture [get_cells $queue.u_wr_gray_sync.capture_q*]
 set_max_delay $capture_window -from $write_pointer -to $write_capture

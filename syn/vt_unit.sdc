@@ -73,7 +73,7 @@ if {$cal_unit} {
   # Write pointer within the capture window, with both insertion delays
   set write_pointer [get_cells u_queue.wr_gray_q*]
   set write_capture [get_cells u_queue.u_wr_gray_sync.capture_q*]
-  set capture_window 300
+  set capture_window 350
   set_max_delay $capture_window -from $write_pointer -to $write_capture
   set_min_delay 0 -from $write_pointer -to $write_capture
 

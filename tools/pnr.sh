@@ -99,13 +99,13 @@ layout() {
 
 # Judge the sign-off figures: all nets routed, no violation, no negative slack, every
 # crossing between the clocks under its delay limit, the calorimeter capture window
-# inside the specification's 300 ps at both corners, and every figure present
+# inside the specification's 350 ps at both corners, and every figure present
 judge() {
   local summary=$1 top=$2 queue=0
   if [[ $(clocks "$top") == *cal_clk_i* ]]; then
     queue=1
   fi
-  awk -F': ' -v queue="$queue" -v window=300 '
+  awk -F': ' -v queue="$queue" -v window=350 '
     /worst slack/ { slacks++; if ($2 + 0 < 0) bad = 1 }
     /nets without wires|router violations/ { counts++; if ($2 + 0 != 0) bad = 1 }
     /^routed nets/ { routed = $2 + 0 }

@@ -12,9 +12,9 @@ The testbench hands the model every calorimeter sample through ``vt_model_cal_ca
 
 The model also holds the SpaceWire port's side of the message queue. It latches each accept's route from ``SPW_CTRL``, passes the stream port over messages not routed to it, releases messages by the rule of ``doc/interface.rst`` section SpaceWire port, and counts the Fifo test of messages from releases. The link itself is not modelled bit by bit. The testbench tells the model of every whole packet that the node model takes, with the tick on which its EOP's last bit first showed on the pins (``vt_model_spw_packet``), and of every span in which the link left Run (``vt_model_spw_down``). The model then finishes each message ``G`` ticks after its EOP unless the link left Run in between, abandons one waiting message per tick while the link enable is clear, and predicts ``EVT_LEVEL``, ``SPW_RESENT[31:16]``, the interrupt bit of an abandon and every accept that the Fifo test decides. A link event whose tick is seen only within a span (an error, a start timeout, a credit timeout) is handed over with its span, and the count and the interrupt bit it sets are judged as bounded values.
 
-The model also follows the time codes of ``doc/interface.rst`` section Time codes. For every code that the node model sends, the testbench hands it the tick ``k`` on which the last bit of its data character first reaches the first synchronizer flop, the tick ``f`` of the next character's flag and whether that flag carries a parity error, and the model predicts the receive counter, the last code, each tick with its capture on ``m = f + 3``, the three receive counts and interrupt bit 13. It steps the transmit counter on every snapshot strobe but a late PPS, takes APB writes of ``SPW_TC_TX``, and follows every queued code until it is sent, replaced or dropped. It fails a code that leaves later than the bound ``s + 3 + max(24 P_run, 48 + 11 P_run)``. Where the link leaves Run as a code goes out, the code may count as sent or as lost, and the counts of codes are checked against that range and never falling, not to the tick. While a calorimeter capture is uncertain (see the calorimeter window below), the model keeps one state for each outcome, up to 16, and drops every state that a later read or ``irq_o`` contradicts. It stops with an error, rather than pick one, when the states disagree on an output that the testbench compares.
+The model also follows the time codes of ``doc/interface.rst`` section Time codes. For every code that the node model sends, the testbench hands it the tick ``k`` on which the last bit of its data character first reaches the first synchronizer flop, the tick ``f`` of the next character's flag and whether that flag carries a parity error, and the model predicts the receive counter, the last code, each tick with its capture on ``m = f + 3``, the three receive counts and interrupt bit 13. It steps the transmit counter on every snapshot strobe but a late PPS, takes APB writes of ``SPW_TC_TX``, and follows every queued code until it is sent, replaced or dropped. It fails a code that leaves later than the bound ``s + 3 + max(24 P_run, 48 + 11 P_run)``. Every read of a time-code count is judged against the model's counts on its own read tick. A code counts as sent from the tick its first bit starts, up to 3 ticks before the pins show it, and a count shows its event within 4 ticks, so the model allows either value only inside those bounds. A read on a tick on which a queued code may already have left, or may already have been dropped, is kept until that code is decided and then judged. The code is decided once the testbench has decoded it on the pins, or has told the model of its replacement or of the link exit that dropped it, which the testbench hears of up to 51 ticks late. The counts can therefore be read while codes are on the wire and while the link leaves Run. A range remains only across a link exit that the testbench cannot place, where the pins fall inside an ESC that may begin a waiting code. Exactly one of that code's sent and lost counts steps, and the first later read of either count that shows which one settles it, after which both are exact again. No count may fall between two reads. While a calorimeter capture is uncertain (see the calorimeter window below), the model keeps one state for each outcome, up to 16, and drops every state that a later read or ``irq_o`` contradicts. It stops with an error, rather than pick one, when the states disagree on an output that the testbench compares.
 
-``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the tick of an injection and an injection restarted by a switch) and the track-direction filter (distance classes of chosen tower pairs in both builds, the class of hand-made tower sets and settle spans, the sample sequence for sample values of 0 to 3 and its restart at a switch, and the new image words with the CRC of the default image). It also covers the vote of the three copies, the ticks of the upset flags, count and interrupt, masks 0 to 7 on an active word, the count's saturation after 65,537 one-copy injections, the proposal rule T4, and the read tick of several fields of the active image for injections with requests in flight. For the calorimeter sum it checks hand-worked cases of ``K`` from 1 to 4 with saturation, ``W`` of 8, 256 and 0, thresholds of 0 and equal to the sum, ``S`` of 16, 4, 0 and 127, the four sources, the delay's restart at a switch, an injected ``d`` that gives one sample twice, the energy with ``X`` of 0, 7 and 63 and peaks on ``A + X`` and ``A + X + 1``, monitor strobes on ``a + 9`` and ``a + 10``, and the saturation of ``CAL_ERRORS``. The CRC of the default image is 0x9B6C79AC in the large build and 0x0B0B2183 in the small one, as zlib computes it. The saturation of the link-loss count and a link loss during a running sum stretch are not among the cases. The model shows a command in ``CFG_STATUS`` from the tick after its command tick, and the command tests read the status on the command tick and on the tick after, both against the model. For time codes the self-test has hand-worked cases of the receive counter, the capture and its latch, the late-PPS rule, replacement and drop. ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
+``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the tick of an injection and an injection restarted by a switch) and the track-direction filter (distance classes of chosen tower pairs in both builds, the class of hand-made tower sets and settle spans, the sample sequence for sample values of 0 to 3 and its restart at a switch, and the new image words with the CRC of the default image). It also covers the vote of the three copies, the ticks of the upset flags, count and interrupt, masks 0 to 7 on an active word, the count's saturation after 65,537 one-copy injections, the proposal rule T4, and the read tick of several fields of the active image for injections with requests in flight. For the calorimeter sum it checks hand-worked cases of ``K`` from 1 to 4 with saturation, ``W`` of 8, 256 and 0, thresholds of 0 and equal to the sum, ``S`` of 16, 4, 0 and 127, the four sources, the delay's restart at a switch, an injected ``d`` that gives one sample twice, the energy with ``X`` of 0, 7 and 63 and peaks on ``A + X`` and ``A + X + 1``, monitor strobes on ``a + 9`` and ``a + 10``, and the saturation of ``CAL_ERRORS``. The CRC of the default image is 0x9B6C79AC in the large build and 0x0B0B2183 in the small one, as zlib computes it. The saturation of the link-loss count and a link loss during a running sum stretch are not among the cases. The model shows a command in ``CFG_STATUS`` from the tick after its command tick, and the command tests read the status on the command tick and on the tick after, both against the model. For time codes the self-test has hand-worked cases of the receive counter, the capture and its latch, the late-PPS rule, replacement and drop, reads of the counts judged once their codes are decided (a read before a replacement's count can show, and reads before and after an exit that the model hears of late), and a code cut by an exit settled by a read of either count. ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
 
 Where the specification gives a bound instead of a tick, the model keeps its own pick inside the bound, and for every register field that the event changes it keeps a span of ticks. Before the span the field must hold its old value, from the end of the span its new value, and inside the span either. A read inside a span must return one of the values that the open spans allow, and ``irq_o`` must lie between the level of the bits that are certainly set and the level of those that may be set. A read or an ``irq_o`` level that shows on which side of its span an event is pins the span, so a field that goes back to its old value, or reaches its new value after its bound, fails. The spans, and the readings that the testbench takes where the specification's words are loose, are listed below. ``w`` is the access tick of the injection and ``E`` the number of ECC words.
 
@@ -131,11 +131,11 @@ spw_tc_receive             both   Valid, out-of-step and reserved-flag codes fro
 spw_tc_send                both   The port as time master on flywheel strobes, with ``SPW_TC_TX`` written on a strobe's access tick and on the tick before, every code's value and wait checked on the pins
 spw_tc1_start_race         both   Strobes from 34 ticks before to 76 ticks after the node's FCT, which reaches the port during the last bit of its first NULL. Codes before Run are lost, and the node sees no code ahead of the port's first FCT (TC1)
 spw_tc2_late_pps           both   A PPS a few hundred ticks after each flywheel strobe, which neither steps the counter nor queues a code (TC2)
-spw_tc3_close_strobes      both   Strobes closer together than a time code takes, with packets still finished, FCTs still sent and one other character between codes (TC3)
-spw_tc4_wait               both   The wait of every code against the specification's bound at several rates, 240 included (TC4)
+spw_tc3_close_strobes      both   Strobes closer together than a time code takes, with packets still finished, FCTs still sent and one other character between codes (TC3). The sent and lost counts are read on every other tick between the node's packets
+spw_tc4_wait               both   The wait of every code against the specification's bound at several rates, 240 included (TC4). The sent and lost counts are read from every other code's strobe until it has left
 spw_tc5_reserved           both   Codes with each reserved flag value between valid codes: counted, shown as the last code, and no tick or counter change (TC5)
 spw_tc6_parity             both   A parity error in the character after a code: no tick, no counter change, the parity error counted (TC6)
-spw_tc_random              both   Codes from the node at random ticks, inside packets, valid, out of step, with reserved flags and followed by parity errors, while the port is time master and APB writes the transmit counter
+spw_tc_random              both   Codes from the node at random ticks, inside packets, valid, out of step, with reserved flags and followed by parity errors, while the port is time master and APB writes the transmit counter. The node also sends codes with the port in Ready, ErrorWait, Started and Connecting, each a character sequence error after which the port restarts, and one as its first character, before the port has seen a NULL, which changes nothing. The link state is read before each of these codes, with interrupt bit 12 enabled. The sent and lost counts are read on every other tick after strobes and while the link leaves Run after a parity error, each against the model's counts of its tick. Only a code whose ESC the exit cuts on the pins is allowed as sent or lost, until a read shows which
 spw_tc_throughput          both   The link throughput run with the port as time master, at ``P_run`` = 2 (large) and 5 (small)
 =========================  =====  ==================================================================================
 

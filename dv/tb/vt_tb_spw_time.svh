@@ -14,10 +14,23 @@ localparam int TcIrqLag = 2;
 // A link enabled on tick w is in Started from w + 1 after it has been out of reset and idle this long
 localparam int TcIdleTicks = 9300;
 
+// Bits of a NULL, and the port's link states as SPW_STATUS codes them
+localparam int TcNullBits = 8;
+localparam int TcErrorReset = 0;
+localparam int TcErrorWait = 1;
+localparam int TcReady = 2;
+localparam int TcStarted = 3;
+localparam int TcConnecting = 4;
+localparam int TcResetTicks = 3072;
+
+// Ways of sending codes with the port out of Run: Ready then ErrorWait, Started, and Connecting
+localparam int TcOutOfRunWays = 3;
+
 class vt_spw_time_test extends vt_spw_test;
-  // codes the node sends next, and strobes seen
+  // codes the node sends next, strobes seen, and codes sent with the port out of Run by way
   byte unsigned next_code;
   longint strobes_seen;
+  int out_of_run_done[TcOutOfRunWays];
 
   function new(vt_env env, string name);
     super.new(env, name);
@@ -40,7 +53,10 @@ class vt_spw_time_test extends vt_spw_test;
     endcase
     settle_codes();
     read_codes();
+    settle_reads();
     if (vt_model_spw_tc_codes(3) != 0) env.err($sformatf("%0d time codes still waiting", vt_model_spw_tc_codes(3)));
+    env.note($sformatf("%0d codes cut by a link exit, %0d of them never shown by a read as sent or lost",
+                       vt_model_spw_tc_codes(2), vt_model_spw_tc_codes(5)));
   endtask
 
   // Helpers
@@ -64,8 +80,12 @@ class vt_spw_time_test extends vt_spw_test;
   // with at below 0, and wait until the node has logged it with the flag after it
   task node_code(byte unsigned code, longint at = -1, bit bad_parity = 0, bit in_packet = 0);
     longint count0 = env.spw.tc_node_codes;
-    longint deadline = env.tick + 20_000;
     node_tc_requests.push_back('{code, at, bad_parity, in_packet});
+    wait_node_code(count0, code);
+  endtask
+
+  task wait_node_code(longint count0, byte unsigned code);
+    longint deadline = env.tick + 20_000;
     while (env.spw.tc_node_codes == count0 && env.tick < deadline) env.wait_ticks(1);
     if (env.spw.tc_node_codes == count0) env.err($sformatf("node time code %h never sent", code));
   endtask
@@ -95,6 +115,34 @@ class vt_spw_time_test extends vt_spw_test;
   task settle_codes(longint limit = 40_000);
     longint start = env.tick;
     while (vt_model_spw_tc_codes(3) != 0 && env.tick - start < limit) env.wait_ticks(16);
+  endtask
+
+  // Wait until the model has judged every read of the counts, each against its own tick
+  task settle_reads(longint limit = 40_000);
+    longint start = env.tick;
+    while (vt_model_spw_tc_codes(4) != 0 && env.tick - start < limit) env.wait_ticks(16);
+    if (vt_model_spw_tc_codes(4) != 0) env.err($sformatf("%0d reads of the time-code counts never judged", vt_model_spw_tc_codes(4)));
+  endtask
+
+  // Read the sent and lost counts every gap ticks or as fast as the bus allows, for span ticks
+  task count_reads(longint span, int gap = 1);
+    longint stop = env.tick + span;
+    bit [31:0] v;
+    int reads = 0;
+    while (env.tick < stop) begin
+      env.reg_rd(reads % 2 == 0 ? "SPW_TC_COUNT1" : "SPW_TC_COUNT2", v);
+      reads++;
+      if (gap > 1) env.wait_ticks(gap);
+    end
+  endtask
+
+  // Reads of the counts from a strobe until its code has had time to leave
+  task count_reads_on_strobe(longint limit);
+    longint s;
+    bit flywheel;
+    int p = env.spw.run_period();
+    wait_strobe(env.tick, s, flywheel, limit);
+    count_reads(3 + (24 * p > 48 + 11 * p ? 24 * p : 48 + 11 * p) + TcFlagBits * p + 40, p > 8 ? p / 4 : 1);
   endtask
 
   // The next strobe after the last one the model took, from the flywheel with period w
@@ -331,7 +379,7 @@ class vt_spw_time_test extends vt_spw_test;
 
   // TC3: strobes every 100 ticks while a code takes 280 (14 bits of 20 ticks), with packets both ways.
   // Codes are replaced, every packet still arrives whole, and the node's packets are taken, so the
-  // port still sends FCTs.
+  // port still sends FCTs. The counts are read on every other tick between the node's packets.
   task close_strobes();
     int peer_ticks = 4;
     longint stop;
@@ -346,7 +394,7 @@ class vt_spw_time_test extends vt_spw_test;
     repeat (5) begin
       bit [7:0] bytes[$];
       int length = env.rng.range(8, PeerMaxBytes);
-      env.wait_ticks(env.rng.range(200, 800));
+      count_reads(env.rng.range(200, 800));
       repeat (length) bytes.push_back(8'(env.rng.below(256)));
       env.spw.send(bytes);
       sent_by = (sent_by > env.tick ? sent_by : env.tick) + longint'(length + 1) * 10 * peer_ticks * 5 / 4 + 500;
@@ -365,7 +413,8 @@ class vt_spw_time_test extends vt_spw_test;
   endtask
 
   // TC4: codes at bit periods of 2, 5, 48 and 240 ticks, strobes at random phases against packets. The
-  // model checks the wait of every code against s + 3 + max(24 P, 48 + 11 P).
+  // model checks the wait of every code against s + 3 + max(24 P, 48 + 11 P), and every other code's
+  // counts are read from its strobe until it has left.
   task wait_bound();
     int rates[4] = '{2, 5, 48, 240};
     int codes = arg("+CODES", 8);
@@ -385,6 +434,7 @@ class vt_spw_time_test extends vt_spw_test;
         if (p <= 5 && env.rng.chance(0.6)) void'(requests(2, 20, 600));
         env.pps_at(env.tick + env.rng.range(10, w / 2));
         wait_strobe(env.tick, s, flywheel, 2 * w);
+        if (i % 2 == 0) count_reads(bound + TcFlagBits * p + 40, p > 8 ? p / 4 : 1);
       end
       env.reg_wr("SPW_TC_CTRL", master(0));
       settle_codes();
@@ -398,12 +448,14 @@ class vt_spw_time_test extends vt_spw_test;
   // Random
 
   // Codes from the node at random ticks, inside packets, followed by a parity error, with each flag
-  // value, and in Started before Run; strobes from the flywheel and PPS, writes to SPW_TC_TX and the
-  // master enable, packets both ways and link restarts
+  // value, and with the port in every state before Run; strobes from the flywheel and PPS, writes to
+  // SPW_TC_TX and the master enable, packets both ways and link restarts, and the counts read on
+  // every other tick while codes leave and while the link leaves Run
   task random_codes();
     int steps = arg("+STEPS", 60);
     int rate = env.rng.chance(0.5) ? 4 : 8;
     int w = env.rng.range(2000, 6000);
+    int way = env.rng.below(TcOutOfRunWays);
     vt_image img = link_image(64);
     env.configure(img);
     env.reg_wr("IRQ_ENABLE", env.c("IRQ_TIME_CODE"));
@@ -412,7 +464,7 @@ class vt_spw_time_test extends vt_spw_test;
     env.reg_wr("SPW_TC_CTRL", master(1));
     for (int step = 0; step < steps; step++) begin
       byte unsigned code = env.rng.chance(0.7) ? 8'(next_code + 1) & 8'h3F : 8'(env.rng.below(256));
-      case (env.rng.below(9))
+      case (env.rng.below(10))
         0, 1: begin
           node_code_taken(code);
           next_code = code;
@@ -422,6 +474,7 @@ class vt_spw_time_test extends vt_spw_test;
           quiet_link();
           stops = env.spw.stops;
           node_code(code, env.tick + env.rng.range(150, 400), 1);
+          count_reads(2 * SpwStartPeriod + 60);
           wait_for("stops", stops + 1, 4000);
           vt_model_spw_event(env.c("SPW_PARITY"), env.spw.stop_lo - SpwPinLag, env.spw.stop_hi);
           wait_run();
@@ -443,7 +496,11 @@ class vt_spw_time_test extends vt_spw_test;
           else env.reg_wr("SPW_TC_TX", env.rng.below(64));
         end
         6: void'(requests(env.rng.range(1, 3), 100, 400));
-        7: sequence_error(code);
+        7: begin
+          out_of_run(way);
+          way = (way + 1) % TcOutOfRunWays;
+        end
+        8: count_reads_on_strobe(2 * w);
         default: begin
           read_codes();
           clear_irq();
@@ -451,35 +508,130 @@ class vt_spw_time_test extends vt_spw_test;
       endcase
       env.wait_ticks(env.rng.range(10, 800));
     end
+    foreach (out_of_run_done[i]) if (out_of_run_done[i] == 0) out_of_run(i);
+    env.note($sformatf("codes with the port out of Run: %0d times in Ready and ErrorWait, %0d in Started, %0d in Connecting",
+                       out_of_run_done[0], out_of_run_done[1], out_of_run_done[2]));
     env.drain();
     read_counts();
     env.reg_wr("SPW_TC_CTRL", master(0));
     stop_link();
   endtask
 
-  // A code from a node in Started while the port waits in Ready with its enable clear is a character
-  // sequence error: the port has taken the node's NULLs, so it decodes the code, which changes nothing
-  // else. The link then starts again.
-  task sequence_error(byte unsigned code);
+  // Out of Run
+
+  // Read SPW_STATUS with its setup on the given tick, and check the link state
+  task state_on(longint setup, int state);
+    vt_apb_txn t;
+    int seen;
+    env.wait_tick(setup - 1);
+    if (env.tick != setup - 1 || env.apb_state != 0 || env.apb_q.size() != 0)
+      env.err("APB driver not free for a timed read");
+    t = env.post(0, env.c("SPW_STATUS"), 0);
+    while (!t.done) @(env.tick_ev);
+    seen = env.status_field(t.rdata, "SPW_STATE_MASK");
+    if (seen != state) env.err($sformatf("link state %0d on tick %0d, not %0d", seen, setup, state));
+  endtask
+
+  // A code whose ESC reaches the port's flop on tick at, with the link state read on tick check. The port
+  // has seen a NULL, so the code is a character sequence error, which the port finds from k to f + 3
+  // and counts within 4 ticks. Returns the last tick of that span.
+  task sequence_code(byte unsigned code, longint at, int state, longint check, output longint found);
+    longint count0 = env.spw.tc_node_codes;
     longint k;
-    longint f;
+    node_tc_requests.push_back('{code, at, 1'b0, 1'b0});
+    state_on(check, state);
+    wait_node_code(count0, code);
+    k = env.spw.tc_last_node.last_tick;
+    found = env.spw.tc_last_node.flag_tick + TcTakeLag + 4;
+    vt_model_spw_event(env.c("SPW_SEQUENCE"), k, found);
+    env.note($sformatf("code %h from the node in state %0d with the port in state %0d, data ending on %0d",
+                       code, env.spw.tc_last_node.state, state, k));
+  endtask
+
+  // Codes from the node while the port is out of Run, starting with both ends idle in Ready, the port's
+  // enable clear. The node starts at 4 ticks a bit, the fastest the port decodes, so that a code fits
+  // where it must. Way 0 sends the node's first character as a code, which the port ignores because
+  // it has seen no NULL yet, then a code in Ready and one in the ErrorWait that follows. Way 1 sets the
+  // enable and sends a code in Started, while the port sends its first NULL. Way 2 sends a code in
+  // Connecting, between the port's first NULL and its first FCT, from a node that withholds its own
+  // FCTs, so the port's error cuts its FCT and neither end reaches Run.
+  task out_of_run(int way);
+    real start_period = env.spw.start_period_ps;
+    byte unsigned code = 8'((next_code + 1) & 8'h3F);
+    longint count0;
+    longint stops;
+    longint at;
+    longint w;
+    longint found;
+    bit slverr;
+    bit [31:0] v;
     quiet_link();
     stop_link();
     env.wait_ticks(TcIdleTicks + 800);
+
+    // Enable the SpaceWire interrupt only here, because the testbench hears of an exit from Run up to
+    // 51 ticks late, while irq_o may already show it
+    env.reg_rd("IRQ_STATUS", v);
+    env.reg_wr("IRQ_STATUS", 1 << SpwIrqBit);
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_TIME_CODE") | 1 << SpwIrqBit);
+    env.spw.start_period_ps = real'(TcRaceNodeTicks * Period);
+    env.spw.withhold_credit = way == 2;
     env.spw.peer_enable = 1;
+    stops = env.spw.stops;
+    case (way)
+      0: begin
+        // A code of no run of three ones, which the port's search for a NULL cannot take for one
+        count0 = env.spw.tc_node_codes;
+        node_tc_requests.push_back('{8'h00, env.tick + 30, 1'b0, 1'b0});
+        env.wait_ticks(1);
+        env.spw.apply();
+        wait_node_code(count0, 8'h00);
+        env.note($sformatf("code 00 as the node's first character, data ending on %0d", env.spw.tc_last_node.last_tick));
+        at = env.tick + 300;
+        sequence_code(code, at, TcReady, at - 20, found);
+        state_on(found + 100, TcErrorReset);
+        at = found + TcResetTicks + 200;
+        sequence_code(8'((code + 1) & 8'h3F), at, TcErrorWait, at - 20, found);
+        env.wait_tick(found + 100);
+        env.spw.peer_enable = 0;
+        env.spw.apply();
+        env.wait_ticks(TcIdleTicks + 800);
+        state_on(env.tick + 10, TcReady);
+        start_link(env.spw.run_period(), 2);
+      end
+      1: begin
+        env.spw.apply();
+        env.wait_ticks(300);
+        w = env.tick + 40;
+        state_on(w - 10, TcReady);
+        env.wr_at(w, env.c("SPW_CTRL"), ctrl_word(1, 2), slverr);
+        sequence_code(code, w + 120, TcStarted, w + 80, found);
+        wait_for("stops", stops + 1, 4000);
+        wait_run();
+      end
+      default: begin
+        env.spw.apply();
+        env.wait_ticks(300);
+        w = env.tick + 40;
+        state_on(w - 10, TcReady);
+        env.wr_at(w, env.c("SPW_CTRL"), ctrl_word(1, 2), slverr);
+        while (!env.spw.sending && env.tick < w + 100) env.wait_ticks(1);
+        at = env.spw.first_bit + TcNullBits * SpwStartPeriod + 8;
+        sequence_code(code, at, TcConnecting, at + 20, found);
+        wait_for("stops", stops + 1, 4000);
+        if (env.peer.state == vt_tb_spw_pkg::SpwNodeRun) env.err("node in Run with the port in Connecting");
+        env.spw.withhold_credit = 0;
+        env.spw.apply();
+        wait_run();
+      end
+    endcase
+    env.spw.start_period_ps = start_period;
     env.spw.apply();
-    env.wait_ticks(1000);
-    if (env.peer.state != vt_tb_spw_pkg::SpwNodeStarted) env.err($sformatf("node in state %0d, not Started", env.peer.state));
-    node_code(code, env.tick + 200);
-    k = env.spw.tc_last_node.last_tick;
-    f = env.spw.tc_last_node.flag_tick;
-    vt_model_spw_event(env.c("SPW_SEQUENCE"), k, f + TcTakeLag + 4);
-    env.note($sformatf("code %h from a node in Started on %0d", code, k));
     env.wait_ticks(500);
     read_counts();
-    env.spw.peer_enable = 0;
-    env.spw.apply();
-    env.wait_ticks(TcIdleTicks);
-    start_link(env.spw.run_period(), 2);
+    env.reg_rd("IRQ_STATUS", v);
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_TIME_CODE"));
+    read_codes();
+    out_of_run_done[way]++;
   endtask
 endclass

@@ -137,6 +137,7 @@ spw_tc5_reserved           both   Codes with each reserved flag value between va
 spw_tc6_parity             both   A parity error in the character after a code: no tick, no counter change, the parity error counted (TC6)
 spw_tc_random              both   Codes from the node at random ticks, inside packets, valid, out of step, with reserved flags and followed by parity errors, while the port is time master and APB writes the transmit counter. The node also sends codes with the port in Ready, ErrorWait, Started and Connecting, each a character sequence error after which the port restarts, and one as its first character, before the port has seen a NULL, which changes nothing. The link state is read before each of these codes, with interrupt bit 12 enabled. The sent and lost counts are read on every other tick after strobes and while the link leaves Run after a parity error, each against the model's counts of its tick. Only a code whose ESC the exit cuts on the pins is allowed as sent or lost, until a read shows which
 spw_tc_throughput          both   The link throughput run with the port as time master, at ``P_run`` = 2 (large) and 5 (small)
+spw_tc_sweep               both   The link sweep with the port as time master on strobes that the test places, so that every error point is taken once with the port's code waiting in the port when the link leaves Run and once with the code in flight on the pins. The node sends a code just ahead of each erroneous character, so the port takes it before an escape error and never before a parity error or a disconnection. Every check of ``spw_sweep``, the model's outcome of each code of the port against what the pins showed, one more strobe while the link starts again, and the time-code registers after every error. The CI rows take one position drawn by seed, and the small build also one guard point
 =========================  =====  ==================================================================================
 
 Unit testbenches
@@ -400,6 +401,8 @@ spw_throughput_2_large   large  at least 2,000 requests, every message on the li
 spw_throughput_5_large   large  the same at ``P_run`` = 5
 spw_sweep_small          small  parity, escape and disconnect errors at all 26 character positions of a packet and at 5 points around the end of ``G`` (S1)
 spw_sweep_large          large  the same with another seed
+spw_tc_sweep_small       small  the same points with time codes, each point once with the port's code waiting and once with it in flight
+spw_tc_sweep_large       large  the same with another seed
 spw_throughput_errors_*  both   the link throughput runs with a random link error every 50 to 200 packets (``P_run`` = 2 small, 5 large)
 =======================  =====  ===============================================================
 
@@ -417,6 +420,8 @@ spw_throughput_errors_5  4,236,612   2,142     1,440    835 s
 =======================  ==========  ========  =======  ========
 
 The runs under link errors are ``spw_throughput_errors_2_small`` (53 random link errors) and ``spw_throughput_errors_5_large`` (10). Every message arrived whole at least once and in order apart from repeats, and no record was lost. Each sweep (``spw_sweep_small`` in 166 s and ``spw_sweep_large`` in 318 s, each over 1,729,252 ticks) made 93 errors, every one of the 78 positions and the 15 guard points, and saw the 99 repeats that it predicted. The sweeps and the runs under errors ran on the final RTL. The port left Run 4 to 9 ticks after the node's bad character for a parity error, 28 to 33 for an escape error and 404 to 409 for a disconnection.
+
+The sweeps with time codes ran once in release 1.6, on commit ``f28bb0a`` while other runs shared the machine: ``spw_tc_sweep_small`` in 358 s over 3,465,249 ticks and ``spw_tc_sweep_large`` in 1,016 s over 3,463,478 ticks. Each made 188 errors and reached all 78 positions and 15 guard points both with the port's code waiting and with it in flight, and saw the 200 repeats that it predicted. Two trials in each run found the code already sent whole at the fall and were aimed again. The node's code ahead of the error was taken as a valid tick before each of the 62 escape errors and never before a parity error or a disconnection. Of the port's 376 codes, one at each error and one while the link started again, the model counted 194 sent, 137 lost and 45 either way in the small build and 181, 144 and 51 in the large build. The port's counts read 239 sent and 137 lost, and 232 and 144, so every code that the model left open counted as sent. The longest wait of a code was 51 ticks against its bound of 123. The port's code was in flight in 93 trials of each run, and in 45 (small) and 51 (large) of them the pins fell inside its ESC, which the pins cannot tell from the ESC of a NULL.
 
 
 Every run of release 1.3 passed (commit ``a033921``, whose RTL is that of the release), with as many messages and records as accepts and no error. No run injects, so the three copies never differ, and the runs drew the same requests and gave the same accepts as in releases 1.1 and 1.2. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.11% (large) and 0.12% (small). The runs took 30 minutes side by side with ``JOBS=2``, on a machine that was also running the layout, the mutants and the test list.

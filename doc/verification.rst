@@ -421,7 +421,7 @@ spw_throughput_errors_5  4,236,612   2,142     1,440    835 s
 
 The runs under link errors are ``spw_throughput_errors_2_small`` (53 random link errors) and ``spw_throughput_errors_5_large`` (10). Every message arrived whole at least once and in order apart from repeats, and no record was lost. Each sweep (``spw_sweep_small`` in 166 s and ``spw_sweep_large`` in 318 s, each over 1,729,252 ticks) made 93 errors, every one of the 78 positions and the 15 guard points, and saw the 99 repeats that it predicted. The sweeps and the runs under errors ran on the final RTL. The port left Run 4 to 9 ticks after the node's bad character for a parity error, 28 to 33 for an escape error and 404 to 409 for a disconnection.
 
-The sweeps with time codes ran once in release 1.6, on commit ``f28bb0a`` while other runs shared the machine: ``spw_tc_sweep_small`` in 358 s over 3,465,249 ticks and ``spw_tc_sweep_large`` in 1,016 s over 3,463,478 ticks. Each made 188 errors and reached all 78 positions and 15 guard points both with the port's code waiting and with it in flight, and saw the 200 repeats that it predicted. Two trials in each run found the code already sent whole at the fall and were aimed again. The node's code ahead of the error was taken as a valid tick before each of the 62 escape errors and never before a parity error or a disconnection. Of the port's 376 codes, one at each error and one while the link started again, the model counted 194 sent, 137 lost and 45 either way in the small build and 181, 144 and 51 in the large build. The port's counts read 239 sent and 137 lost, and 232 and 144, so every code that the model left open counted as sent. The longest wait of a code was 51 ticks against its bound of 123. The port's code was in flight in 93 trials of each run, and in 45 (small) and 51 (large) of them the pins fell inside its ESC, which the pins cannot tell from the ESC of a NULL.
+The sweeps with time codes ran once in release 1.6, on commit ``f28bb0a`` while other runs shared the machine: ``spw_tc_sweep_small`` in 358 s over 3,465,249 ticks and ``spw_tc_sweep_large`` in 1,016 s over 3,463,478 ticks. Each made 188 errors and reached all 78 positions and 15 guard points both with the port's code waiting and with it in flight, and saw the 200 repeats that it predicted. Two trials in each run found the code already sent whole at the fall and were aimed again. The node's code ahead of the error was taken as a valid tick before each of the 62 escape errors and never before a parity error or a disconnection. Of the port's 376 codes, one at each error and one while the link started again, the model counted 194 sent, 137 lost and 45 either way in the small build and 181, 144 and 51 in the large build. The port's counts read 239 sent and 137 lost, and 232 and 144, so every code that the model left open counted as sent. The longest wait of a code was 51 ticks against its bound of 123. The port's code was in flight in 93 trials of each run, and in 45 (small) and 51 (large) of them the pins fell before the third bit of its data character, where the link scoreboard cannot tell it from a NULL and the model takes either outcome.
 
 
 Every run of release 1.3 passed (commit ``a033921``, whose RTL is that of the release), with as many messages and records as accepts and no error. No run injects, so the three copies never differ, and the runs drew the same requests and gave the same accepts as in releases 1.1 and 1.2. Each test prints how many Poisson requests it drew, and in the throughput runs the accepts are about two thirds of them, which is what a 960-tick window allows at a 1,920-tick mean gap. In both throughput runs the record port's ``tvalid`` was high on 0.4% of ticks and its beats moved on 0.3%, and the message port's ``tvalid`` was high on 0.11% (large) and 0.12% (small). The runs took 30 minutes side by side with ``JOBS=2``, on a machine that was also running the layout, the mutants and the test list.

@@ -171,8 +171,8 @@ module tb_top;
       env.cal.run_clock();
     join_none
 
-    // reset at start: asserted from time 0, released away from the clock edge
-    repeat (4) @(env.tick_ev);
+    // reset at start: asserted before the first clock edge, released at the loop's reset point
+    repeat (4) @(env.reset_point);
     bus.rst_n = 1;
     bus.cal_rst_n = 1;
     env.wait_out_of_reset();

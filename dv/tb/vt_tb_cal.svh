@@ -54,7 +54,7 @@ class vt_cal;
   localparam int LatestPhase = Period / 2 + Period / 8;
   localparam int DriftLow = 16_667;
   localparam int DriftHigh = 25_000;
-  localparam int CaptureWindow = 100;
+  localparam int CaptureWindow = 350;
 
   vt_env env;
   virtual vt_tb_if vif;
@@ -508,14 +508,15 @@ class vt_cal;
       if (n >= edges + 2) plan_sample(n, 40 * int'(n - first + 3));
   endfunction
 
-  // cal_rst_ni alone for the given number of ticks
+  // cal_rst_ni alone for the given number of ticks, changed at the loop's reset points
   task cal_reset(int ticks, bit with_traffic);
     quiesce();
+    @(env.reset_point);
     vif.cal_rst_n = 0;
     both_high = 0;
     if (with_traffic) cover_event(CalEventCalReset);
     mark_release(ticks);
-    repeat (ticks) @(env.tick_ev);
+    repeat (ticks) @(env.reset_point);
     vif.cal_rst_n = 1;
   endtask
 
@@ -594,9 +595,13 @@ class vt_cal_test extends vt_base_test;
   int lossy_kept;
   int lossy_lost;
   int reads_skipped;
+  int reads_aside;
 
   // setup tick of the latest first access after a cal_rst_ni
   longint first_setup = -10;
+
+  // image of the flight test, committed again after each rst_ni
+  vt_image flight_image;
 
   function new(vt_env env, string name);
     super.new(env, name);
@@ -944,6 +949,7 @@ class vt_cal_test extends vt_base_test;
   // Each reset alone in mid-traffic
   task resets();
     vt_image img = cal_image(8'h0D, 120);
+    int trigger_length;
     env.cal.traffic = 1;
     start_stream(50);
     img.set_sum(2, 3, 40, 200, 10);
@@ -970,12 +976,14 @@ class vt_cal_test extends vt_base_test;
       irq_clear();
     end
 
-    // rst_ni alone, with samples kept out of flight when it is asserted
+    // rst_ni alone, with samples kept out of flight when it is asserted. Its length is drawn
+    // before the traffic thread starts, which draws on the same ticks.
+    trigger_length = 3 * env.cal.period / Period + env.rng.range(1, 6);
     fork
       env.traffic(300.0, env.tick + 4000);
     join_none
     env.wait_ticks(env.rng.range(1000, 2500));
-    trigger_reset(3 * env.cal.period / Period + env.rng.range(1, 6));
+    trigger_reset(trigger_length);
     wait fork;
     env.lines.clear();
     env.wait_ticks(300);
@@ -984,11 +992,12 @@ class vt_cal_test extends vt_base_test;
     env.reg_wr("IRQ_ENABLE", 1 << IrqCalBit);
 
     // a reset shorter than one calorimeter clock period
+    trigger_length = env.rng.range(1, 6);
     fork
       env.traffic(300.0, env.tick + 3000);
     join_none
     env.wait_ticks(env.rng.range(1000, 2500));
-    trigger_reset(env.rng.range(1, 6));
+    trigger_reset(trigger_length);
     wait fork;
     env.lines.clear();
     env.wait_ticks(300);
@@ -1071,6 +1080,7 @@ class vt_cal_test extends vt_base_test;
       if (t.aborted) continue;
       if (t.tick != land) env.err($sformatf("timed read landed on tick %0d, not %0d", t.tick, land));
       if (!open) continue;
+      if (aside) reads_aside++;
 
       // Tell the outcome from the moving sum of K = 2, which the model has checked
       if (int'(t.rdata[31:16]) == h.sum + h.previous) begin
@@ -1151,6 +1161,8 @@ class vt_cal_test extends vt_base_test;
     vt_image img = cal_image(8'h0D, 120);
     longint lost0 = vt_model_cal_lost();
     int lengths[3];
+    int delay;
+    flight_image = img;
     env.cal.traffic = 1;
     start_stream(50);
     img.set_sum(2, env.rng.below(16), 40, 200, 10);
@@ -1158,6 +1170,7 @@ class vt_cal_test extends vt_base_test;
     img.set_class(0, 60, 1, 511);
     img.set_cal_sources(2, 3);
     commit(img);
+    delay = img.sum_delay();
     env.reg_wr("IRQ_ENABLE", 1 << IrqCalBit);
     fork
       observe_reads();
@@ -1167,30 +1180,17 @@ class vt_cal_test extends vt_base_test;
     lengths = '{env.rng.range(1, 3), env.rng.range(26, 40), img.sum_timeout() + 100};
     for (int rate = 0; rate < 2; rate++) begin
       start_stream(rate == 0 ? 50 : 125);
-      for (int position = 0; position < 5; position++) begin
-        int length = lengths[(position + rate) % 3];
-        fork
-          env.traffic(300.0, env.tick + 1500);
-          flight_reset(0, position, length);
-        join
-        env.wait_ticks(300);
-        read_cal_quiet();
-        irq_clear();
-      end
+      for (int position = 0; position < 5; position++)
+        flight_round(0, position, lengths[(position + rate) % 3], 1500);
     end
 
     start_stream(50);
-    for (int position = 0; position < 5; position++) begin
-      fork
-        env.traffic(300.0, env.tick + 2000);
-        flight_reset(1, position, env.rng.range(1, 6));
-      join
-      env.lines.clear();
-      env.wait_ticks(300);
-      read_cal_quiet();
-      commit(img);
-      env.reg_wr("IRQ_ENABLE", 1 << IrqCalBit);
-    end
+    for (int position = 0; position < 5; position++) flight_round(1, position, env.rng.range(1, 6), 2000);
+
+    // A cal_rst_ni of d + 9 + j ticks, where the sample in flight is captured on r + j, puts the
+    // setup of its read on the setup of the first access, so the read steps aside and lands behind it
+    start_stream(50);
+    for (int position = 1; position <= 3; position++) flight_round(0, position, delay + 11 - position, 1500);
     env.wait_ticks(40);
     disable fork;
 
@@ -1200,26 +1200,49 @@ class vt_cal_test extends vt_base_test;
       env.err($sformatf("model lost %0d samples at cal_rst_ni, the reads show %0d", vt_model_cal_lost() - lost0, lossy_lost));
     if (vt_model_cal_unresolved() != 0)
       env.err($sformatf("%0d open captures met rst_ni before a read told them", vt_model_cal_unresolved()));
-    env.note($sformatf("in flight at cal_rst_ni: %0d read kept and %0d lost; %0d samples lost from the input register or queue; %0d reads skipped",
-                       lossy_kept, lossy_lost, env.cal.lost_at_reset, reads_skipped));
+    if (reads_aside == 0) env.err("no read of a sample in flight stepped aside for the first access after cal_rst_ni");
+    env.note($sformatf("in flight at cal_rst_ni: %0d read kept and %0d lost, %0d of those reads behind the first access; %0d samples lost from the input register or queue; %0d reads skipped",
+                       lossy_kept, lossy_lost, reads_aside, env.cal.lost_at_reset, reads_skipped));
     env.drain();
   endtask
+
+  // One reset of the flight test under traffic. Every draw of the round is made before the
+  // traffic thread starts, so the order of the two threads cannot change them.
+  task flight_round(bit trigger, int position, int length, int traffic_ticks);
+    longint n = plan_flight();
+    fork
+      env.traffic(300.0, env.tick + traffic_ticks);
+      flight_reset(trigger, position, length, n);
+    join
+    if (trigger) env.lines.clear();
+    env.wait_ticks(300);
+    read_cal_quiet();
+    if (trigger) begin
+      commit(flight_image);
+      env.reg_wr("IRQ_ENABLE", 1 << IrqCalBit);
+    end else irq_clear();
+  endtask
+
+  // Distinct samples on the edges around planned edge n, returned
+  function longint plan_flight();
+    longint n = env.cal.edges + 8;
+    for (longint i = n - 4; i <= n + 3; i++) env.cal.plan_sample(i, 1000 + 37 * int'(i - n + 4) + env.rng.below(30));
+    return n;
+  endfunction
 
   // Tick of the clk_i cycle that holds a time
   function longint tick_at(longint t);
     return (t - Period / 2) / Period + 1 - env.tick0_edge;
   endfunction
 
-  // Assert one reset on a tick chosen against the span of the sample on a planned edge n. Distinct
+  // Assert one reset on a tick chosen against the span of the sample on planned edge n. Distinct
   // samples around it let the reads tell which were taken.
-  task flight_reset(bit trigger, int position, int length);
-    longint n = env.cal.edges + 8;
+  task flight_reset(bit trigger, int position, int length, longint n);
     longint taken = tick_at(env.cal.edge_time(n));
     longint written = tick_at(env.cal.edge_time(n + 1));
     longint k = written + 1;
     longint r;
     string where[5] = '{"in the input register", "in the queue", "on its capture tick", "on the tick after", "after its span"};
-    for (longint i = n - 4; i <= n + 3; i++) env.cal.plan_sample(i, 1000 + 37 * int'(i - n + 4) + env.rng.below(30));
     case (position)
       0: r = taken;
       1: r = written;
@@ -1245,6 +1268,7 @@ class vt_cal_test extends vt_base_test;
       // Plan the first access ahead of the reads that it must keep off the bus
       first_setup = r + length + 1;
       env.wait_tick(r);
+      @(env.reset_point);
       vif_cal_reset(0);
       env.cal.cal_reset_asserted();
       env.cal.cover_event(CalEventCalReset);
@@ -1255,6 +1279,7 @@ class vt_cal_test extends vt_base_test;
 
       // a read whose setup falls in the first cycle after the release
       t = env.post(0, CalErrorsAddr, 0);
+      @(env.reset_point);
       vif_cal_reset(1);
       released = env.tick;
       while (!t.done) @(env.tick_ev);

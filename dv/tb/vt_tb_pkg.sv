@@ -74,6 +74,11 @@ package vt_tb_pkg;
   // between the edges of clk_i.
   localparam int Period = 2080;
 
+  // Phase after a clk_i rising edge at which the testbench changes a reset: one unit after the
+  // tick's checks, so every thread woken on that tick has run first, and clear of the calorimeter
+  // edges, which fall from Period / 8 to 5 Period / 8
+  localparam int ResetPhase = Period * 3 / 4 + 1;
+
   // Snapshot set
   localparam int SnapWords = 11;
   localparam int SnapFiltered = 10;
@@ -680,6 +685,7 @@ package vt_tb_pkg;
     int high_edges;
     longint max_ticks;
     event tick_ev;
+    event reset_point;
 
     // captured inputs of the current tick
     lines_t cap_lines;
@@ -987,6 +993,10 @@ package vt_tb_pkg;
         if (in_reset) check_reset_outputs();
         else check_tick();
         ->tick_ev;
+
+        // Reset changes land here, after every thread woken on the tick
+        #(ResetPhase - Period * 3 / 4);
+        ->reset_point;
       end
     endtask
 
@@ -1396,18 +1406,37 @@ package vt_tb_pkg;
       while (in_reset || tick < t) @(tick_ev);
     endtask
 
-    // Reset asserted now, released after the given number of cycles
-    task reset(int cycles);
-      vif.rst_n = 0;
-      vt_model_reset();
-      in_reset = 1;
-      high_edges = 0;
+    // Mark every transfer queued or under way as aborted, so that no thread waits for it
+    function void abort_transfers();
+      foreach (apb_q[i]) begin
+        apb_q[i].done = 1;
+        apb_q[i].aborted = 1;
+      end
       apb_q.delete();
       if (apb_state != 0) begin
         apb_cur.done = 1;
         apb_cur.aborted = 1;
         apb_state = 0;
       end
+    endfunction
+
+    // Reset asserted at the next reset point and held over the given number of clk_i rising edges,
+    // then released at the given phase after the last of them. The phase must keep clear of the
+    // edges, the drive and the checks of the loop, and of the calorimeter edges while that clock runs.
+    task reset(int cycles, int release_phase = ResetPhase);
+      longint release_time;
+      if (cycles < 1 || release_phase <= 0 || release_phase >= Period || release_phase == Period / 2 ||
+          release_phase == Period * 3 / 4)
+        err($sformatf("reset of %0d cycles released at phase %0d", cycles, release_phase));
+      if (cal.running && release_phase >= Period / 8 && release_phase <= Period / 2 + Period / 8)
+        err($sformatf("reset released at phase %0d among the calorimeter edges", release_phase));
+      @(reset_point);
+      release_time = longint'($time) + longint'(cycles) * Period + release_phase - ResetPhase;
+      vif.rst_n = 0;
+      vt_model_reset();
+      in_reset = 1;
+      high_edges = 0;
+      abort_transfers();
       acc.flush();
       rec.flush();
       exp_msg.delete();
@@ -1438,7 +1467,7 @@ package vt_tb_pkg;
       irq_prev = 0;
       cal.trigger_reset();
       spw.trigger_reset();
-      repeat (cycles) @(tick_ev);
+      #(release_time - longint'($time));
       vif.rst_n = 1;
     endtask
 

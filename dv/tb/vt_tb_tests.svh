@@ -296,12 +296,14 @@ class vt_reset_test extends vt_base_test;
   task run();
     vt_image img = new();
     bit ok;
+    int length;
     img.randomize_legal(env.rng, 64, 300, 0.05, 0.0);
     env.configure(img);
     // irq_o is high from the arm and the switch until the reset
     env.reg_wr("IRQ_ENABLE", env.c("IRQ_ALL") & ~(env.c("IRQ_STROBE") | env.c("IRQ_FLYWHEEL")));
 
-    // mid-traffic
+    // mid-traffic, with the reset's length drawn before the traffic thread starts drawing
+    length = env.rng.range(1, 6);
     fork
       env.traffic(300.0, env.tick + 6000);
     join_none
@@ -309,9 +311,7 @@ class vt_reset_test extends vt_base_test;
     env.note("reset in mid-traffic");
     // PPS already high when reset ends counts as a rising edge
     env.lines.pulse(vt_lines::PpsChan, env.cyc + 2, 30);
-    fork
-      env.reset(env.rng.range(1, 6));
-    join
+    env.reset(length);
     first_access();
     wait fork;
     env.lines.clear();

@@ -340,6 +340,85 @@ class vt_reset_test extends vt_base_test;
   endtask
 endclass
 
+// Release of rst_ni at phases across a cycle, with a track, the PPS and a busy line high across it
+class vt_reset_release_test extends vt_base_test;
+  // Release phases after a clk_i rising edge, clear of the edge, the drive and the checks
+  int phases[7] = '{1, Period / 8, Period * 3 / 8, Period * 5 / 8, ResetPhase, Period * 7 / 8, Period - 1};
+  int rounds_on_time;
+  int rounds;
+
+  function new(vt_env env);
+    super.new(env, "reset_release");
+  endfunction
+
+  // Reset of the given length released at the given phase, with every line of tower t high from
+  // `start` ticks after tick 0 until two ticks after the condition's tick, the PPS from tick -2 to 2
+  // and busy line `line` from tick -1 to 1. The call must come on a tick, before its reset point.
+  task release_round(int phase, int start, int cycles, int t, int line, bit predict);
+    longint zero = env.cyc + cycles + 2;
+    longint condition = start < 0 ? 0 : start;
+    bit [31:0] v;
+    env.note($sformatf("rst_ni for %0d edges, released %0d units after an edge, tower %0d from tick %0d, busy line %0d",
+                       cycles, phase, t, start, line));
+    for (int p = 0; p < Pairs; p++)
+      for (int q = 0; q < 2; q++) env.lines.pulse(trk_chan(t, p, q), zero + start, int'(condition) - start + 3);
+    env.lines.pulse(vt_lines::PpsChan, zero - 2, 5);
+    env.lines.pulse(vt_lines::BusyChan + line, zero - 1, 3);
+    env.reset(cycles, phase);
+    if (predict) env.exp_acc[condition + 40] = 1;
+    env.wait_out_of_reset();
+    if (env.tick0_edge != zero)
+      env.err($sformatf("tick 0 follows edge %0d, the release gives edge %0d", env.tick0_edge, zero));
+
+    // Tick count, then the strobe of the PPS captured on tick 0 and a later one
+    env.reg_rd("TIME_LO", v);
+    env.wait_tick(10);
+    env.check_snapshot();
+    env.pps_at(150);
+    env.wait_tick(170);
+    env.check_snapshot();
+    if (env.strict_accepts) begin
+      rounds++;
+      if (env.last_accept == condition + 40) rounds_on_time++;
+    end
+    env.note($sformatf("condition on tick %0d, first accept on tick %0d, %0d strobes", condition, env.last_accept,
+                       env.snap_count));
+  endtask
+
+  task run();
+    int traffic_rounds = arg("+TRAFFIC_ROUNDS", 4);
+
+    // Every pair of phase and start, each on its own reset, quiet otherwise
+    env.strict_accepts = 1;
+    for (int round = 0; round < 8 * $size(phases); round++) begin
+      release_round(phases[round % $size(phases)], round % 8 - 4, 4 + round % 3, round % Towers, round % BusyLines, 1);
+      env.drain();
+    end
+
+    // rst_ni alone in mid-traffic. The round's draws come before the traffic thread starts.
+    env.strict_accepts = 0;
+    for (int round = 0; round < traffic_rounds; round++) begin
+      int phase = phases[env.rng.below($size(phases))];
+      int start = env.rng.range(-4, 3);
+      int cycles = env.rng.range(4, 6);
+      int t = env.rng.below(Towers);
+      int line = env.rng.below(BusyLines);
+      int gap = env.rng.range(500, 1500);
+      fork
+        env.traffic(300.0, env.tick + 3000);
+      join_none
+      env.wait_ticks(gap);
+      release_round(phase, start, cycles, t, line, start <= 0);
+      wait fork;
+      env.drain();
+    end
+    env.note($sformatf("%0d of %0d quiet releases gave the first accept 40 ticks after the condition", rounds_on_time,
+                       rounds));
+    if (rounds != 8 * $size(phases) || rounds_on_time != rounds)
+      env.err("a quiet release gave its first accept off tick 40 after the condition");
+  endtask
+endclass
+
 // Both streams stalled until the queues fill
 class vt_backpressure_test extends vt_base_test;
   function new(vt_env env);
@@ -2017,6 +2096,7 @@ function automatic vt_test make_test(vt_env env, string name);
     "commits": begin commits = new(env); return commits; end
     "accounting": begin accounting = new(env); return accounting; end
     "reset": begin reset = new(env); return reset; end
+    "reset_release": begin vt_reset_release_test reset_release = new(env); return reset_release; end
     "backpressure": begin backpressure = new(env); return backpressure; end
     "monitor": begin monitor = new(env); return monitor; end
     default: begin corner = new(env, name); return corner; end

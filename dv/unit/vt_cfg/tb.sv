@@ -769,8 +769,11 @@ module tb;
     wait_status(32'h3, expect_ok ? 32'h1 : 32'h0, 2000, "arm walk");
   endtask
 
+  // Change the reset one unit after the falling edge, so the monitors on that edge all see the
+  // same level whatever order they run in
   task automatic do_reset();
     @(negedge clk);
+    #1;
     rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
@@ -787,6 +790,7 @@ module tb;
     own_upset = 1'b0;
     inj_copies_expect = AllCopies;
     repeat (3) @(negedge clk);
+    #1;
     check(!pready, "pready high in reset");
     rst_n = 1'b1;
   endtask

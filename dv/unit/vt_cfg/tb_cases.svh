@@ -584,6 +584,7 @@ task automatic case_reset_in_state();
     #2;
     rst_n = 1'b0;
     repeat (2) @(negedge clk);
+    #1;
     window_until = 0;
     busy_until = 0;
     rst_n = 1'b1;

@@ -281,12 +281,14 @@ always @(negedge clk) begin
   end
 end
 
-// Walk the master through its states, upsetting copies in each when asked
-task automatic upset_run(bit apply);
+// Walk the master through its states, upsetting copies in each when asked. The trace starts
+// once the reset is asserted, so the tick before it, which belongs to the case before, is left out.
+task automatic upset_run(bit apply, int mode);
   longint now;
   img_addr_t staging_word = ImgTableBase + 9'd11;
   seed_value = 17;
   do_reset();
+  trace_mode = mode;
   wr(16'(hdr("VT_REG_SCRUB_CTRL")), 0);
   write_staging(6);
   idle(4);
@@ -359,16 +361,14 @@ task automatic case_upset_cells();
   int unsigned count_before;
   $display("[%0d] upset copies of the master's cells", tick);
   trace_record.delete();
-  trace_mode = 1;
-  upset_run(0);
+  upset_run(0, 1);
   trace_mode = 0;
   check(upset_count == 0, "count without upsets");
   $display("  %0d ticks recorded without upsets", trace_record.num());
   trace_diffs = 0;
   trace_ticks = 0;
   cell_upsets = 0;
-  trace_mode = 2;
-  upset_run(1);
+  upset_run(1, 2);
   trace_mode = 0;
   $display("  %0d ticks compared, %0d upsets, count %0d", trace_ticks, cell_upsets, upset_count);
   check(trace_ticks == longint'(trace_record.num()), "runs of different lengths");

@@ -517,6 +517,13 @@ module tb_vt_in;
       end
     end
     model_reset();
+
+    // Take the level held at the last edge in reset as the sample of tick -1, because the line
+    // synchronizers capture in reset too
+    for (int unsigned c = 0; c < NumLines; c++) begin
+      hist[c][HistDepth-1] = line[c];
+      shadow_hist[c][HistDepth-1] = line[c];
+    end
     rst_n = 1'b1;
     drive_lines();
     resets_done++;

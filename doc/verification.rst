@@ -37,7 +37,7 @@ The scrubber's bound rests on the reading that it reads one ECC word on every ti
 Top-level testbench
 -------------------
 
-The testbench (``dv/tb``) is class-based. It has seeded generators for straight proton tracks that cross shadowing tiles, gamma-like tracks that start mid-tower, calorimeter backsplash arriving late in the shield, heavy ions, noisy channels and Poisson trigger traffic, an APB driver, PPS and busy drivers, and two stream sinks with a random ``tready``. Inputs change on the falling edge, so every capture tick is exact. Every tick it compares ``trig_accept_o``, ``tower_read_o`` and ``irq_o`` with the model, and checks that sequence numbers are contiguous with one message and one record per accept, that no accept falls inside a readout window, the AXI4-Stream and APB rules, and at every snapshot that live plus dead time equals the elapsed ticks. Every register read is compared with the model, inside bounded spans too. The tests that raise an interrupt source enable it, so its rise and its clear are seen at the pin. A cycle watchdog ends a hung run. Verilator runs it from a random initial state.
+The testbench (``dv/tb``) is class-based. It has seeded generators for straight proton tracks that cross shadowing tiles, gamma-like tracks that start mid-tower, calorimeter backsplash arriving late in the shield, heavy ions, noisy channels and Poisson trigger traffic, an APB driver, PPS and busy drivers, and two stream sinks with a random ``tready``. Inputs change on the falling edge, so every capture tick is exact. Both resets change one unit after the tick's checks, once every thread woken on that tick has run, so the order in which a simulator runs those threads cannot change where a reset lands or what it aborts. A reset marks every APB transfer that is queued or under way as aborted, so no thread waits for it. Only the ``reset_release`` test releases ``rst_ni`` at other phases of the cycle. Every tick it compares ``trig_accept_o``, ``tower_read_o`` and ``irq_o`` with the model, and checks that sequence numbers are contiguous with one message and one record per accept, that no accept falls inside a readout window, the AXI4-Stream and APB rules, and at every snapshot that live plus dead time equals the elapsed ticks. Every register read is compared with the model, inside bounded spans too. The tests that raise an interrupt source enable it, so its rise and its clear are seen at the pin. A cycle watchdog ends a hung run. Verilator runs it from a random initial state.
 
 The ``clk_i`` period is 2080 time units (one unit stands for a picosecond), so that the calorimeter clock can be placed finely against it. With ``+CAL_MHZ`` the calorimeter clock runs at 10, 50 or 125 MHz, and with ``+CAL_DRIFT`` its frequency drifts between 40 and 60 MHz. Every rising edge of ``cal_clk_i`` is moved into the window from 260 to 1300 units after a rising edge of ``clk_i``, and the calorimeter inputs change on its falling edge. The testbench applies the capture rule of ``doc/interface.rst`` section Calorimeter energy sum to find the capture tick of every sample. Before a test asserts either reset, it holds ``cal_valid_i`` low until no sample is in flight, except in ``cal_flight``, which places samples in that span on purpose and hands the model each sample that the reset may lose as kept or lost. The ``cal_window`` test alone lets edges of ``cal_clk_i`` fall anywhere against ``clk_i``, exact meeting included, and the model then allows the capture window of the specification: a sample whose write edge falls from 100 units before a ``clk_i`` edge up to that edge may be captured one tick late, and every other sample must be exact.
 
@@ -54,6 +54,7 @@ latency                    both   Every accept leaves exactly 40 ticks after the
 throughput                 both   250 kHz Poisson requests, a 960-tick window and a record sink ready on 75% of ticks lose and duplicate nothing, and the port occupancy is reported (R10)
 commits                    both   Random commits under 100 kHz traffic each cost at most 44 Config ticks, and every record matches the image its epoch names (``+COMMITS=1000`` for the full count). The arm and switch interrupts are cleared after every commit
 reset                      both   Reset in mid-traffic and mid-commit, with an APB access and a stream transfer in the first tick after reset, and ``irq_o`` high when the reset comes
+reset_release              both   ``rst_ni`` released at seven phases of a cycle, from 1 unit after a ``clk_i`` edge to 1 unit before the next, with every line of a tower high from 4 ticks before tick 0 to 3 ticks after it, the PPS high from tick -2 and a busy line from tick -1. Each of the 56 pairs gets a reset of its own. The level at the edge that starts tick 0 must be captured on tick 0, so the accept comes on tick 40 for a track that is high on that edge, and the strobe of the PPS on tick 3. ``TIME_LO``, both snapshot sets with their dead-time classes, the accept, ``tower_read_o``, the message and the record are checked against the model, and four more resets come in mid-traffic
 accounting                 small  Live plus dead equals elapsed at every PPS and flywheel strobe, with the strobe interrupts enabled and cleared
 backpressure               small  Both streams stalled until the queues fill: accepts stop with Fifo dead time and nothing is dropped
 monitor                    small  Rate counters after every strobe, and the noisy-channel detector's staging writes and proposal count read while its runs write
@@ -126,7 +127,7 @@ spw_sweep                  both   Parity errors, escape errors and disconnection
 spw_restart_rate           both   An error in Run at ``P_run`` = 2. The node model times every bit until Run again at 48 ticks and every bit in Run at 2 (S4)
 spw_rate_limits            both   ``SPW_RATE`` written 241, 255, 0 and 1 reads back as written, and the node model times the bits at 240, 240, 2 and 2 ticks (S5)
 cal_window                 both   The calorimeter clock swept through every phase of ``clk_i`` in steps of 1 to 40 units at 48 to 120 MHz, with at least 3 edges meeting exactly. Of 177 samples in the capture window, the 10 whose edges met exactly were captured a tick late, as the model allows, and every other sample was exact
-cal_flight                 both   ``cal_rst_ni`` alone at 50 and 125 MHz and ``rst_ni`` alone at 50 MHz in mid-traffic, each landing with a sample in the input register, in the queue, on its capture tick, on the tick after and just after its span, with a register read and a sample in the first cycle after each reset. Only samples in flight may be lost, and none is changed, repeated or reordered
+cal_flight                 both   ``cal_rst_ni`` alone at 50 and 125 MHz and ``rst_ni`` alone at 50 MHz in mid-traffic, each landing with a sample in the input register, in the queue, on its capture tick, on the tick after and just after its span, with a register read and a sample in the first cycle after each reset. Only samples in flight may be lost, and none is changed, repeated or reordered. Three more ``cal_rst_ni`` of ``d + 8`` to ``d + 10`` ticks put the read of the sample in flight on the setup tick of the first access after the reset, so the read lands behind that access, and the test fails unless such a read is made
 spw_tc_receive             both   Valid, out-of-step and reserved-flag codes from the node, with the capture, the counter, the last code, the counts and interrupt bit 13 read against the model, including a capture that lands between the reads of ``SPW_TC_TIME_LO`` and ``SPW_TC_TIME_HI``
 spw_tc_send                both   The port as time master on flywheel strobes, with ``SPW_TC_TX`` written on a strobe's access tick and on the tick before, every code's value and wait checked on the pins
 spw_tc1_start_race         both   Strobes from 34 ticks before to 76 ticks after the node's FCT, which reaches the port during the last bit of its first NULL. Codes before Run are lost, and the node sees no code ahead of the port's first FCT (TC1)
@@ -147,7 +148,7 @@ Unit testbenches
 Testbench                    What it shows
 ===========================  ==============================================================================================
 ``dv/unit/wrappers``         FIFO full, empty and back-pressure, the SEC-DED code on every single and double error, both RAMs, the image bank with one- and two-copy writes into every image, and the three-copy cell under 40,000 ticks of random full, one-copy and two-copy writes, loads and about 5,700 forced one-tick upsets of single copies (T1), and the asynchronous queue of the calorimeter input (see below)
-``dv/unit/vt_in``            Random pulses against an independent channel model for every filter, delay and stretch, masks, and delay changes at commits and restores (R7, F1)
+``dv/unit/vt_in``            Random pulses against an independent channel model for every filter, delay and stretch, masks, delay changes at commits and restores (R7, F1), and a reset in traffic, after which the level held at the last edge in reset is the first sample, since the synchronizers capture in reset too
 ``dv/unit/vt_cfg``           Every command in every state, the races of the specification, bound 0 and the largest bound, reset in every state, the lock, scrubbing across a switch (R5), rollback over a bad last-good word (P2), mask proposals, the monitor registers, and every class-limit word written and every word of every unit read back, the tower enable word included (L1). For the copy store: one copy of each of its cells forced for one tick in twelve states with every other output equal, tick by tick, to a run without the force (T2), a flag held high for 5,000 ticks that counts once while the rises of other flags count, two rises on one tick, saturation of the count at 65,535 (T3), injection copy masks 0 to 7, and one-copy injections at 13 offsets around a waiting proposal (T4)
 ``dv/unit/vt_mon``           Exact counts at the maximum edge rate across strobes a few ticks apart (R8, P5), saturation and the detector, and the two counts of sum-primitive edges at every rate up to one edge a tick
 ``dv/unit/vt_l2``            The filter class and the tower set on every tick against the testbench's own model, with random tower vectors and first pairs, settle spans of 0 to 15, random limits (minimum above, at and below maximum, at 0 and 15) for every distance class, read-back of all three images, and resets in traffic (L2)

@@ -126,7 +126,7 @@ spw_throughput             both   250 kHz Poisson requests with a 2 us window an
 spw_sweep                  both   Parity errors, escape errors and disconnections at character positions of a packet, after its EOP and at points inside and just after ``G``. Every message arrives whole at least once and in order apart from repeats, messages finished before the error are not sent again, and the rest are (S1). The CI rows take a few positions drawn by seed, and ``make long`` takes every one
 spw_restart_rate           both   An error in Run at ``P_run`` = 2. The node model times every bit until Run again at 48 ticks and every bit in Run at 2 (S4)
 spw_rate_limits            both   ``SPW_RATE`` written 241, 255, 0 and 1 reads back as written, and the node model times the bits at 240, 240, 2 and 2 ticks (S5)
-cal_window                 both   The calorimeter clock swept through every phase of ``clk_i`` in steps of 1 to 40 units at 48 to 120 MHz, with at least 3 edges meeting exactly. Of 177 samples in the capture window, the 10 whose edges met exactly were captured a tick late, as the model allows, and every other sample was exact
+cal_window                 both   The calorimeter clock swept through every phase of ``clk_i`` in steps of 1 to 40 units at 48 to 120 MHz, with at least 3 edges meeting exactly. Of 405 samples in the capture window of 350 ps, the 10 whose edges met exactly were captured a tick late, as the model allows, and every other sample was exact
 cal_flight                 both   ``cal_rst_ni`` alone at 50 and 125 MHz and ``rst_ni`` alone at 50 MHz in mid-traffic, each landing with a sample in the input register, in the queue, on its capture tick, on the tick after and just after its span, with a register read and a sample in the first cycle after each reset. Only samples in flight may be lost, and none is changed, repeated or reordered. Three more ``cal_rst_ni`` of ``d + 8`` to ``d + 10`` ticks put the read of the sample in flight on the setup tick of the first access after the reset, so the read lands behind that access, and the test fails unless such a read is made
 spw_tc_receive             both   Valid, out-of-step and reserved-flag codes from the node, with the capture, the counter, the last code, the counts and interrupt bit 13 read against the model, including a capture that lands between the reads of ``SPW_TC_TIME_LO`` and ``SPW_TC_TIME_HI``
 spw_tc_send                both   The port as time master on flywheel strobes, with ``SPW_TC_TX`` written on a strobe's access tick and on the tick before, every code's value and wait checked on the pins

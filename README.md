@@ -6,14 +6,14 @@ A small build (4 towers of 8 layer pairs, 32 tiles, 136 lines) comes from the sa
 
 ## Release 1.6
 
-This tree is release 1.6 of the block, which the `VERSION` register reads as 0x00000106. Release 1.6 adds SpaceWire time codes to the port of release 1.5, through the time-code interface of ECSS-E-ST-50-12C. The port receives time codes in Run, keeps a receive counter, takes a code only once the parity of the character after it has been checked, counts valid, out-of-step and reserved-flag codes, and captures the 64-bit tick count of every valid tick, which you read coherently like `TIME_LO` and `TIME_HI`. As the time master it steps a transmit counter on every snapshot strobe but a late PPS and sends the code as one 14-bit unit ahead of FCTs and N-characters, never before this end's first FCT of a start and never twice in a row. The new block `vt_spw_time` holds the time master. Registers 0x144 to 0x164 and interrupt bit 13 control and report the time codes. With the time master off, every decision, message, record and counter is that of release 1.5, apart from the counts and capture of codes received from the peer, which release 1.5 ignored. The release also fixes the tick on which `CFG_STATUS` shows a command, gives the message and record streams one output register module, and adds tests of the calorimeter crossing with edges that meet and of samples in flight at either reset. Release 1.5 added the SpaceWire port, release 1.4 the calorimeter sum input, release 1.3 the triple-redundant configuration store, release 1.2 partial readout and release 1.1 the track-direction filter. The tree contains:
+This tree is release 1.6 of the block, which the `VERSION` register reads as 0x00000106. Release 1.6 adds SpaceWire time codes to the port of release 1.5, through the time-code interface of ECSS-E-ST-50-12C. The port receives time codes in Run, keeps a receive counter, takes a code only once the parity of the character after it has been checked, counts valid, out-of-step and reserved-flag codes, and captures the 64-bit tick count of every valid tick, which you read coherently like `TIME_LO` and `TIME_HI`. As the time master it steps a transmit counter on every snapshot strobe but a late PPS and sends the code as one 14-bit unit ahead of FCTs and N-characters, never before this end's first FCT of a start and never twice in a row. The new block `vt_spw_time` holds the time master. Registers 0x144 to 0x164 and interrupt bit 13 control and report the time codes. With the time master off, every decision, message, record and counter is that of release 1.5, apart from the counts and capture of codes received from the peer, which release 1.5 ignored. The release also fixes the tick on which `CFG_STATUS` shows a command, gives the message and record streams one output register module, and adds tests of the calorimeter crossing with edges that meet and of samples in flight at either reset. After the release's review the detector, PPS and front-end busy lines capture the level at the edge that starts tick 0 on tick 0, as the specification has it. Their synchronizers had held reset through that edge, so a condition that held from tick 0 was accepted a tick late or not at all. A run of `tb_cal_flight_large` in the simulator showed it, because a race at reset in the testbench had put a track across a release there and not in Verilator. The testbench now changes both resets at one point of each cycle and aborts every APB transfer at `rst_ni`, so both simulators give the same stimulus across a reset. The layout holds the calorimeter capture window, now 350 ps, and reports it, the receive rule of time codes names the ticks that the port checks, and the tests read the time-code counts to the tick, send codes from the node in every link state and run the link sweeps with codes waiting and in flight. Release 1.5 added the SpaceWire port, release 1.4 the calorimeter sum input, release 1.3 the triple-redundant configuration store, release 1.2 partial readout and release 1.1 the track-direction filter. The tree contains:
 
 - the RTL of every unit in both builds, with the register header `sw/vt_regs.h`,
 - the specification `doc/interface.rst`, the design review and the verification notes,
 - the reference model, the top-level and unit testbenches, the proofs, the link model and the mutant table,
 - the synthesis and layout scripts with their constraints, and the figures below.
 
-Every check of `make lint test elab coverage formal mutants` passes through `.ci/run`, and so do `make synth`, `make pnr` (for the blocks that release 1.6 changed), `make long` and `make model` outside CI. `.ci/run` took 32 minutes on eight cores. The run pinned to two CPUs was not timed to its end, as the known issues say.
+The lint, elab, formal and test stages of `.ci/run` pass on the final tree on eight cores, and its mutant stage had not ended when these figures were written. `make synth`, `make pnr` (for the blocks whose RTL or constraints changed) and the new long link sweeps with time codes pass outside CI. The other runs of `make long` and `make model` passed on the release's first landing and were not run again. Pinned to two CPUs, `.ci/run` passed on the release's first landing in 130 minutes, over CI's limit of two hours, as the known issues say.
 
 ## Block diagram
 
@@ -100,18 +100,20 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Measured results
 
-The figures below are those of release 1.6 unless a row names release 1.5. `make synth` ran on commit `a20fe2d`, and `make pnr` on commit `b77ff16`, for the small build, vt_evt, vt_regs and vt_spw. Their RTL is that of the final commit: the commits after `b77ff16` change only the testbench, the model, the mutant table and the documents. The other units of the large build were laid out in release 1.5, on the RTL of commit `90820cd`, and their RTL has not changed since, so their rows are those of release 1.5. `make long` ran as one call on commit `f3da9ee`, whose testbench differs from the final one only in the reads of the `cal_flight` test, which no long run uses. `make model` ran on the final tree. `.ci/run` ran on commit `937bed9`, on eight cores and pinned to two CPUs at the same time. The commits after `937bed9` change the documents and make the mutant script remove the tree copy of every killed or waived row.
+The figures below are those of release 1.6 unless a row names release 1.5. `make synth` ran on commit `cd09a98` and `make pnr` on commit `c47a309`, whose RTL and constraints are the final ones. `make pnr` took the blocks that the layout paragraph below names. `make long` ran as one call on commit `f3da9ee`, on the RTL before the fix of the tick-0 capture, and the long link sweeps with time codes (`spw_tc_sweep_*`) ran on commit `f28bb0a`, on the final RTL. `make model` ran on the release's first landing and no rule that it covers has changed. `.ci/run` ran on commit `566e661`, on eight cores, and on commit `2bd10b6` pinned to two CPUs. The commits after `566e661` change only the documents
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency from the aligned tick of the condition to `trig_accept_o` | exactly 40 ticks in both builds | 40 ticks on every accept, both builds, over random legal settings and across commits, with and without the filter, under every readout scope, through every CAL source select, with messages on the link and with the port as time master | `make test` (`tb_latency_*`, every `tb_filter_*`, `tb_readout_*`, `tb_cal_latency_*`, `tb_spw_*` and `tb_spw_tc_*` test) |
 | Decisions with the time master off | release 1.5's decisions | every test of release 1.5 passes against the model in both builds. The only changes to those tests are the VERSION value, an unmapped address that moved past 0x164, the new ports tied off in the vt_cfg unit testbench, the command tests that now read `CFG_STATUS` on the command tick, and the sweep's scoreboard, which no longer counts a time code's data character as a packet byte. The long throughput and commit runs give the same requests and accepts as in release 1.5 (10,552 and 7,026 small, 2,221 and 1,447 large; 113 and 147 accepts around the 1,000 commits) | `make test`, `make long` |
 | Link delivery without errors, time codes on | every message whole, none repeated, in sequence order, no record lost | every message whole and once, in order, no record lost: 7,055 accepts (`P_run` = 2) and 7,022 (`P_run` = 5) in the small build, 1,455 and 1,495 in the large build, under 250 kHz Poisson requests with a 2 µs window, every message on the link, the port as time master on a flywheel period of 6,000 ticks with a late PPS after every flywheel strobe, and codes from the node. No tick was Fifo and no request was lost to it | `make long` (`spw_throughput_*`), `make test` (`tb_spw_tc_throughput_*`) |
-| Link delivery under errors | every message whole at least once, in order apart from repeats | every message whole at least once and in order apart from repeats, no record lost: 93 errors in each build (parity, escape and disconnection at all 26 character positions of a packet and at 5 points around the end of `G`, with the 99 repeats predicted and seen), and 58 and 11 random link errors in throughput runs of 6,966 (small, `P_run` = 2) and 1,466 accepts (large, `P_run` = 5) with the port as time master | `make test` (`tb_spw_sweep_*`, `tb_spw_resend_*`), `make long` |
+| Link delivery under errors | every message whole at least once, in order apart from repeats | every message whole at least once and in order apart from repeats, no record lost: 93 errors in each build (parity, escape and disconnection at all 26 character positions of a packet and at 5 points around the end of `G`, with the 99 repeats predicted and seen), and 58 and 11 random link errors in throughput runs of 6,966 (small, `P_run` = 2) and 1,466 accepts (large, `P_run` = 5) with the port as time master. With time codes, the sweeps made 188 errors in each build, every point once with the port's code waiting and once with it on the wire and the node's code just ahead of the error, and saw the 200 repeats that they predicted, and the port's counts of codes sent and lost were the model's, with the 45 (small) and 51 (large) codes that the model left open all counted as sent | `make test` (`tb_spw_sweep_*`, `tb_spw_tc_sweep_*`, `tb_spw_resend_*`), `make long` (`spw_sweep_*`, `spw_tc_sweep_*`) |
 | Time codes received (TC5, TC6) | a tick for each valid code on `m = f + 3`, the capture of `k + 2`, reserved flags and a code before a parity error changing nothing | exact to the tick in the unit testbench at `P_run` of 2, 5 and 240, and equal to the model at the top level in both builds, a capture between the two reads included | `make test` (`spw_unit_tc_receive_*`, `tb_spw_tc_receive_*`, `tb_spw_tc5_reserved_*`, `tb_spw_tc6_parity_*`, `tb_spw_tc_random_*`) |
 | Time codes sent (TC1, TC2, TC3) | no code before the first FCT of a start, none for a late PPS, another character between two codes | as required in every test: strobes around a link start with the node's FCT racing the port's NULL, a PPS one tick to half a period after a flywheel strobe, and strobes closer than a code takes with packets finished and FCTs sent | `make test` (`spw_unit_tc_send_*`, `spw_unit_tc_start_*`, `tb_spw_tc1_start_race_*`, `tb_spw_tc2_late_pps_*`, `tb_spw_tc3_close_strobes_*`) |
 | Wait of a queued code (TC4) | at most `s + 3 + max(24 P_run, 48 + 11 P_run)` | longest wait 50, 121 and 5,759 ticks against bounds of 73, 123 and 5,763 at `P_run` of 2, 5 and 240 in the unit testbench, and 3,373 against 5,763 at the top level | `make test` (`spw_unit_tc_*`, `tb_spw_tc4_wait_*`) |
-| Calorimeter capture window | `k` or `k + 1` only for samples whose edge falls in the window, `k` exactly for every other | of 177 samples in the window in each build, the 10 whose edges met a `clk_i` edge exactly were captured a tick late, and every other sample was exact | `make test` (`tb_cal_window_*`) |
+| Calorimeter capture window | `k` or `k + 1` only for samples whose edge falls in the 350 ps window, `k` exactly for every other | of 405 samples in the window in each build, the 10 whose edges met a `clk_i` edge exactly were captured a tick late, and the 395 before an edge and every sample outside the window were exact | `make test` (`tb_cal_window_*`) |
+| Capture window in the layout | the write pointer captured late only for edges from 350 ps before a `clk_i` edge up to the edge | the pointer can miss a `clk_i` edge only for write edges from 333.9 ps (WC) and 117.1 ps (BC) before it in the small build, and from 189.4 ps and 83.0 ps before it in vt_cal, and never for a write edge after it. The `clk_i` tree arrives 240 to 270 ps after the `cal_clk_i` tree at WC in the small build | `make pnr` |
+| Capture at the end of a reset | the level at the edge that starts tick 0 captured on tick 0 | 56 releases of `rst_ni` at seven points of a cycle, with a tower's lines high from 4 ticks before tick 0 to 3 after it and the PPS and a busy line high across the release, all accepted on tick 40 with the snapshots, messages and records of the model, in both builds and both simulators. On the RTL before the fix 35 of them were accepted on tick 41 and the PPS strobe came a tick late | `make test` (`tb_reset_release_*`) |
 | Samples at a reset of either domain | only samples in flight lost, none changed, repeated or reordered | with each reset alone at every point of a sample's span and just after it: the 8 samples in flight at `cal_rst_ni` lost as allowed, every other sample read | `make test` (`tb_cal_flight_*`) |
 | Fifo class with a slow link (S2) | the model's Fifo ticks, losses and accepts, no message lost | equal to the model at `P_run` = 240 with routes 2 and 3 and a stopped sink, both builds | `make test` (`tb_spw_slow_*`) |
 | Dead link (S3) | the queue freed once the link is disabled | with no peer and with a peer that grants no credit, the interrupt, the abandoned count and the live trigger after the enable is cleared all equal the model's | `make test` (`tb_spw_no_peer_*`, `tb_spw_withhold_*`) |
@@ -122,37 +124,37 @@ The figures below are those of release 1.6 unless a row names release 1.5. `make
 | Commit cost | at most 44 dead ticks per commit | at most 44 Config ticks on each of 1,000 random commits under 100 kHz traffic in each build, with calorimeter samples at 125 MHz and 10 MHz | `make long`, `make test` (`tb_held_commit_large`) |
 | Records judged by the image their epoch names | every record over 1,000 commits | every record of both 1,000-commit runs (147 and 113 accepts) matches the model's prediction from that image | `make long`, `make test` |
 | Accounting | live plus dead equals elapsed at every PPS | exact at every snapshot that the tests read | `make test` |
-| Clock of the large build, slow corner | 480 MHz (2,083 ps) | +103 ps in synthesis's estimate with wires, +405.3 ps setup and +13.6 ps hold without wires before clock-tree synthesis. The worst estimated path is in vt_mon, which release 1.6 did not change | `make synth` |
-| Units synthesized alone, estimate with wires | 100 ps on every path | at least +102.7 ps on every unit (vt_pu +102.7 ps, vt_l2 +103.2 ps, vt_cal +105.3 ps, vt_mon +105.6 ps, vt_in +106.2 ps, vt_cfg +109.6 ps, vt_acd +116.7 ps, vt_ro +121.2 ps, vt_evt +123.0 ps, vt_menu +181.0 ps, vt_spw +232.6 ps, vt_time +233.2 ps, vt_regs +297.5 ps, vt_trk +384.0 ps) | `make synth` |
-| Size of the large build | | 585,707 cells, 111,335 of them registers, 93,632 µm² (release 1.5: 580,858 cells, 110,985 registers, 93,085 µm²) | `make synth` |
+| Clock of the large build, slow corner | 480 MHz (2,083 ps) | +106 ps in synthesis's estimate with wires, +196.6 ps setup and +12.7 ps hold without wires before clock-tree synthesis. The worst estimated path is in vt_mon | `make synth` |
+| Units synthesized alone, estimate with wires | 100 ps on every path | at least +100.1 ps on every unit (vt_in +100.1 ps, vt_pu +102.7 ps, vt_l2 +103.2 ps, vt_mon +105.6 ps, vt_ro +107.6 ps, vt_cfg +109.6 ps, vt_acd +116.7 ps, vt_evt +123.0 ps, vt_menu +181.0 ps, vt_spw +232.6 ps, vt_time +242.9 ps, vt_regs +297.5 ps, vt_cal +338.3 ps, vt_trk +384.0 ps) | `make synth` |
+| Size of the large build | | 583,248 cells, 111,335 of them registers, 93,341.7 µm² (release 1.5: 580,858 cells, 110,985 registers, 93,085 µm²) | `make synth` |
 | Three copies per stored bit | three registers, each fed by its own voter | 11,981 stored bits with 35,943 copies and 35,943 voters in the large build, as many as the RTL elaborates, and the same check on every unit and every routed block | `make synth`, `make pnr` |
 | Proofs | proved | 19 of 19, the same proofs as release 1.5, with the time master and the new inputs of the port free in the credit proof | `make formal` |
-| Mutants | every row killed, at most 2 waived | 102 killed, 2 waived with their reasons, out of 104 deliberate faults (18 of them drawn in release 1.6 from the lines that time codes changed in the port and its registers, all killed) | `make mutants` |
-| Coverage of the RTL | 90% of lines and branches, every cover point | 98.1% of lines (3,000 of 3,058), 97.9% of branches (744 of 760), 366 of 366 cover points, among them a valid tick, an out-of-step code, each reserved flag value, a code followed by a parity error, a code sent inside a packet, a code dropped, a code replaced and a late PPS ignored. Excluded with their reasons: the tick counter's carry and the queue's drop arm (two lines), each proved instead | `make coverage` |
-| CI on this 8-core machine | half an hour | 328 checks passed in 32 minutes on a clean clone of `937bed9` with an empty HOME, while the two-CPU run below shared the machine (lint 27 s, elab 1 s, formal 368 s beside them, test 647 s, mutants 926 s, coverage 5 s). The large top-level model took 418 s to compile | `.ci/run` |
-| CI pinned to two CPUs | well inside two hours | not measured to the end. The run of `937bed9` passed lint, elab, formal (342 s) and test (1,819 s, while the eight-core run shared its CPUs for the first half hour), and its mutant stage had killed or waived 69 of the 104 rows when the disk filled with the mutant copies of both runs and rows failed to build, so it was stopped. Release 1.5 took 67 minutes | `.ci/run` |
+| Mutants | every row killed, at most 2 waived | 102 killed, 2 waived with their reasons, out of the 104 deliberate faults of the release's first landing, on commit `2bd10b6`. The review's fix adds M109 and M110, drawn from the synchronizer lines that it changed, and moves four rows with their lines. M109 (against `tb_reset_release_small`), M110 (against `wrap_sync`) and the moved M24 were each killed when run alone on the final RTL. The mutant stage of the final eight-core run had not ended when these figures were written | `make mutants` |
+| Coverage of the RTL | 90% of lines and branches, every cover point | 98.1% of lines (3,000 of 3,058), 97.9% of branches (744 of 760), 366 of 366 cover points on commit `2bd10b6`, among them a valid tick, an out-of-step code, each reserved flag value, a code followed by a parity error, a code sent inside a packet, a code dropped, a code replaced and a late PPS ignored. Excluded with their reasons: the tick counter's carry and the queue's drop arm (two lines), each proved instead. Coverage of the final tree had not been reported when these figures were written, because CI reports it after the mutant stage | `make coverage` |
+| CI on this 8-core machine | half an hour | on a clean clone of `566e661` with an empty HOME: lint 40 s, elab 3 s, formal 569 s beside them and test 815 s (206 passed, model self-test included) passed, and the mutant stage, which then started, takes longer than the other stages together (see the known issues). An earlier run of `1733006` passed the same stages and was stopped in its mutant stage when row M24 could not be placed, since its line had moved, and commit `566e661` moved the row. Release 1.6's first landing took 26 minutes | `.ci/run` |
+| CI pinned to two CPUs | well inside two hours | missed: 328 checks passed in 130 minutes on a clean clone of `2bd10b6` with an empty HOME, pinned to two CPUs while layout and simulation runs used the other six (lint 79 s, elab 5 s, formal 695 s beside them, test 2,851 s, mutants 4,221 s, coverage 10 s). The small top-level model took 564 s to compile and the large one 887 s | `.ci/run` |
 
-The whole test list also ran once in the simulator (`make test SIM=poppy SIM_JOBS_poppy=3`, outside CI) on commit `6ebd4a7`, whose RTL is the final RTL: 198 of 199 passed, model self-test included. The one failure, `tb_cal_flight_large`, was a race between two processes of its testbench, which the two simulators ordered differently, and commit `937bed9` removed it. After that, `tb_cal_flight_large` and `tb_cal_flight_small` passed in the simulator, and `tb_cal_flight_large` also passed with ten more seeds there. The rest of the list was not run in the simulator again.
+The whole test list ran once more in the simulator (`make test` with the simulator that `tools/README.rst` names, outside CI) on commit `f28bb0a`, whose RTL is the final RTL: 202 of 204 passed, model self-test included. The two failures, `vt_in` and `vt_in_small`, were of the unit testbench, which still expected the line synchronizers to take nothing in reset, and commit `5d07c5d` changed it. On the final testbench (commit `1733006`) the simulator then ran the 22 rows whose tests changed after `f28bb0a` (`vt_in`, `vt_in_small`, `vt_cfg`, `vt_cfg_small`, `wrap_sync`, `spw_unit_tc_exit_*`, and both builds of `tb_spw_tc_random`, `tb_spw_tc3_close_strobes`, `tb_spw_tc4_wait`, `tb_spw_tc_sweep`, `tb_cal_window`, `tb_cal_flight` and `tb_reset_release`) and the self-test, and all passed. The rest of the list was not run in the simulator on the final testbench.
 
-Place and route (`make pnr PNR_UNITS="vt_evt vt_regs vt_spw"`, one run of 17 minutes while tests shared the machine) takes the small build whole and the three units of the large build whose RTL changed since release 1.5 from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays, and the small build with `cal_clk_i` at 125 MHz. The other rows are those of release 1.5. Every block below has every net routed, no router violation, no negative setup or hold slack at WC and BC, is proved equal to its RTL, and passed the copy check. The crossings column says whether the timing report shows every path between the two clocks under its delay limit. The small build's synthesized netlist leaves reset from X with every control output known. Its `latency` test on the netlist failed inside that run, because the testbench of commit `b77ff16` still expected VERSION 0x00000105, and it passed when run again by hand on the same netlist with the final testbench.
+Place and route (`make pnr PNR_UNITS="vt_in vt_time vt_ro vt_cal"`, one run of 34 minutes on commit `c47a309` while the simulator ran the test list beside it) takes the small build whole and the four units of the large build whose RTL or constraints changed after release 1.6 first landed, from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays, and the small build and vt_cal with `cal_clk_i` at 125 MHz. The RTL of that commit is the final RTL. vt_evt, vt_regs and vt_spw were laid out in release 1.6 on commit `b77ff16`, and the other units in release 1.5 on commit `90820cd`, and their RTL has not changed since. Every block below has every net routed, no router violation, no negative setup or hold slack at WC and BC, is proved equal to its RTL, and passed the copy check. The crossings column says whether the timing report shows every path between the two clocks under its delay limit, and the window column gives the span over both corners, in ps from a `clk_i` edge at the pins, in which a write edge of `cal_clk_i` can either make or miss that `clk_i` edge. A write edge before the span always makes it, and one after the span, up to the `clk_i` edge, always misses it. The small build's synthesized netlist leaves reset from X with every control output known and passes the `latency` test.
 
-| Block | Cells | Area (µm²) | WC setup (ps) | BC hold (ps) | Router violations | Crossings | Equivalence | Copy check |
-|---|---|---|---|---|---|---|---|---|
-| small build | 284,852 | 44,584.4 | +171.6 | +13.2 | 0 | limited | proved | passed, 4,337 bits |
-| vt_in | 330,983 | 46,020.5 | +387.8 | +16.6 | 0 | none | proved | passed, 9,000 bits |
-| vt_trk | 28,599 | 3,792.5 | +760.7 | +19.0 | 0 | none | proved | passed, 960 bits |
-| vt_l2 | 15,879 | 2,343.0 | +876.7 | +18.3 | 0 | none | proved | passed, 276 bits |
-| vt_acd | 41,329 | 6,489.3 | +594.4 | +19.5 | 0 | none | proved | passed, 21 bits |
-| vt_menu | 137,245 | 19,572.8 | +191.6 | +19.2 | 0 | none | proved | passed, 1,344 bits |
-| vt_ro | 12,295 | 1,568.9 | +699.7 | +20.8 | 0 | none | proved | passed, 144 bits |
-| vt_pu | 14,878 | 2,119.9 | +343.0 | +20.0 | 0 | none | proved | passed, 30 bits |
-| vt_time | 1,007 | 142.5 | +573.9 | +23.0 | 0 | none | proved | passed, no cells |
-| vt_evt | 19,281 | 2,515.1 | +413.3 | +28.2 | 0 | none | proved | passed, no cells |
-| vt_cfg | 5,134 | 669.0 | +200.2 | +20.4 | 0 | none | proved | passed, 23 bits |
-| vt_regs | 6,995 | 864.3 | +559.1 | +31.5 | 0 | none | proved | passed, no cells |
-| vt_mon | 98,606 | 17,360.0 | +90.2 | +13.3 | 0 | none | proved | passed, no cells |
-| vt_cal | 8,447 | 1,292.1 | +764.3 | +18.1 | 0 | limited | proved | passed, 183 bits |
-| vt_spw | 4,524 | 603.8 | +391.2 | +20.9 | 0 | none | proved | passed, no cells |
+| Block | Cells | Area (µm²) | WC setup (ps) | BC hold (ps) | Router violations | Crossings | Window (ps) | Equivalence | Copy check |
+|---|---|---|---|---|---|---|---|---|---|
+| small build | 286,407 | 44,725.5 | +6.1 | +13.1 | 0 | limited | -333.9 to -77.5 | proved | passed, 4,337 bits |
+| vt_in | 323,136 | 45,346.8 | +360.5 | +16.5 | 0 | none | none | proved | passed, 9,000 bits |
+| vt_trk | 28,599 | 3,792.5 | +760.7 | +19.0 | 0 | none | none | proved | passed, 960 bits |
+| vt_l2 | 15,879 | 2,343.0 | +876.7 | +18.3 | 0 | none | none | proved | passed, 276 bits |
+| vt_acd | 41,329 | 6,489.3 | +594.4 | +19.5 | 0 | none | none | proved | passed, 21 bits |
+| vt_menu | 137,245 | 19,572.8 | +191.6 | +19.2 | 0 | none | none | proved | passed, 1,344 bits |
+| vt_ro | 11,759 | 1,555.5 | +718.1 | +20.6 | 0 | none | none | proved | passed, 144 bits |
+| vt_pu | 14,878 | 2,119.9 | +343.0 | +20.0 | 0 | none | none | proved | passed, 30 bits |
+| vt_time | 1,021 | 142.6 | +576.3 | +23.1 | 0 | none | none | proved | passed, no cells |
+| vt_evt | 19,281 | 2,515.1 | +413.3 | +28.2 | 0 | none | none | proved | passed, no cells |
+| vt_cfg | 5,134 | 669.0 | +200.2 | +20.4 | 0 | none | none | proved | passed, 23 bits |
+| vt_regs | 6,995 | 864.3 | +559.1 | +31.5 | 0 | none | none | proved | passed, no cells |
+| vt_mon | 98,606 | 17,360.0 | +90.2 | +13.3 | 0 | none | none | proved | passed, no cells |
+| vt_cal | 8,370 | 1,284.2 | +150.6 | +19.0 | 0 | limited | -189.4 to -38.0 | proved | passed, 183 bits |
+| vt_spw | 4,524 | 603.8 | +391.2 | +20.9 | 0 | none | none | proved | passed, no cells |
 
 The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in back-to-back pairs with each pin edge facing its own channel of cells and every pin on an M4 track halfway between M5 tracks. The automatic macro placement left its pins off the tracks, and the router could not clear the pin edges.
 
@@ -170,14 +172,13 @@ The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in b
 - The link scoreboard knows a packet by its sequence number, so a packet cut before its fourth byte is not tied to a message, and `SPW_RESENT` is judged by the model only where every cut packet can be placed. The sweep tests place them from the pins.
 - The model checks `SPW_STATUS` from reset until the link is first enabled. After that the tests judge the state against the node model's and both credits against their bounds, not tick by tick.
 - The Murphi model leaves out the link enable and abandons, routes, the release rule and the Fifo test, the message bytes, time codes, counters and the interrupt, and packets sent by the peer. The tests cover these.
-- The calorimeter crossing's constraint allows the pointer up to one tick of delay, while the specification's capture window is 100 ps. The layout's actual crossing delay was not measured against the window.
+- The calorimeter capture window could not be held at 100 ps. In two layouts with limits of 100 ps and 300 ps the small build missed them at the slow corner, by 26.3 ps and 21.7 ps. The `clk_i` tree reaches the synchronizer about 250 ps after the `cal_clk_i` tree, and the hold buffers that make up that difference on the write pointer grow more from the fast corner to the slow one than the trees do. The specification now gives a window of 350 ps, which the small build holds with 6.1 ps to spare and vt_cal with more. The large build was not laid out whole, and its longer `clk_i` tree would widen the window.
 - With strobes closer together than a time code takes and a peer that sends faster than this end, the one other character between two codes can be an FCT every time, because FCTs go first, so the port's own packets can wait until the strobes space out. The specification allows this, and the close-strobe tests throttle the node's traffic. At the flywheel periods of normal use (one second) it cannot happen.
-- The specification asks the link to be in Run from a received code to the tick it is taken. The RTL checks this from the tick the code reaches the link (`k + 2`), and the unit testbench's reading from `k`. No test could tell the two apart, because the port is already in Run a few ticks before any code that the node can send after its first FCT.
-- The tests accept a code that the link cuts as it leaves Run as either sent or lost, and the top-level tests check the time-code counts against a range and never falling, not to the tick. They read those counts at quiet times, away from a link exit that the testbench has not yet seen.
+- A time code whose ESC the pins cut as the link leaves Run counts as sent or lost, because the testbench cannot place the exit within its span. The model allows both until a read of either count shows which. It judges every other read of the time-code counts against the counts of its own tick, so the tests read them while codes leave and while the link leaves Run. No run of the random, close-strobe or wait tests cut such a code, so settling it by a read has run only in the model's self-test. `spw_tc_send`, TC1, TC2, TC5 and TC6 still read the counts at quiet times only.
+- In the link sweeps with time codes a code in flight whose pins fall before the third bit of its data character is accepted as sent or lost, and each such code is not judged on its own (45 and 51 codes in the long runs). The sweep tells the model itself of a unit cut in its first character, because the link scoreboard takes the fall of the pins as the last bit of a control character. A change to the scoreboard that would make this unnecessary was written but not applied.
 - A disconnection cannot meet a parity or escape error on one tick, because both need a bit inside the 408 silent ticks, so `spw_unit_error_meet` makes the escape error meet a credit error in Run and a character sequence error in Started and Connecting instead.
-- The top-level random time-code test covers codes from the node in its Run state and in Started with the port in Ready, not in every state. The link sweeps run without time codes, and the throughput runs under link errors have time codes from the port only.
+- The random time-code test sends codes from the node with the port in ErrorWait, Ready, Started, Connecting and Run. The node is then in Started or Connecting, and never in Run while the port is outside it. The link sweeps with time codes put the node's code just ahead of its erroneous character, because the node cannot put a code on the wire as the port leaves Run. The throughput runs under link errors have time codes from the port only, because the node model logs a parity error that it injects right after its own code as good parity.
 - The calorimeter tests show the kept outcome of a sample in flight at a reset only in the model's self-test, because the RTL lost every such sample that the tests placed.
-- In the simulator, `tb_cal_flight_large` with `+SEED=9` and the testbench before commit `937bed9` also showed accepts that the model predicted and the design did not give 40 ticks after a `rst_ni`, followed by missing records. Verilator on the same testbench and seed showed only the two access-timing errors of the race. With the final testbench that seed passes in the simulator, but its stimulus after the reset is no longer the same, so the mismatch was not explained.
 - Verilator's line coverage counts no hits inside the link's functions (the timer load, the credit update that both credits now share, and the legal-step check of its assertion), so those 17 lines of `vt_spw_link.sv` show as not hit although every call of them runs.
-- `.ci/run` pinned to two CPUs was not timed to its end in release 1.6. Its run filled the disk together with the eight-core run, whose mutant copies took about 24 GB, and was stopped in its mutant stage after its other stages had passed. The mutant script now removes the copy of every killed or waived row. The two-CPU figure of release 1.5 was 67 minutes, and release 1.6 adds 18 mutant rows and 23 tests.
-- In `cal_flight`, a timed read of a sample whose capture is open steps aside for the first access after `cal_rst_ni` and lands behind it when their setup ticks meet. No seed that was run made such a read step aside, so that path of the testbench has not run.
+- `.ci/run` pinned to two CPUs took 130 minutes on commit `2bd10b6`, over CI's limit of two hours, while layout and simulation runs used the other six CPUs (lint 79 s, elab 5 s, formal 695 s beside them, test 2,851 s, mutants 4,221 s, coverage 10 s). Most of the mutant stage is the rebuild of a whole top-level model for each row that runs a top-level test: a row in vt_trk or vt_time took 650 to 690 s, against 20 to 60 s for a row whose test ccache mostly serves. On eight cores the rows of a top-level test took about 500 s each in the final run, so the mutant stage no longer fits the half-hour aim either. The machine of a later run may have only two cores, so the mutant and test stages must be made faster before more rows and tests are added. Release 1.6's review fixes add 11 test rows and 2 mutant rows to that run.
+- The vt_spw unit testbench asserts its reset on a falling clock edge, on which its other loops also wake, and the `spw_reset` test draws its reset length while other threads may run on the same tick. Neither was changed when the top-level resets were moved to one point of the cycle. Away from resets, two threads that draw from the shared random generator on one tick still depend on the simulator's process order, so the two simulators can give different stimulus for the same seed.

@@ -426,14 +426,14 @@ character sequence          an FCT received in ErrorWait, Ready or Started, a da
 
 The receiver looks for the first NULL after it is enabled and decodes characters from there. Parity, escape, credit and character sequence errors are detected only after that NULL. A parity error is found on the flag of the character that carries the bad parity bit, so the character before it has already been taken. Every timed state is left on its last tick, and Started and Connecting each have a timer of their own. When causes meet on one tick, an error wins over a cleared enable, which wins over the next state, which wins over a start timeout. Of errors on one tick, one is counted, the first in the order of the table, and a start timeout that meets an error or a cleared enable is not counted.
 
-The transmit credit counts the characters that the peer has room for. Each FCT received in Connecting or Run adds 8, up to 56, and each data character or EOP sent takes one. An FCT is a credit error when the credit before that tick's character is above 48. The transmitter sends a data character or EOP only with credit, and it reads and lowers the credit on the same tick, so no character can leave on a credit that was already used. The receive credit counts the characters that this end has granted: each FCT sent adds 8 and each data character, EOP or EEP received takes one. The port sends an FCT in Connecting and Run whenever the receive credit is 48 or less, since it has room for every character. Among the characters it may send, the transmitter picks an FCT first, then a character of a packet, then a NULL.
+The transmit credit counts the characters that the peer has room for. Each FCT received in Connecting or Run adds 8, up to 56, and each data character or EOP sent takes one. An FCT is a credit error when the credit before that tick's character is above 48. The transmitter sends a data character or EOP only with credit, and it reads and lowers the credit on the same tick, so no character can leave on a credit that was already used. The receive credit counts the characters that this end has granted: each FCT sent adds 8 and each data character, EOP or EEP received takes one. The port sends an FCT in Connecting and Run only while the receive credit is 48 or less and the receive queue (see RMAP target) has room for that credit, eight more characters and one EEP, that is while ``L + C <= 55``, where ``L`` is the number of characters in the queue and ``C`` the receive credit. The first condition keeps the peer's credit at or below 56, and the second keeps room for every character granted and for the EEP that ends a cut packet. Among the characters it may send, the transmitter picks an FCT first, then a character of a packet, then a NULL.
 
-The port discards every packet that it receives and counts those ended by EOP or EEP in Run, but not an EOP or EEP that raises a credit error. Time codes are described in Time codes below.
+Every data character, EOP and EEP received in Run that raises no credit error goes into the receive queue of the RMAP target, which reads each packet and discards those that are not its commands. The port counts the packets ended by EOP or EEP in Run, but not an EOP or EEP that raises a credit error. Time codes are described in Time codes below.
 
 Packets
 ~~~~~~~
 
-Each message becomes one packet: the address byte of ``SPW_CTRL`` when its enable bit is set, the message's 24 bytes (beat 0 first, each beat least significant byte first), and EOP. Packets are sent only in Run, and the address byte and its enable are read when a packet starts. When the link leaves Run during a packet, the rest of the packet is not sent, and the peer ends it with EEP as the standard requires.
+Each message becomes one packet: the address byte of ``SPW_CTRL`` when its enable bit is set, the message protocol identifier of ``SPW_CTRL`` when its enable bit is set, the message's 24 bytes (beat 0 first, each beat least significant byte first), and EOP. Packets are sent only in Run, and the address byte, the identifier and their enables are read when a packet starts. The identifier is off after reset, so the packets are those of release 1.5 until you enable it. Enable it, with the address byte, whenever RMAP replies and messages reach one node, because the node tells them apart by the byte after the address (ECSS-E-ST-50-51C, SpaceWire protocol identification), and a message whose first byte happens to be 0x01 would otherwise look like an RMAP packet. ``SPW_CTRL`` accepts identifiers from 0xF0 to 0xFE, the range that the standard leaves to the user, and refuses a write that enables any other value. When the link leaves Run during a packet, the rest of the packet is not sent, and the peer ends it with EEP as the standard requires.
 
 A packet whose EOP has left can still be lost, because the peer does not acknowledge it and falls silent when it finds an error, which this end sees only through its disconnect timeout. The link therefore finishes a message only after a guard time ``G`` of 3,456 ticks (7.2 us): on tick ``e + G``, where ``e`` is the first tick on which ``spw_d_o`` and ``spw_s_o`` carry the last bit of its EOP, provided that the link stays in Run and enabled from ``e`` to ``e + G``. An EOP whose last bit first shows on the tick the link leaves Run gets no guard, so its message is sent again. ``G`` covers, after the EOP, the two bits of this end that carry the EOP's parity (480 ticks at 2 Mb/s), the reaction of a peer within one of its characters at 2 Mb/s, the lowest rate that the port supports (2,400 ticks), and the disconnect timeout of this end with its synchronizer and decoder (408 ticks and under 20), rounded up.
 
@@ -501,6 +501,103 @@ Counts and reset
 ^^^^^^^^^^^^^^^^
 
 Each count of time codes is 16 bits wide, saturates and shows its event within 4 ticks, as every other count of the port. ``rst_ni`` clears both counters, the capture, the counts and any waiting code. A link error clears neither counter.
+
+RMAP target
+-----------
+
+The port is a target of the Remote Memory Access Protocol (ECSS-E-ST-50-52C, SpaceWire - Remote memory access protocol), so an instrument computer on the far end of the link can read and write the register space exactly as over APB. The target decodes one command at a time, executes it as word accesses of the register block, and sends its reply on the link. It runs on ``clk_i`` and is reset by ``rst_ni``, which clears the receive queue, the command in progress, the buffer and the counts.
+
+Receive queue
+~~~~~~~~~~~~~
+
+The port writes every data character, EOP and EEP that it receives in Run, and that raises no credit error, into a queue of 64 characters. A character whose last bit the first synchronizer flop first holds on tick ``k`` is taken by the link, and written into the queue, on tick ``k + 2``, and the target can read it from tick ``k + 3``. When the link leaves Run after it has queued a character of a packet and before that packet's EOP or EEP, it writes an EEP into the queue on the tick it leaves Run, as the standard asks of a receiver. The FCT rule of SpaceWire port keeps room for every character granted and for that EEP, so the queue never overflows and never drops a character.
+
+The target reads at most one character a tick, on every tick on which the queue holds one and the target is reading, which it is except while a word access waits or runs, while a verified write or a read executes, and from the moment a reply is ready until it counts as sent or is dropped. A peer that sends commands faster than they are answered is therefore held back by credit. A queue that stays full holds the peer's credit at zero, which the peer sees as its own credit timeout. The longest time the target can hold the queue full is given below.
+
+Packets and commands
+~~~~~~~~~~~~~~~~~~~~
+
+The target reads every packet to its EOP or EEP. A packet is a command of this target when its first byte is the logical address of ``RMAP_CTRL`` and its second byte is 0x01, the RMAP protocol identifier, and the target is enabled in ``RMAP_CTRL`` when the first byte is read. Every other packet, including one that ends before its second byte, is discarded and counted in ``RMAP_COUNT1[31:16]``. ``RMAP_CTRL`` is read when the first byte of a packet is read, so a write to it applies from the next packet, and the command that writes it is still judged and answered under the old settings.
+
+A command is laid out as the standard has it: target logical address, protocol identifier, instruction, key, reply address (0, 4, 8 or 12 bytes, set by instruction bits 1:0), initiator logical address, transaction identifier (two bytes, most significant first), extended address, address (four bytes, most significant first), data length (three bytes, most significant first) and header CRC. A write command goes on with its data and a data CRC, and every command ends with EOP. Instruction bits 7:6 hold the packet type (01 for a command), and bits 5:2 the command code: write (bit 5), verify before write (bit 4), reply (bit 3) and increment address (bit 2).
+
+The target implements these commands:
+
+=============  ===================================================================
+Command code   Command
+=============  ===================================================================
+0010, 0011     read, single address or incrementing
+1000 to 1011   write without verify, with or without reply, single or incrementing
+1100 to 1111   write with verify, with or without reply, single or incrementing
+0111           read-modify-write, answered with status 10
+=============  ===================================================================
+
+The header CRC and the data CRC are the CRC-8 of the standard (generator ``x^8 + x^2 + x + 1``, register 0 at the start, each byte entering least significant bit first), over every header byte from the target logical address to the data length, and over the data bytes. Every word is one access of the register block at its address, with all four byte strobes, exactly as an APB access of the same word, side effects included. Data bytes are taken most significant byte first, as the standard orders memory, so the first byte of a word is its bits 31:24. An incrementing command steps the address by 4 from word to word, and a single-address command repeats its address.
+
+A command must name extended address 0, an address that is a multiple of 4, a data length that is a multiple of 4 from 4 to 256, and, for an incrementing command, a last word at or below 0x7FFC. A single-address command needs its address at or below 0x7FFC.
+
+Execution
+~~~~~~~~~
+
+The target judges the header on the tick it reads the header CRC byte. Once the header CRC has passed, the command runs as follows.
+
+* A write without verify issues each word's access on the tick after it reads the word's last data byte, and reads on from the tick after that access is answered. It then reads the data CRC byte and the EOP.
+* A write with verify reads its data into the buffer, then the data CRC byte and the EOP, and writes the words only when all three are good. Its first access starts on the tick after the EOP is read.
+* A read reads the EOP that must follow the header CRC byte, reads every word into the buffer starting on the tick after that EOP, and then builds its reply, so the status in the reply is final.
+
+An access that the target issues on tick ``a`` is its setup tick. When the register block is free and the APB does not start an access on that tick, the access tick is ``a + 1``, exactly as for an APB access whose setup phase is on tick ``a``: a local read returns the value of tick ``a``, a local write takes effect on tick ``a + 2``, and a window access takes the wait states of the same APB access. The next access of a verified write or a read starts on the tick after the previous one is answered. Because the target reads nothing while an access waits, a write without verify takes at least 6 ticks a word, and the link, at 10 bits a character, brings a word in 80 ticks at its fastest rate.
+
+Errors and status
+~~~~~~~~~~~~~~~~~
+
+A packet whose header CRC fails, or that ends with EOP or EEP after its second byte and before its header CRC byte, is discarded without a reply, because its reply address and transaction identifier cannot be trusted. It is counted in ``RMAP_COUNT1[15:0]`` and sets the RMAP interrupt. Once the header CRC has passed, every command ends with a status, counted as done (status 0) or as an error, and answered when its reply bit is set. After an error the target reads and discards the rest of the packet up to its EOP or EEP, and the reply follows that end. The statuses are those of the standard. The first error found decides, and of the errors found on the header CRC byte, status 2 comes before 3 and 3 before 10.
+
+======  ==========================================  ===================================================  =====================================================
+Status  Error                                       Found                                                Written by then
+======  ==========================================  ===================================================  =====================================================
+0       none                                        at the end of the command                            every word
+2       packet type other than command, or a        on the header CRC byte                               nothing
+        command code not in the table above
+3       key other than ``RMAP_CTRL``'s              on the header CRC byte                               nothing
+10      read-modify-write, extended address,        on the header CRC byte                               nothing
+        alignment, address range or data length
+10      a word access that the register block       on that access's answer                              the words before it
+        refuses (an APB access would get
+        ``pslverr_o``)
+4       data CRC                                    on the data CRC byte                                 nothing with verify, the words before it without
+5       early EOP: a write's EOP before its data    on that EOP                                          nothing with verify, the words complete before it
+        CRC byte                                                                                         without
+6       too much data: a data character where an    on that character                                    nothing with verify and for a read, every word
+        EOP must come (after a write's data CRC                                                          without verify
+        byte or a read's header CRC byte)
+7       EEP after the header CRC                    on that EEP                                          nothing with verify, the words complete before it
+                                                                                                         without
+======  ==========================================  ===================================================  =====================================================
+
+A refused word stops the command at that word, so the words before it are done and no later word is accessed. The refusals are those of an APB access: an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole, a staging write while staging is locked, and a refused ``INJ_CTRL`` start.
+
+Replies
+~~~~~~~
+
+A reply starts with the command's reply address, with its leading zero bytes removed (a reply address of only zeros leaves none), followed by the initiator logical address, protocol identifier 0x01, the command's instruction with packet type 00, the status, the target logical address, the transaction identifier and the header CRC, which covers the bytes from the initiator logical address on. A write reply ends there with EOP. A read reply goes on with a reserved byte 0x00 and the data length before its header CRC, then the data read, the data CRC and EOP. A read reply with a non-zero status carries data length 0, no data and the data CRC 0x00.
+
+A reply is ready on the tick after the command's last access is answered, or after the target reads the packet's last character when that comes later. The port's packetizer sends it at the next packet boundary. When a reply and a message both wait at a boundary they take turns, the source that did not send the last packet going first, so neither can hold the other off for more than one packet, and a message packet is never split by a reply. A reply takes credit like any packet and has no address byte from ``SPW_CTRL``, no guard time and no resend. It counts as sent on the first tick on which the pins carry the second bit of the character after its EOP, because that character's parity and flag bits complete the check of the EOP at the peer. A reply that waits or is being sent is dropped on the first tick before it counts as sent on which the link is not in Run or the link enable is clear, and the initiator recovers by its own timeout. A link error still rewinds the messages only.
+
+The command ends on the tick its reply counts as sent or is dropped, or, without a reply, on the tick after its last access is answered or its packet's last character is read, whichever comes later. ``RMAP_STATUS`` shows its status and transaction identifier from the tick after it ends, the counts show it within 4 ticks, and a non-zero status sets the RMAP interrupt (bit 14) two ticks after the end. A header error sets it two ticks after the tick on which the header CRC byte, or the character that cut the header, is read.
+
+A write over RMAP that clears the link enable in ``SPW_CTRL`` takes effect when its command ends, so the command is written whole, answered and counted as done first. Every other field of that write takes effect at once, and a later write of ``SPW_CTRL`` by either master before the command ends cancels the pending clear.
+
+Register access by two masters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register block serves one access at a time. When the APB and the target both wait to start an access on a tick on which the block is free, the master that did not start the last access goes first. With the target idle, every APB access keeps the timing of release 1.6 exactly. An APB access whose setup phase meets an RMAP access waits for it and starts on the first tick on which the block is free, with the same rules as an access phase whose setup fell in reset, so an APB access can wait for one RMAP access at most. Commands, keys, injections and image window accesses from either master follow the rules of Configuration, in the order in which their accesses start.
+
+Each master has its own latch for the pairs ``TIME_LO`` and ``TIME_HI``, and ``SPW_TC_TIME_LO`` with ``SPW_TC_TIME_HI`` and ``SPW_TC_CODE``. A read by one master never changes what the other reads. Over RMAP several transactions can be outstanding at the initiator, so a pair is coherent only within one command: read it with one incrementing read from the low word (8 or 12 bytes).
+
+Timing bounds
+~~~~~~~~~~~~~
+
+TIMING_BOUNDS_TEXT
 
 Time and snapshots
 ------------------
@@ -825,14 +922,14 @@ Every engine word, the class limits, the tower enables and the pre-window are re
 Registers
 ---------
 
-The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. A monitor window read takes 5 wait states. An image window read takes 4 wait states and a staging write 1. While an injection runs, an image window access waits for it to end, which adds up to 8 wait states, or up to 16 when a switch restarts the injection. Window accesses refused for their address, strobe or direction answer without a wait state, while a staging write refused because staging is locked takes the 1 wait state of any staging write. A local register read returns the value the register holds on the setup tick (the tick before the access tick), and a local write takes effect on the tick after the access tick. An image window access is issued on its access tick, or, while an injection runs, on the first tick on which none runs. A read returns the word as the image holds it on the tick after it is issued. A staging write is refused or taken by the lock state on the tick it is issued, and the word holds the written value from the tick after the one on which ``pready_o`` is high. The block ignores a setup phase that falls on a tick before tick 0, so an access phase that follows it on tick 0 is answered one tick late, with the value of tick 0. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored.
+The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. A monitor window read takes 5 wait states. An image window read takes 4 wait states and a staging write 1. While an injection runs, an image window access waits for it to end, which adds up to 8 wait states, or up to 16 when a switch restarts the injection. Window accesses refused for their address, strobe or direction answer without a wait state, while a staging write refused because staging is locked takes the 1 wait state of any staging write. A local register read returns the value the register holds on the setup tick (the tick before the access tick), and a local write takes effect on the tick after the access tick. An image window access is issued on its access tick, or, while an injection runs, on the first tick on which none runs. A read returns the word as the image holds it on the tick after it is issued. A staging write is refused or taken by the lock state on the tick it is issued, and the word holds the written value from the tick after the one on which ``pready_o`` is high. The block ignores a setup phase that falls on a tick before tick 0, so an access phase that follows it on tick 0 is answered one tick late, with the value of tick 0. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored. A write of ``SPW_CTRL`` that sets bit 2 with bits 31:24 outside 0xF0 to 0xFE is refused the same way. The RMAP target is a second master of the same registers (see RMAP target), and an APB access that meets one of its accesses waits for it, which adds up to APB_WAIT_TEXT wait states to the figures above.
 
 =======  ===============  ======  ============  =========================================================================
 Offset   Name             Access  Reset         Fields
 =======  ===============  ======  ============  =========================================================================
 0x000    ID               RO      0x56544731
 0x004    BUILD            RO      build         [7:0] towers, [15:8] layer pairs, [23:16] tiles, [31:24] external lines
-0x008    VERSION          RO      0x00000106    [7:0] minor release, [15:8] major release (release 1.6)
+0x008    VERSION          RO      0x00000107    [7:0] minor release, [15:8] major release (release 1.7)
 0x00C    CFG_UPSET_FLAGS  RO      0             upset flags of each unit by image and of the configuration master, see Three-copy store
 0x010    CFG_CMD          WO                    1 arm, 2 disarm, 3 rollback, any other value is refused
 0x014    CFG_KEY          WO                    0x5654434B commits, any other value is refused
@@ -862,7 +959,7 @@ Offset   Name             Access  Reset         Fields
 0x100    MON_CTRL         RW      0             [0] noisy-channel detector enable
 0x104    MON_PROPOSALS    RO      0             channels proposed by the detector, saturating
 0x110    MON_THRESHOLD    RW      0             four words: tracker, shield low, shield high, external
-0x120    SPW_CTRL         RW      0             [0] link enable, [1] address byte enable, [15:8] address byte, [17:16] route of the next accepts
+0x120    SPW_CTRL         RW      0             [0] link enable, [1] address byte enable, [2] message protocol identifier enable, [15:8] address byte, [17:16] route of the next accepts, [31:24] message protocol identifier
 0x124    SPW_RATE         RW      48            [7:0] bit period ``P_run`` in Run, in ticks
 0x128    SPW_CREDIT_TO    RW      48000         [23:0] credit timeout in ticks, 0 for none
 0x12C    SPW_STATUS       RO      0             [2:0] link state, [13:8] transmit credit, [21:16] receive credit
@@ -880,6 +977,11 @@ Offset   Name             Access  Reset         Fields
 0x15C    SPW_TC_COUNT0    RO      0             [15:0] valid ticks, [31:16] out-of-step codes
 0x160    SPW_TC_COUNT1    RO      0             [15:0] codes with reserved flags, [31:16] codes sent
 0x164    SPW_TC_COUNT2    RO      0             [15:0] codes lost (dropped or replaced)
+0x168    RMAP_CTRL        RW      0x0000FE01    [0] target enable, [15:8] logical address, [23:16] key, see RMAP target
+0x16C    RMAP_STATUS      RO      0             [7:0] status of the last command, [31:16] its transaction identifier
+0x170    RMAP_COUNT0      RO      0             [15:0] commands done with status 0, [31:16] commands with a non-zero status
+0x174    RMAP_COUNT1      RO      0             [15:0] header errors (header CRC and cut headers), [31:16] packets discarded
+0x178    RMAP_COUNT2      RO      0             [15:0] replies sent, [31:16] replies dropped
 0x1000   IMG_STAGING      RW                    512 words, staging image word ``(offset - 0x1000) / 4``
 0x1800   IMG_ACTIVE       RO                    512 words, active image
 0x2000   IMG_LASTGOOD     RO                    512 words, last-good image
@@ -896,7 +998,7 @@ Image window reads return the stored 32 data bits of ECC words without correctio
 Interrupts
 ~~~~~~~~~~
 
-Each source sets its ``IRQ_STATUS`` bit for one event. Writing 1 clears a bit, and a set on the same tick as the clear wins. ``irq_o`` is the OR of the bits set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, so it is high on tick ``t + 1`` when some bit is set in both registers on tick ``t``. A status bit is set two ticks after its event, and ``irq_o`` follows one tick later. The event of a command error is its command tick, of a switch or fallback its decision tick ``D``, of an arm result the tick before ``CFG_STATUS`` shows it, of a strobe the strobe tick, of a copy disagreement the tick before ``CFG_UPSETS`` shows the new count, and of a bad sample or a link loss on aligned tick ``a`` the tick ``a + 6``, and of a time-code tick the tick ``m`` on which the code is taken.
+Each source sets its ``IRQ_STATUS`` bit for one event. Writing 1 clears a bit, and a set on the same tick as the clear wins. ``irq_o`` is the OR of the bits set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, so it is high on tick ``t + 1`` when some bit is set in both registers on tick ``t``. A status bit is set two ticks after its event, and ``irq_o`` follows one tick later. The event of a command error is its command tick, of a switch or fallback its decision tick ``D``, of an arm result the tick before ``CFG_STATUS`` shows it, of a strobe the strobe tick, of a copy disagreement the tick before ``CFG_UPSETS`` shows the new count, and of a bad sample or a link loss on aligned tick ``a`` the tick ``a + 6``, of a time-code tick the tick ``m`` on which the code is taken, and of an RMAP command or header error the tick given in RMAP target.
 
 ===  =================  ======================================================
 Bit  Source             Set when
@@ -915,6 +1017,7 @@ Bit  Source             Set when
 11   calorimeter        a bad sample or a calorimeter link loss
 12   SpaceWire          the link left Run, a start timed out, a message was abandoned, or the credit timed out
 13   time code          a valid time code was taken (a tick)
+14   RMAP               an RMAP command ended with a non-zero status, or a header error
 ===  =================  ======================================================
 
 Requests that meet
@@ -930,7 +1033,7 @@ Staging write versus the lock                     The lock state on the tick the
 Scrubber versus a switch                          The switch drops the scrubber's read-modify-write and any result of a read issued before it.
 Scrubber versus an injection or APB access        APB comes first. An injection drops a scrubber read-modify-write in flight.
 W1C versus a new interrupt on the same tick       The new interrupt wins and the bit stays set.
-APB write versus hardware update                  ``INJ_CTRL[31]`` is cleared by hardware when the injection is done. Other RW registers are written only by APB.
+APB write versus hardware update                  ``INJ_CTRL[31]`` is cleared by hardware when the injection is done. Other RW registers are written only by APB and the RMAP target.
 Strobe versus a snapshot read                     A strobe between two reads of a set mixes intervals. Check ``SNAP_COUNT``.
 Strobe versus a ``TIME_LO`` read                  ``TIME_HI`` returns the high half latched by the ``TIME_LO`` read, so the pair is coherent.
 Two strobes close together                        Both intervals are kept, one in SNAP_LAST and one in SNAP_PREV.
@@ -959,6 +1062,18 @@ Link leaving Run with a time code waiting         The code is dropped on the fir
 ``SPW_TC_TX`` write on a strobe's access tick     The write wins, and the code queued by the strobe keeps the stepped value.
 Time code between two characters of a packet      Sent: the code goes between two N-characters, takes no credit and changes neither the packet nor its guard time. Received: the packet and its count are unchanged.
 Time code followed by a parity error              The code changes nothing. The parity error is counted and takes the link to ErrorReset.
+APB and RMAP on one register on one tick           The master that did not start the last access goes first, and the other's access starts when the block is free. A read that starts after a write sees it.
+APB and RMAP reading a latched pair                Each master has its own latch, so neither tears the other's pair.
+Two RMAP transactions reading a latched pair       They share the RMAP latch. Only one incrementing read from the low word is coherent.
+APB and RMAP writing ``CFG_CMD`` or ``CFG_KEY``    The commands take effect in the order in which their accesses start, each on the tick after its access tick.
+RMAP staging write while staging is locked         Refused like the APB write: the command stops there with status 10.
+Command arriving while a reply waits               It waits in the receive queue, and the peer's credit holds it back when the queue fills.
+Reply and message both waiting                     They take turns at the packet boundary. A message is never split by a reply.
+Link error inside a received command               The queue ends the packet with EEP. A command cut after its header CRC answers status 7, and its reply is dropped if the link is still down.
+Link error inside a reply                          The reply is dropped and counted. The command still ends with its own status.
+RMAP write of ``RMAP_CTRL``                        Applies from the next packet. The command that writes it is answered under the old settings.
+RMAP write clearing the link enable                Takes effect when the command ends, after its reply counts as sent or is dropped.
+RMAP write of ``SPW_RATE``                         Takes effect as from APB, so the rest of the reply can leave at the new rate.
 ================================================  ====================================================================================
 
 Rate monitor

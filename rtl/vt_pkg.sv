@@ -4,7 +4,7 @@ package vt_pkg;
 
   // Release read in the VERSION register
   localparam int unsigned ReleaseMajor = 1;
-  localparam int unsigned ReleaseMinor = 6;
+  localparam int unsigned ReleaseMinor = 7;
 
   // Build size
 `ifdef VT_BUILD_SMALL
@@ -701,10 +701,11 @@ package vt_pkg;
     IrqUpset       = 10,
     IrqCal         = 11,
     IrqSpw         = 12,
-    IrqTimeCode    = 13
+    IrqTimeCode    = 13,
+    IrqRmap        = 14
   } irq_bit_e;
 
-  localparam int unsigned NumIrq = 14;
+  localparam int unsigned NumIrq = 15;
 
   // SpaceWire port
   localparam int unsigned SpwStartPeriod = 48;
@@ -760,6 +761,8 @@ package vt_pkg;
     logic                       enable;
     logic                       addr_enable;
     logic [7:0]                 addr;
+    logic                       pid_enable;
+    logic [7:0]                 pid;
     route_t                     route;
     logic [7:0]                 rate;
     logic [SpwTimeoutWidth-1:0] credit_timeout;
@@ -817,6 +820,76 @@ package vt_pkg;
     logic sent;
     logic lost;
   } spw_tc_events_t;
+
+  // RMAP target
+  localparam int unsigned SpwRxQueueDepth = 64;
+  localparam int unsigned RmapBufferWords = 64;
+  localparam int unsigned RmapStatusWidth = 8;
+  localparam int unsigned RmapTidWidth = 16;
+  localparam logic [7:0] RmapProtocolId = 8'h01;
+  localparam logic [7:0] RmapLogicalAddrReset = 8'hFE;
+  localparam logic [7:0] PidUserFirst = 8'hF0;
+  localparam logic [7:0] PidUserLast = 8'hFE;
+
+  typedef enum logic [RmapStatusWidth-1:0] {
+    RmapOk           = 8'd0,
+    RmapBadCommand   = 8'd2,
+    RmapBadKey       = 8'd3,
+    RmapBadDataCrc   = 8'd4,
+    RmapEarlyEop     = 8'd5,
+    RmapTooMuchData  = 8'd6,
+    RmapEep          = 8'd7,
+    RmapNotPossible  = 8'd10
+  } rmap_status_e;
+
+  // Target settings, read when a packet's first byte is read
+  typedef struct packed {
+    logic       enable;
+    logic [7:0] addr;
+    logic [7:0] key;
+  } rmap_cfg_t;
+
+  // Outcome of a command, valid for one tick on the tick the command ends
+  typedef struct packed {
+    logic                    valid;
+    rmap_status_e            status;
+    logic [RmapTidWidth-1:0] tid;
+  } rmap_result_t;
+
+  // Counted events of the target, each high for one tick
+  typedef struct packed {
+    logic done;
+    logic error;
+    logic header;
+    logic discarded;
+    logic reply_sent;
+    logic reply_dropped;
+  } rmap_events_t;
+
+  // Word access of the register block by the RMAP target
+  // The request holds from its setup tick until the tick after its answer.
+  typedef struct packed {
+    logic                 req;
+    logic                 write;
+    logic [15:0]          addr;
+    logic [DataWidth-1:0] wdata;
+  } reg_access_t;
+
+  typedef struct packed {
+    logic                 ack;
+    logic                 err;
+    logic [DataWidth-1:0] rdata;
+  } reg_answer_t;
+
+  // Step the RMAP CRC-8 by one byte: x^8 + x^2 + x + 1, least significant bit first
+  function automatic logic [7:0] rmap_crc8(logic [7:0] crc, logic [7:0] data);
+    logic [7:0] value;
+    value = crc ^ data;
+    for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
+      value = value[0] ? ((value >> 1) ^ 8'hE0) : (value >> 1);
+    end
+    return value;
+  endfunction
 
   // Register window to the images
   typedef struct packed {

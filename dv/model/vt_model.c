@@ -4956,3 +4956,68 @@ void vt_model_reset(void)
     branch_select(0);
     reset_one();
 }
+
+/* RMAP target */
+
+void vt_model_apb_setup(long long setup, int write, int addr)
+{
+    (void)setup;
+    (void)write;
+    (void)addr;
+}
+
+long long vt_model_apb_start(void) { return -1; }
+
+int vt_model_spw_head(long long start, int *head)
+{
+    (void)start;
+    *head = 0;
+    return 0;
+}
+
+void vt_model_rmap_char(int kind, int data, long long k)
+{
+    (void)kind;
+    (void)data;
+    (void)k;
+}
+
+int vt_model_rmap_reply(long long *ready, long long *earliest)
+{
+    *ready = -1;
+    *earliest = -1;
+    return -1;
+}
+
+int vt_model_rmap_reply_byte(int index)
+{
+    (void)index;
+    return 0;
+}
+
+void vt_model_rmap_reply_sent(long long pins) { (void)pins; }
+long long vt_model_rmap_link_clear(void) { return -1; }
+
+long long vt_model_rmap_state(int what)
+{
+    (void)what;
+    return 0;
+}
+
+int vt_model_rmap_crc8_byte(int crc, int data)
+{
+    uint8_t value = (uint8_t)(crc ^ data);
+
+    for (int bit = 0; bit < 8; bit++)
+        value = value & 1 ? (uint8_t)((value >> 1) ^ 0xE0) : (uint8_t)(value >> 1);
+    return value;
+}
+
+uint8_t vt_model_rmap_crc8(const uint8_t *bytes, unsigned length)
+{
+    int crc = 0;
+
+    for (unsigned i = 0; i < length; i++)
+        crc = vt_model_rmap_crc8_byte(crc, bytes[i]);
+    return (uint8_t)crc;
+}

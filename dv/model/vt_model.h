@@ -103,6 +103,81 @@ void vt_model_spw_tc_wait(long long *longest, long long *bound);
 /* Tick of the last strobe, and 1 when it came from the flywheel */
 int vt_model_spw_tc_strobe(long long *tick);
 
+/*
+ * APB setup phase on tick setup, given before the step of that tick, with
+ * setup -1 for one that falls before tick 0. The access starts on that
+ * tick when the register block is free and the RMAP target does not go
+ * first, or else on the first tick on which the block is free, and is
+ * still answered through vt_model_apb_read or vt_model_apb_write on its
+ * pready tick. Without these calls the model takes every APB access as
+ * started on time, which holds only while the target makes no access.
+ */
+void vt_model_apb_setup(long long setup, int write, int addr);
+
+/* Tick on which the last APB access set up starts, or -1 while it waits */
+long long vt_model_apb_start(void);
+
+/*
+ * Bytes ahead of the 24 of a message in a packet that the port starts on
+ * tick start: the address byte and the protocol identifier of SPW_CTRL as
+ * it reads on that tick, each when enabled. Returns their number (0 to 2),
+ * with the first in bits 7:0 and the second in bits 15:8 of head.
+ */
+int vt_model_spw_head(long long start, int *head);
+
+/*
+ * RMAP target. Characters the node sent and the port took, in order: kind
+ * 0 a data character, 1 EOP, 2 EEP, with k the tick on which the port's
+ * first synchronizer flop first holds the character's last bit. The port
+ * queues it on k + 2 and the target can read it from k + 3, so it is given
+ * before the step of tick k + 3. The EEP that the port queues for a packet
+ * cut by the link's exit from Run is added by the model from
+ * vt_model_spw_down, and the events that follow from it are bounded by
+ * that call's span.
+ */
+void vt_model_rmap_char(int kind, int data, long long k);
+
+/*
+ * Next reply the node must receive, given once from the step of the tick
+ * on which it is ready (the tick from which vt_rmap offers it). Returns its
+ * length in bytes without the EOP, or -1 when none is ready. ready is the
+ * ready tick and earliest the first tick on which it could count as sent.
+ * The bytes are read with vt_model_rmap_reply_byte, index 0 first.
+ */
+int vt_model_rmap_reply(long long *ready, long long *earliest);
+int vt_model_rmap_reply_byte(int index);
+
+/*
+ * The oldest reply not yet ended counted as sent on tick pins, the first
+ * tick on which the pins carry the second bit of the character after its
+ * EOP. A reply is dropped when the link enable is clear or the link left
+ * Run (vt_model_spw_down) before it counts as sent, which the model finds
+ * itself. A sent tick inside a later exit's span leaves the reply sent or
+ * dropped until a read of RMAP_COUNT2 shows which.
+ */
+void vt_model_rmap_reply_sent(long long pins);
+
+/*
+ * The tick from which an RMAP write cleared the link enable (the tick after
+ * its command ended), each such clear once, or -1
+ */
+long long vt_model_rmap_link_clear(void);
+
+/*
+ * Target state, for coverage and checks: 0 commands ended, 1 with status 0,
+ * 2 header errors, 3 packets discarded, 4 replies sent, 5 replies dropped,
+ * 6 word accesses, 7 characters read, 8 receive queue level (characters
+ * written and not read) on the tick of the last step, 9 status of the last
+ * command ended, 10 its transaction identifier, 11 its end tick, 12 APB
+ * accesses that waited for the target, 13 replies whose outcome a read
+ * has yet to show
+ */
+long long vt_model_rmap_state(int what);
+
+/* CRC-8 of RMAP: one byte into crc, and a byte string from register 0 */
+int vt_model_rmap_crc8_byte(int crc, int data);
+uint8_t vt_model_rmap_crc8(const uint8_t *bytes, unsigned length);
+
 /* Expected tower_read_o on the tick of the last step */
 unsigned vt_model_tower_read(void);
 

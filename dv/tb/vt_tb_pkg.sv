@@ -55,6 +55,16 @@ package vt_tb_pkg;
   import "DPI-C" function longint vt_model_spw_tc_codes(input int outcome);
   import "DPI-C" function void vt_model_spw_tc_wait(output longint longest, output longint bound);
   import "DPI-C" function int vt_model_spw_tc_strobe(output longint tick);
+  import "DPI-C" function void vt_model_apb_setup(input longint setup, input int write, input int addr);
+  import "DPI-C" function longint vt_model_apb_start();
+  import "DPI-C" function int vt_model_spw_head(input longint start, output int head);
+  import "DPI-C" function void vt_model_rmap_char(input int kind, input int data, input longint k);
+  import "DPI-C" function int vt_model_rmap_reply(output longint ready, output longint earliest);
+  import "DPI-C" function int vt_model_rmap_reply_byte(input int index);
+  import "DPI-C" function void vt_model_rmap_reply_sent(input longint pins);
+  import "DPI-C" function longint vt_model_rmap_link_clear();
+  import "DPI-C" function longint vt_model_rmap_state(input int what);
+  import "DPI-C" function int vt_model_rmap_crc8_byte(input int crc, input int data);
 
   // constants of the software register header
   import "DPI-C" function int vt_tb_const(input string name);

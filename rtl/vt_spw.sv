@@ -17,6 +17,14 @@ module vt_spw
     output logic                           msg_sent_o,
     output logic                           msg_finish_o,
     output logic                           msg_rewind_o,
+    output logic                           rx_valid_o,
+    output spw_nchar_t                     rx_char_o,
+    input  logic                           rx_pop_i,
+    input  logic                           reply_valid_i,
+    input  spw_nchar_t                     reply_char_i,
+    output logic                           reply_take_o,
+    output logic                           reply_sent_o,
+    output logic                           reply_drop_o,
     input  logic                           spw_d_i,
     input  logic                           spw_s_i,
     output logic                           spw_d_o,
@@ -53,10 +61,19 @@ module vt_spw
   logic       fct_sent;
   logic       null_sent;
   logic       eop_out;
+  logic       second_out;
   logic       packet_waiting;
   logic       time_valid;
   spw_code_t  time_code;
   logic       time_take;
+
+  localparam int unsigned QueueLevelWidth = $clog2(SpwRxQueueDepth + 1);
+
+  logic                             queue_push;
+  spw_nchar_t                       queue_char;
+  logic                             queue_full;
+  logic                             queue_empty;
+  logic       [QueueLevelWidth-1:0] queue_level;
 
   vt_spw_rx u_rx (
       .clk_i           (clk_i),
@@ -94,6 +111,7 @@ module vt_spw
       .fct_sent_o   (fct_sent),
       .null_sent_o  (null_sent),
       .eop_out_o    (eop_out),
+      .second_out_o (second_out),
       .d_o          (spw_d_o),
       .s_o          (spw_s_o)
   );
@@ -124,6 +142,9 @@ module vt_spw
       .fct_sent_i         (fct_sent),
       .null_sent_i        (null_sent),
       .packet_waiting_i   (packet_waiting),
+      .queue_level_i      (queue_level),
+      .queue_push_o       (queue_push),
+      .queue_char_o       (queue_char),
       .status_o           (status_o),
       .rx_time_o          (tc_status_o.rx_time),
       .last_code_o        (tc_status_o.last_code),
@@ -150,6 +171,8 @@ module vt_spw
       .enable_i        (cfg_i.enable),
       .addr_enable_i   (cfg_i.addr_enable),
       .addr_i          (cfg_i.addr),
+      .pid_enable_i    (cfg_i.pid_enable),
+      .pid_i           (cfg_i.pid),
       .msg_valid_i     (msg_valid_i),
       .msg_i           (msg_i),
       .msg_again_i     (msg_again_i),
@@ -157,14 +180,38 @@ module vt_spw
       .msg_sent_o      (msg_sent_o),
       .msg_finish_o    (msg_finish_o),
       .rewind_o        (msg_rewind_o),
+      .reply_valid_i   (reply_valid_i),
+      .reply_char_i    (reply_char_i),
+      .reply_take_o    (reply_take_o),
+      .reply_sent_o    (reply_sent_o),
+      .reply_drop_o    (reply_drop_o),
       .nchar_valid_o   (nchar_valid),
       .nchar_o         (tx_nchar),
       .nchar_take_i    (nchar_take),
       .eop_out_i       (eop_out),
+      .second_out_i    (second_out),
       .packet_waiting_o(packet_waiting),
       .ev_resent_o     (events_o.resent),
       .ev_sent_o       (events_o.sent)
   );
+
+  // Hold the received characters for the RMAP target
+  vt_fifo #(
+      .Width($bits(spw_nchar_t)),
+      .Depth(SpwRxQueueDepth)
+  ) u_rxq (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (queue_push),
+      .wdata_i(queue_char),
+      .pop_i  (rx_pop_i),
+      .rdata_o(rx_char_o),
+      .full_o (queue_full),
+      .empty_o(queue_empty),
+      .level_o(queue_level)
+  );
+
+  assign rx_valid_o = !queue_empty;
 
   vt_spw_time u_time (
       .clk_i       (clk_i),
@@ -190,6 +237,18 @@ module vt_spw
   `VT_ASSERT(OutputsKnown, !$isunknown({status_o, events_o, msg_start_o, msg_sent_o, msg_finish_o,
                                         msg_rewind_o, spw_d_o, spw_s_o}))
   `VT_ASSERT(NoSendWithoutCredit, nchar_take |-> status_o.tx_credit != '0)
+
+  // Check the receive queue
+  `VT_ASSERT(QueueNoOverflow, queue_push |-> !queue_full)
+  `VT_ASSERT(QueueNoUnderflow, rx_pop_i |-> rx_valid_o)
+  `VT_ASSERT(QueueOutputsKnown, !$isunknown({rx_valid_o, reply_take_o, reply_sent_o, reply_drop_o}))
+  `VT_ASSERT(QueueCharKnown, rx_valid_o |-> !$isunknown(rx_char_o))
+  `VT_ASSERT(PeerCreditBounded, 32'(status_o.rx_credit) <= SpwMaxCredit)
+
+  `VT_COVER(QueueFull, queue_full)
+  `VT_COVER(QueueAtGrantLimit, 32'(queue_level) + 32'(status_o.rx_credit) == SpwRxQueueDepth - 1)
+  `VT_COVER(QueueEepWritten,
+            queue_push && queue_char.kind == SpwCharEep && status_o.state != SpwRun)
 
 `ifndef SYNTHESIS
   // Follow what the transmitter has started

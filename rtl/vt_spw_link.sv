@@ -4,7 +4,9 @@
 
 module vt_spw_link
   import vt_pkg::*;
-(
+#(
+    localparam int unsigned QueueLevelWidth = $clog2(SpwRxQueueDepth + 1)
+) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic                              enable_i,
@@ -30,6 +32,9 @@ module vt_spw_link
     input  logic                              fct_sent_i,
     input  logic                              null_sent_i,
     input  logic                              packet_waiting_i,
+    input  logic        [QueueLevelWidth-1:0] queue_level_i,
+    output logic                              queue_push_o,
+    output spw_nchar_t                        queue_char_o,
     output spw_status_t                       status_o,
     output spw_time_t                         rx_time_o,
     output spw_code_t                         last_code_o,
@@ -57,6 +62,10 @@ module vt_spw_link
   localparam spw_credit_t MaxCredit = spw_credit_t'(SpwMaxCredit);
   localparam spw_credit_t FctCredit = spw_credit_t'(SpwFctCredit);
   localparam spw_credit_t FctLimit = MaxCredit - FctCredit;
+
+  // Room that a grant needs: the credit, eight more characters and one EEP
+  localparam int unsigned GrantWidth = QueueLevelWidth + 1;
+  localparam logic [GrantWidth-1:0] GrantRoom = GrantWidth'(SpwRxQueueDepth - SpwFctCredit - 1);
 
   // Error kinds, lowest bit first in the order they are counted
   localparam int unsigned NumKinds = 5;
@@ -282,25 +291,26 @@ module vt_spw_link
     end
   end
 
-  assign ev_disconnect_o     = errors_q[KindDisconnect];
-  assign ev_parity_o         = errors_q[KindParity];
-  assign ev_escape_o         = errors_q[KindEscape];
-  assign ev_credit_o         = errors_q[KindCredit];
-  assign ev_sequence_o       = errors_q[KindSequence];
-  assign ev_start_timeout_o  = start_timeout_q;
+  assign ev_disconnect_o = errors_q[KindDisconnect];
+  assign ev_parity_o = errors_q[KindParity];
+  assign ev_escape_o = errors_q[KindEscape];
+  assign ev_credit_o = errors_q[KindCredit];
+  assign ev_sequence_o = errors_q[KindSequence];
+  assign ev_start_timeout_o = start_timeout_q;
   assign ev_credit_timeout_o = credit_timeout_q;
-  assign ev_left_run_o       = left_run_q;
-  assign ev_received_o       = received_q;
+  assign ev_left_run_o = left_run_q;
+  assign ev_received_o = received_q;
 
   // Drive both halves of the link
-  assign rx_enable_o         = receiving;
-  assign tx_enable_o         = state_q == SpwStarted || exchanging;
-  assign run_o               = in_run;
-  assign fct_allowed_o       = exchanging;
-  assign fct_due_o           = rx_credit_q <= FctLimit;
-  assign credit_ok_o         = tx_credit_q != '0;
+  assign rx_enable_o = receiving;
+  assign tx_enable_o = state_q == SpwStarted || exchanging;
+  assign run_o = in_run;
+  assign fct_allowed_o = exchanging;
+  assign fct_due_o           = rx_credit_q <= FctLimit &&
+      GrantWidth'(queue_level_i) + GrantWidth'(rx_credit_q) <= GrantRoom;
+  assign credit_ok_o = tx_credit_q != '0;
 
-  assign status_o            = '{state: state_q, tx_credit: tx_credit_q, rx_credit: rx_credit_q};
+  assign status_o = '{state: state_q, tx_credit: tx_credit_q, rx_credit: rx_credit_q};
 
   // Hold a received code until the flag after it
   // The receiver keeps the code until its next time code, which cannot end before that flag,
@@ -372,9 +382,30 @@ module vt_spw_link
   assign ev_out_of_step_o = out_of_step_q;
   assign ev_reserved_o    = reserved_q;
 
-  // Discard the received data
-  logic unused_data;
-  assign unused_data = ^nchar_i.data;
+  // Queue the characters received in Run
+  // A packet cut by leaving Run gets an EEP on the first tick out of Run, when no character
+  // can be taken.
+  localparam spw_nchar_t EepChar = '{kind: SpwCharEep, data: '0};
+
+  logic queue_take;
+  logic queue_cut;
+  logic in_packet_q;
+
+  assign queue_take = in_run && got_nchar_i && rx_credit_q != '0;
+  assign queue_cut  = left_run_q && in_packet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_packet_q <= 1'b0;
+    end else if (queue_take) begin
+      in_packet_q <= nchar_i.kind == SpwCharData;
+    end else if (queue_cut) begin
+      in_packet_q <= 1'b0;
+    end
+  end
+
+  assign queue_push_o = queue_take || queue_cut;
+  assign queue_char_o = queue_take ? nchar_i : EepChar;
 
 `ifndef SYNTHESIS
   // Steps of the state machine that the standard allows
@@ -411,6 +442,10 @@ module vt_spw_link
   `VT_ASSERT(RxCreditBounded, rx_credit_q <= MaxCredit)
   `VT_ASSERT(RunCreditBounded, in_run |-> tx_credit_d <= MaxCredit)
   `VT_ASSERT(FctSentWhenAllowed, fct_sent_i |-> fct_allowed_o && fct_due_o)
+  `VT_ASSERT(GrantFitsQueue,
+             fct_sent_i |-> 32'(queue_level_i) + 32'(rx_credit_q) + SpwFctCredit < SpwRxQueueDepth)
+  `VT_ASSERT(QueueRoom, 32'(queue_level_i) + 32'(rx_credit_q) + 32'(in_packet_q) <= SpwRxQueueDepth)
+  `VT_ASSERT(CutOutOfRun, queue_cut |-> !in_run && !queue_take)
   `VT_ASSERT(CreditsZeroBeforeConnecting, !exchanging |-> tx_credit_q == '0 && rx_credit_q == '0)
 
   // Check the states and their timers
@@ -471,5 +506,7 @@ module vt_spw_link
   `VT_COVER(EnableClearedInRun, in_run && !enable_i)
   `VT_COVER(FullCredit, tx_credit_q == MaxCredit)
   `VT_COVER(PacketReceived, received_q)
+  `VT_COVER(CutPacketQueued, queue_cut)
+  `VT_COVER(GrantHeldByQueue, exchanging && rx_credit_q <= FctLimit && !fct_due_o)
 
 endmodule

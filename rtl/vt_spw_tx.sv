@@ -22,6 +22,7 @@ module vt_spw_tx
     output logic             fct_sent_o,
     output logic             null_sent_o,
     output logic             eop_out_o,
+    output logic             second_out_o,
     output logic             d_o,
     output logic             s_o
 );
@@ -62,6 +63,8 @@ module vt_spw_tx
     logic    s;
     logic    null_sent;
     logic    eop_out;
+    logic    first_out;
+    logic    second_out;
     logic    fct_started;
     logic    after_time;
   } tx_state_t;
@@ -80,6 +83,8 @@ module vt_spw_tx
   logic s_d;
   logic null_sent_d;
   logic eop_out_d;
+  logic first_out_d;
+  logic second_out_d;
   logic fct_started_d;
   logic after_time_d;
 
@@ -209,6 +214,10 @@ module vt_spw_tx
   assign null_sent_d = bit_load && !pick && tx_q.left == count_t'(1) && tx_q.null_unit;
   assign eop_out_d = bit_load && !pick && tx_q.left == count_t'(1) && tx_q.eop_unit;
 
+  // Mark the second bit of every unit
+  assign first_out_d = pick || (tx_q.first_out && !bit_load);
+  assign second_out_d = bit_load && !pick && tx_q.first_out;
+
   // Time the bit
   // The link leaves Run only for ErrorReset, which disables the transmitter, so the reset
   // below is what brings the bit timer back to the start period.
@@ -232,6 +241,8 @@ module vt_spw_tx
           s: s_d,
           null_sent: null_sent_d,
           eop_out: eop_out_d,
+          first_out: first_out_d,
+          second_out: second_out_d,
           fct_started: fct_started_d,
           after_time: after_time_d
       };
@@ -247,10 +258,11 @@ module vt_spw_tx
     end
   end
 
-  assign d_o         = tx_q.d;
-  assign s_o         = tx_q.s;
-  assign null_sent_o = tx_q.null_sent;
-  assign eop_out_o   = tx_q.eop_out;
+  assign d_o          = tx_q.d;
+  assign s_o          = tx_q.s;
+  assign null_sent_o  = tx_q.null_sent;
+  assign eop_out_o    = tx_q.eop_out;
+  assign second_out_o = tx_q.second_out;
 
 `ifndef SYNTHESIS
   // Measure each bit on the pins
@@ -302,7 +314,8 @@ module vt_spw_tx
   `VT_ASSERT(TimeUnitWhole, pick && tx_q.after_time |-> unit_bits_q == UnitBits)
 
   // Check the pins
-  `VT_ASSERT(PinsLowDisabled, !$past(enable_i) |-> !d_o && !s_o && !null_sent_o && !eop_out_o)
+  `VT_ASSERT(PinsLowDisabled, !$past(enable_i)
+                              |-> !d_o && !s_o && !null_sent_o && !eop_out_o && !second_out_o)
   `VT_ASSERT(OnePinPerBit, $past(enable_i && bit_load) |-> $changed(d_o) != $changed(s_o))
   `VT_ASSERT(PinsHeldInBit, $past(enable_i && !bit_load) |-> $stable(d_o) && $stable(s_o))
   `VT_ASSERT(BitPeriodExact, bit_load && bit_whole_q |-> bit_ticks_q == bit_period_q)
@@ -318,6 +331,7 @@ module vt_spw_tx
   `VT_COVER(TimeWaitsOneUnit, pick && run_i && time_valid_i && tx_q.after_time)
   `VT_COVER(NullOut, null_sent_o)
   `VT_COVER(EopOut, eop_out_o)
+  `VT_COVER(SecondOut, second_out_o)
   `VT_COVER(FastestBit, bit_load && run_i && period == MinPeriod)
   `VT_COVER(SlowestBit, bit_load && run_i && period == MaxPeriod)
 

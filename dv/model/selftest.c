@@ -2234,12 +2234,12 @@ static void test_spw_registers(void)
     advance(2);
     check(reg(SPW_CTRL) == 0 && reg(SPW_RATE) == 48 && reg(SPW_CREDIT_TO) == 48000,
           "SPW_CTRL 0, SPW_RATE 48 and SPW_CREDIT_TO 48000 after reset");
-    check(reg(SPW_RESENT) == 0 && reg(SPW_PACKETS) == 0 && reg(0x008) == 0x106, "counts 0 and VERSION 0x106");
+    check(reg(SPW_RESENT) == 0 && reg(SPW_PACKETS) == 0 && reg(0x008) == 0x107, "counts 0 and VERSION 0x107");
     vt_model_apb_write(SPW_RATE, 0xFFFFFFFFu, 0xF);
     vt_model_apb_write(SPW_CREDIT_TO, 0xFFFFFFFFu, 0xF);
     advance(4);
     check(reg(SPW_RATE) == 0xFF && reg(SPW_CREDIT_TO) == 0xFFFFFF, "rate and credit timeout keep [7:0] and [23:0]");
-    check(vt_model_apb_write(0x168, 1, 0xF) == 1, "0x168 is not mapped");
+    check(vt_model_apb_write(0x17C, 1, 0xF) == 1, "0x17C is not mapped");
 
     /* the link leaves ErrorReset after 3,072 ticks and ErrorWait after 6,144 more, each on its last tick */
     advance(3072);
@@ -2253,9 +2253,10 @@ static void test_spw_registers(void)
     advance(9240);
 
     /* the model leaves SPW_STATUS to the testbench once the link has been enabled */
-    vt_model_apb_write(SPW_CTRL, 0xFFFFFFFFu, 0xF);
+    check(vt_model_apb_write(SPW_CTRL, 0xFFFFFFFFu, 0xF) == 1, "SPW_CTRL refuses identifier 0xFF with its enable");
+    vt_model_apb_write(SPW_CTRL, 0xFEFFFFFFu, 0xF);
     advance(9242);
-    check(reg(SPW_CTRL) == 0x0003FF03u, "SPW_CTRL keeps [0], [1], [15:8] and [17:16]");
+    check(reg(SPW_CTRL) == 0xFE03FF07u, "SPW_CTRL keeps [2:0], [15:8], [17:16] and [31:24]");
     check(may_read_now(SPW_STATUS, 0x00383805u), "the link state is not judged once enabled");
 }
 
@@ -2485,7 +2486,7 @@ static void test_tc_registers(void)
     for (unsigned address = TC_RX; address <= TC_COUNT2; address += 4)
         refused &= vt_model_apb_write((int)address, 0, 0xF) == 1;
     check(refused, "writes to SPW_TC_RX up to SPW_TC_COUNT2 refused");
-    check(vt_model_apb_write(0x168, 1, 0xF) == 1 && vt_model_apb_read(0x168, &value) == 1, "0x168 is not mapped");
+    check(vt_model_apb_write(0x17C, 1, 0xF) == 1 && vt_model_apb_read(0x17C, &value) == 1, "0x17C is not mapped");
 }
 
 /*

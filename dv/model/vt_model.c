@@ -135,8 +135,28 @@ enum { UPSET_FLAG_LAG = 2, UPSET_COUNT_LAG = 3, UPSET_HISTORY = 8 };
 #define VT_MON_LAST 0x4000u
 #define VT_MON_PREV 0x6000u
 #endif
+#ifndef VT_REG_RMAP_CTRL
+#define VT_REG_RMAP_CTRL 0x168u
+#define VT_REG_RMAP_STATUS 0x16Cu
+#define VT_REG_RMAP_COUNT0 0x170u
+#define VT_REG_RMAP_COUNT1 0x174u
+#define VT_REG_RMAP_COUNT2 0x178u
+#endif
+#ifndef VT_RMAP_CTRL_RESET
+#define VT_RMAP_CTRL_RESET 0x0000FE01u
+#endif
+#ifndef VT_IRQ_RMAP
+#define VT_IRQ_RMAP (1u << 14)
+#endif
+#ifndef VT_SPW_PID_ENABLE
+#define VT_SPW_PID_ENABLE (1u << 2)
+#define VT_SPW_PID_SHIFT 24u
+#define VT_SPW_PID_MASK (0xFFu << VT_SPW_PID_SHIFT)
+#endif
+#define RMAP_CTRL_MASK 0x00FFFF01u
+#define IRQ_BITS (VT_IRQ_ALL | VT_IRQ_RMAP)
 #define MON_WINDOW_BYTES 0x2000u
-#define LOCAL_WORDS (VT_REG_SPW_TC_COUNT2 / 4u + 1u)
+#define LOCAL_WORDS (VT_REG_RMAP_COUNT2 / 4u + 1u)
 #define REG_SNAP_WORDS VT_NUM_SNAP_WORDS
 #define WINDOW_BYTES (IMAGE_SIZE * 4u)
 
@@ -204,7 +224,7 @@ struct queued {
 };
 
 /* A count or interrupt change the model takes on its own tick inside the span */
-struct spw_change { int field, key; long long due; };
+struct spw_change { int field, key; long long due; uint32_t value; };
 
 /*
  * Time codes: counts by the header's event codes, the ticks from a code's
@@ -287,6 +307,86 @@ struct slot {
     long long delay, ticks_min, ticks_max;
 };
 struct record { uint64_t beat[8]; long long due; };
+
+/*
+ * RMAP target: the characters the node sent, each with the tick from which
+ * the target can read it (and the earliest such tick when a link exit
+ * leaves it open), the replies, the settings of SPW_CTRL by tick, and the
+ * ticks from an end to RMAP_STATUS and to the interrupt
+ */
+enum { RMAP_CHARS = 1024, RMAP_REPLY_BYTES = 288, RMAP_REPLIES = 16, RMAP_HEADER_MAX = 28, RMAP_WORDS = 64 };
+enum { CTRL_HISTORY = 32, RMAP_CLEARS = 16, RMAP_STATUS_LAG = 1, RMAP_IRQ_LAG = 2 };
+enum { RMAP_KIND_DATA, RMAP_KIND_EOP, RMAP_KIND_EEP };
+enum { MASTER_APB, MASTER_RMAP };
+
+/* Counts of RMAP_COUNT0 to RMAP_COUNT2 in order, two to a word, then the model's own */
+enum { RM_DONE, RM_ERROR, RM_HEADER, RM_DISCARDED, RM_SENT, RM_DROPPED, RM_COUNTS };
+
+/* Fields of the SpaceWire change list that belong to the target */
+enum { RMAP_FIELD = 100, RMAP_IRQ_FIELD = 120, RMAP_STATUS_FIELD, RMAP_CLEAR_FIELD };
+
+/* Reading phases of a packet */
+enum { PH_FIRST, PH_PROTOCOL, PH_HEADER, PH_DATA, PH_DATA_CRC, PH_END, PH_SKIP, PH_DISCARD, PH_DROP_HEADER };
+
+/* Access of the register block by the target: none, waiting from its setup, or started */
+enum { ACCESS_NONE, ACCESS_WAITING, ACCESS_STARTED };
+
+struct rmap_char { uint8_t kind, data; long long readable, lo; };
+
+struct rmap_reply { int length; long long ready, earliest; uint8_t bytes[RMAP_REPLY_BYTES]; };
+
+struct rmap_target {
+    uint32_t ctrl, status_word, count[RM_COUNTS];
+    long long accesses, chars_read, apb_waited;
+
+    /* receive queue as told, with the reading position */
+    struct rmap_char queue[RMAP_CHARS];
+    unsigned head, tail;
+    int packet_open;
+    long long down_first, down_last;
+
+    /* the packet being read */
+    int phase, count_bytes, header_length;
+    uint8_t header[RMAP_HEADER_MAX];
+    uint32_t sampled;
+    int status, command, reply, tid, data_length, words, word_bytes;
+    uint32_t address, word_value;
+    uint8_t data_crc;
+    uint32_t buffer[RMAP_WORDS];
+    int packet_ended, executing, next_word;
+    long long last_char, last_answer, resume, slack;
+
+    /* register access and the APB master */
+    int access, access_write, last_starter;
+    unsigned access_addr;
+    uint32_t access_data;
+    long long access_setup, access_answer;
+    int apb_told, apb_waiting, apb_busy;
+    long long apb_setup, apb_start;
+
+    /* reply under way: ready from, ended or not, and the span of a drop that a link exit makes */
+    int waiting;
+    long long ready, drop_first, drop_last;
+    struct rmap_reply replies[RMAP_REPLIES];
+    unsigned reply_head, reply_tail, reply_built;
+    int pairs;
+
+    /* deferred clear of the link enable, and the clears told to the testbench */
+    int clear_pending;
+    long long clears[RMAP_CLEARS];
+    unsigned clear_head, clear_tail;
+
+    /* pair latches of the target, and the last end */
+    uint32_t time_hi, tc_hi, tc_code;
+    long long end_tick, end_due, last_sent;
+    int end_status, end_tid;
+
+    /* SPW_CTRL as it reads from each tick */
+    uint32_t ctrl_value[CTRL_HISTORY];
+    long long ctrl_from[CTRL_HISTORY];
+    unsigned ctrl_count;
+    int master;
+};
 
 /*
  * Model states kept at once. A calorimeter sample whose capture tick is
@@ -467,6 +567,9 @@ static struct model {
     uint8_t link_route[QUEUE_DEPTH];
     struct record rec[QUEUE_DEPTH];
     unsigned msg_head, msg_tail, link_head, link_tail, rec_head, rec_tail;
+
+    /* RMAP target */
+    struct rmap_target rm;
 } model_store[BRANCHES], *model_now = model_store;
 
 /* The state every step and check works on: the first branch, or each branch in turn */
@@ -2936,9 +3039,14 @@ static int spw_irq_free(void)
     return irq_free(VT_IRQ_SPW);
 }
 
-static void spw_apply(int field)
+static void rmap_apply(int field, uint32_t value);
+static void rmap_link_down(long long first, long long last);
+
+static void spw_apply(int field, uint32_t value)
 {
-    if (field == SPW_IRQ_ONLY)
+    if (field >= RMAP_FIELD)
+        rmap_apply(field, value);
+    else if (field == SPW_IRQ_ONLY)
         m.irq_status |= VT_IRQ_SPW;
     else if (m.spw_count[field] < SPW_COUNT_MAX)
         m.spw_count[field]++;
@@ -2965,7 +3073,7 @@ static void spw_change(int field, const char *what, long long first, long long l
             return;
     }
     if (hi <= m.tick) {
-        spw_apply(field);
+        spw_apply(field, 0);
         return;
     }
     if (m.changes == SPW_CHANGES) {
@@ -2984,7 +3092,7 @@ static void spw_change(int field, const char *what, long long first, long long l
         m.span[span].new_value = 1u << shift;
     }
     m.span[span].key = key;
-    m.change[m.changes++] = (struct spw_change){ field, key, hi };
+    m.change[m.changes++] = (struct spw_change){ field, key, hi, 0 };
 }
 
 /* Take the changes due on clock edge t */
@@ -2994,8 +3102,9 @@ static void spw_changes_due(long long t)
 
     for (int i = 0; i < m.changes; i++) {
         if (m.change[i].due <= t) {
-            spw_apply(m.change[i].field);
-            spans_key(m.change[i].key, t);
+            spw_apply(m.change[i].field, m.change[i].value);
+            if (m.change[i].key >= 0)
+                spans_key(m.change[i].key, t);
         } else
             m.change[kept++] = m.change[i];
     }
@@ -3162,6 +3271,7 @@ static void spw_down_one(long long first, long long last)
         if (!queue_at(k)->link_done)
             queue_at(k)->sent = 0;
     spw_change(SPW_IRQ_ONLY, "link exit interrupt", first, last);
+    rmap_link_down(first, last);
 }
 
 long long vt_model_spw_next(void)
@@ -3928,6 +4038,581 @@ static int accept_stage(long long t)
     return m.accept_now;
 }
 
+/* RMAP target */
+
+static int apb_read(int address, unsigned *data);
+static int apb_write(int address, unsigned data, int strb);
+static int image_window(unsigned addr);
+static int rmap_pairs_check(long long t, uint32_t seen);
+
+/* Window accesses wait: an image read 4 ticks, a staging write 1, a monitor window read 5 */
+enum { IMAGE_READ_WAITS = 4, STAGING_WRITE_WAITS = 1, MONITOR_READ_WAITS = 5 };
+enum { RMAP_FIELD_COUNT_MAX = 0xFFFF, RMAP_LAST_WORD = 0x7FFC, RMAP_MAX_LENGTH = 256 };
+
+/* Note SPW_CTRL as it reads from tick from on */
+static void ctrl_note(long long from)
+{
+    struct rmap_target *r = &m.rm;
+
+    if (r->ctrl_count == CTRL_HISTORY) {
+        memmove(r->ctrl_value, r->ctrl_value + 1, sizeof r->ctrl_value[0] * (CTRL_HISTORY - 1));
+        memmove(r->ctrl_from, r->ctrl_from + 1, sizeof r->ctrl_from[0] * (CTRL_HISTORY - 1));
+        r->ctrl_count--;
+    }
+    r->ctrl_value[r->ctrl_count] = m.spw_ctrl;
+    r->ctrl_from[r->ctrl_count++] = from;
+}
+
+static void rmap_apply(int field, uint32_t value)
+{
+    struct rmap_target *r = &m.rm;
+
+    if (field == RMAP_IRQ_FIELD)
+        m.irq_status |= VT_IRQ_RMAP;
+    else if (field == RMAP_STATUS_FIELD)
+        r->status_word = value;
+    else if (field == RMAP_CLEAR_FIELD) {
+        if (!r->clear_pending)
+            return;
+        trace("RMAP write clears the link enable");
+        r->clear_pending = 0;
+        m.spw_ctrl &= ~VT_SPW_ENABLE;
+        ctrl_note(m.tick);
+        if (r->clear_tail - r->clear_head < RMAP_CLEARS)
+            r->clears[r->clear_tail++ % RMAP_CLEARS] = m.tick;
+    } else if (r->count[field - RMAP_FIELD] < RMAP_FIELD_COUNT_MAX)
+        r->count[field - RMAP_FIELD]++;
+}
+
+/*
+ * A change of the target on an event from tick first to last: a count
+ * shows from first + 1 up to last + 4, RMAP_STATUS and the link clear from
+ * the tick after, and the interrupt two ticks after. The model takes each
+ * on the latest tick of its span.
+ */
+static void rmap_change(int field, uint32_t value, const char *what, long long first, long long last)
+{
+    struct rmap_target *r = &m.rm;
+    long long lo, hi;
+    int span = -1, key = -1;
+
+    if (field == RMAP_IRQ_FIELD) {
+        int listed = 0;
+        for (int i = 0; i < m.changes; i++)
+            listed |= m.change[i].field == RMAP_IRQ_FIELD;
+        if (listed || !irq_free(VT_IRQ_RMAP))
+            return;
+        lo = first + RMAP_IRQ_LAG;
+        hi = last + RMAP_IRQ_LAG;
+        if (lo == hi && hi > m.tick) {
+            raise(VT_IRQ_RMAP, first);
+            return;
+        }
+    } else if (field == RMAP_STATUS_FIELD || field == RMAP_CLEAR_FIELD) {
+        lo = first + RMAP_STATUS_LAG;
+        hi = last + RMAP_STATUS_LAG;
+    } else {
+        int open = 0;
+        for (int i = 0; i < m.changes; i++)
+            open += m.change[i].field == field;
+        if (r->count[field - RMAP_FIELD] + (uint32_t)open >= RMAP_FIELD_COUNT_MAX)
+            return;
+        lo = first + 1;
+        hi = last + SPW_SHOW_LAG;
+    }
+    if (hi <= m.tick) {
+        rmap_apply(field, value);
+        return;
+    }
+    if (m.changes == SPW_CHANGES) {
+        model_error("more than %d SpaceWire and RMAP changes waiting", SPW_CHANGES);
+        return;
+    }
+    if (lo < hi) {
+        key = EVENT_SPW * 4096 + (m.spw_serial++ & 4095);
+        if (field == RMAP_IRQ_FIELD)
+            span = span_new(what, VT_REG_IRQ_STATUS, VT_IRQ_RMAP, 0, VT_IRQ_RMAP, lo, hi);
+        else if (field == RMAP_STATUS_FIELD)
+            span = span_new(what, VT_REG_RMAP_STATUS, 0xFFFF00FFu, r->status_word, value, lo, hi);
+        else if (field == RMAP_CLEAR_FIELD)
+            span = span_new(what, VT_REG_SPW_CTRL, VT_SPW_ENABLE, VT_SPW_ENABLE, 0, lo, hi);
+        else {
+            int k = field - RMAP_FIELD;
+            unsigned shift = 16u * (unsigned)(k % 2);
+            span = span_new(what, VT_REG_RMAP_COUNT0 + 4u * (unsigned)(k / 2), (uint32_t)RMAP_FIELD_COUNT_MAX << shift,
+                            0, 1u << shift, lo, hi);
+            m.span[span].kind = SPAN_ADD;
+            m.span[span].new_value = 1u << shift;
+        }
+        m.span[span].key = key;
+    }
+    m.change[m.changes++] = (struct spw_change){ field, key, hi, value };
+}
+
+static void rmap_count(int count, const char *what, long long first, long long last)
+{
+    rmap_change(RMAP_FIELD + count, 0, what, first, last);
+}
+
+/* Byte address of word i of the command */
+static unsigned rmap_word_address(int i)
+{
+    const struct rmap_target *r = &m.rm;
+
+    return (unsigned)(r->command & 1 ? r->address + 4u * (unsigned)i : r->address);
+}
+
+/* Wait states of an access that starts now, as for the same APB access */
+static int rmap_waits(unsigned addr, int write)
+{
+    int image = image_window(addr);
+
+    if (image >= 0) {
+        int word = (int)((addr - window_base(image)) >> 2);
+        if (injection_open())
+            model_error("RMAP image access at 0x%04x during an injection, whose wait is not fixed", addr);
+        if (!write)
+            return IMAGE_READ_WAITS;
+        return image == STAGING && m.kind[word] != HOLE ? STAGING_WRITE_WAITS : 0;
+    }
+    if (addr >= VT_MON_LAST && addr < VT_MON_PREV + MON_WINDOW_BYTES)
+        return write ? 0 : MONITOR_READ_WAITS;
+    return 0;
+}
+
+/* Raise the access of the next word, set up on tick setup */
+static void rmap_issue(long long setup, int write, unsigned addr, uint32_t data)
+{
+    struct rmap_target *r = &m.rm;
+
+    r->access = ACCESS_WAITING;
+    r->access_setup = setup;
+    r->access_write = write;
+    r->access_addr = addr;
+    r->access_data = data;
+}
+
+static void rmap_reply_build(long long ready)
+{
+    struct rmap_target *r = &m.rm;
+    struct rmap_reply *p;
+    int offset = 4 + 4 * (r->header[2] & 3), n = 0, first, write = (r->command >> 3) & 1;
+    uint8_t *b;
+
+    if (r->reply_tail - r->reply_head >= RMAP_REPLIES) {
+        model_error("more than %d RMAP replies not taken by the testbench", RMAP_REPLIES);
+        r->reply_head++;
+    }
+    p = &r->replies[r->reply_tail++ % RMAP_REPLIES];
+    b = p->bytes;
+
+    /* reply address without its leading zero bytes */
+    for (int i = 4; i < offset; i++)
+        if (n || r->header[i])
+            b[n++] = r->header[i];
+    first = n;
+    b[n++] = r->header[offset];
+    b[n++] = 0x01;
+    b[n++] = r->header[2] & 0x3F;
+    b[n++] = (uint8_t)r->status;
+    b[n++] = r->header[0];
+    b[n++] = (uint8_t)(r->tid >> 8);
+    b[n++] = (uint8_t)r->tid;
+    if (!write) {
+        unsigned length = r->status ? 0 : (unsigned)r->data_length;
+        b[n++] = 0;
+        b[n++] = (uint8_t)(length >> 16);
+        b[n++] = (uint8_t)(length >> 8);
+        b[n++] = (uint8_t)length;
+    }
+    b[n] = vt_model_rmap_crc8(b + first, (unsigned)(n - first));
+    n++;
+    if (!write) {
+        int start = n;
+        if (r->status == 0)
+            for (int w = 0; w < r->words; w++)
+                for (int k = 3; k >= 0; k--)
+                    b[n++] = (uint8_t)(r->buffer[w] >> (8 * k));
+        b[n] = r->status ? 0 : vt_model_rmap_crc8(b + start, (unsigned)(n - start));
+        n++;
+    }
+    p->length = n;
+    p->ready = ready;
+    p->earliest = ready + 1 + (10LL * n + 5) * SPW_MIN_PERIOD;
+    trace("RMAP reply of %d bytes ready on %lld, status %d", n, ready, r->status);
+}
+
+/*
+ * The command's last access was answered or its packet's last character
+ * read on tick x: the reply is ready on x + 1, and without a reply the
+ * command ends there.
+ */
+static void rmap_command_done(long long x)
+{
+    struct rmap_target *r = &m.rm;
+
+    if (r->reply) {
+        rmap_reply_build(x + 1);
+        r->waiting = 1;
+        r->ready = x + 1;
+    } else
+        r->end_due = x + 1;
+}
+
+static void rmap_end(long long e, long long slack)
+{
+    struct rmap_target *r = &m.rm;
+
+    trace("RMAP command ends on %lld with status %d, transaction %d", e, r->status, r->tid);
+    rmap_count(r->status ? RM_ERROR : RM_DONE, r->status ? "RMAP error count" : "RMAP done count", e - slack, e);
+    if (r->status)
+        rmap_change(RMAP_IRQ_FIELD, 0, "RMAP interrupt", e - slack, e);
+    rmap_change(RMAP_STATUS_FIELD, (uint32_t)r->status | (uint32_t)r->tid << 16, "RMAP_STATUS", e - slack, e);
+    if (r->clear_pending)
+        rmap_change(RMAP_CLEAR_FIELD, 0, "link enable cleared by RMAP", e - slack, e);
+    r->end_tick = e;
+    r->end_status = r->status;
+    r->end_tid = r->tid;
+    r->waiting = 0;
+    r->reply = 0;
+    r->command = -1;
+    r->resume = e;
+    r->slack = slack;
+    r->drop_first = r->drop_last = -1;
+}
+
+static void rmap_drop(long long e, long long slack)
+{
+    trace("RMAP reply dropped on %lld", e);
+    rmap_count(RM_DROPPED, "RMAP dropped count", e - slack, e);
+    rmap_end(e, slack);
+}
+
+/* Judge the header on its CRC byte, read on tick t */
+static void rmap_header(long long t)
+{
+    struct rmap_target *r = &m.rm;
+    const uint8_t *h = r->header;
+    int offset = 4 + 4 * (h[2] & 3), type = h[2] >> 6, code = (h[2] >> 2) & 0xF, increment = code & 1;
+    unsigned long long address, length, last;
+
+    if (vt_model_rmap_crc8(h, (unsigned)(r->header_length - 1)) != h[r->header_length - 1]) {
+        trace("RMAP header CRC error");
+        rmap_count(RM_HEADER, "RMAP header error count", t - r->slack, t);
+        rmap_change(RMAP_IRQ_FIELD, 0, "RMAP header interrupt", t - r->slack, t);
+        r->phase = PH_DROP_HEADER;
+        return;
+    }
+    address = (unsigned long long)h[offset + 4] << 24 | (unsigned)h[offset + 5] << 16 | (unsigned)h[offset + 6] << 8 |
+              h[offset + 7];
+    length = (unsigned)h[offset + 8] << 16 | (unsigned)h[offset + 9] << 8 | h[offset + 10];
+    last = increment ? address + length - 4 : address;
+    r->command = code;
+    r->reply = (code >> 1) & 1;
+    r->tid = h[offset + 1] << 8 | h[offset + 2];
+    r->address = (uint32_t)address;
+    r->data_length = (int)(length > RMAP_MAX_LENGTH ? 0 : length);
+    r->words = r->data_length / 4;
+    r->status = 0;
+    if (type != 1 || code < 2 || (code >= 4 && code <= 6))
+        r->status = 2;
+    else if (h[3] != ((r->sampled >> 16) & 0xFF))
+        r->status = 3;
+    else if (code == 7 || h[offset + 3] != 0 || (address & 3) || (length & 3) || length < 4 || length > RMAP_MAX_LENGTH ||
+             last > RMAP_LAST_WORD)
+        r->status = 10;
+    trace("RMAP command 0x%02x, transaction %d, address 0x%08llx, length %llu, status %d", h[2], r->tid, address,
+          length, r->status);
+    r->next_word = 0;
+    r->word_bytes = 0;
+    r->data_crc = 0;
+    if (r->status)
+        r->phase = PH_SKIP;
+    else if (code & 8)
+        r->phase = PH_DATA;
+    else
+        r->phase = PH_END;
+}
+
+static void rmap_discarded(long long t)
+{
+    trace("RMAP packet discarded");
+    rmap_count(RM_DISCARDED, "RMAP discarded count", t - m.rm.slack, t);
+}
+
+/* A command's packet ends on tick t with a status of its own, or none */
+static void rmap_packet_end(long long t, int status)
+{
+    struct rmap_target *r = &m.rm;
+
+    if (r->status == 0)
+        r->status = status;
+    r->phase = PH_FIRST;
+    if (r->status == 0 && (r->command & 0xC) == 0xC) {
+        r->executing = 1;
+        r->next_word = 1;
+        rmap_issue(t + 1, 1, rmap_word_address(0), r->buffer[0]);
+        return;
+    }
+    if (r->status == 0 && !(r->command & 8)) {
+        r->executing = 1;
+        r->next_word = 1;
+        rmap_issue(t + 1, 0, rmap_word_address(0), 0);
+        return;
+    }
+    rmap_command_done(t);
+}
+
+/* Take one character on tick t */
+static void rmap_take(long long t, const struct rmap_char *c)
+{
+    struct rmap_target *r = &m.rm;
+    int end = c->kind != RMAP_KIND_DATA, status_end = c->kind == RMAP_KIND_EEP ? 7 : 5;
+    long long earliest = r->resume - r->slack;
+
+    if (c->lo > earliest)
+        earliest = c->lo;
+    r->slack = t - earliest;
+    r->chars_read++;
+
+    switch (r->phase) {
+    case PH_FIRST:
+        if (end) {
+            rmap_discarded(t);
+            return;
+        }
+        r->sampled = r->ctrl;
+        r->status = 0;
+        r->command = -1;
+        r->reply = 0;
+        if ((r->sampled & 1) && c->data == ((r->sampled >> 8) & 0xFF)) {
+            r->header[0] = c->data;
+            r->count_bytes = 1;
+            r->phase = PH_PROTOCOL;
+        } else
+            r->phase = PH_DISCARD;
+        return;
+    case PH_PROTOCOL:
+        if (end) {
+            rmap_discarded(t);
+            r->phase = PH_FIRST;
+        } else if (c->data != 0x01)
+            r->phase = PH_DISCARD;
+        else {
+            r->header[1] = c->data;
+            r->count_bytes = 2;
+            r->header_length = RMAP_HEADER_MAX;
+            r->phase = PH_HEADER;
+        }
+        return;
+    case PH_DISCARD:
+        if (end) {
+            rmap_discarded(t);
+            r->phase = PH_FIRST;
+        }
+        return;
+    case PH_DROP_HEADER:
+        if (end)
+            r->phase = PH_FIRST;
+        return;
+    case PH_HEADER:
+        if (end) {
+            trace("RMAP header cut after %d bytes", r->count_bytes);
+            rmap_count(RM_HEADER, "RMAP header error count", t - r->slack, t);
+            rmap_change(RMAP_IRQ_FIELD, 0, "RMAP header interrupt", t - r->slack, t);
+            r->phase = PH_FIRST;
+            return;
+        }
+        r->header[r->count_bytes++] = c->data;
+        if (r->count_bytes == 3)
+            r->header_length = 16 + 4 * (c->data & 3);
+        if (r->count_bytes == r->header_length)
+            rmap_header(t);
+        return;
+    case PH_DATA:
+        if (end) {
+            rmap_packet_end(t, status_end);
+            return;
+        }
+        r->data_crc = (uint8_t)vt_model_rmap_crc8_byte(r->data_crc, c->data);
+        r->word_value = r->word_value << 8 | c->data;
+        if (++r->word_bytes == 4) {
+            r->word_bytes = 0;
+            if (r->command & 4)
+                r->buffer[r->next_word] = r->word_value;
+            else
+                rmap_issue(t + 1, 1, rmap_word_address(r->next_word), r->word_value);
+            if (++r->next_word == r->words)
+                r->phase = PH_DATA_CRC;
+        }
+        return;
+    case PH_DATA_CRC:
+        if (end)
+            rmap_packet_end(t, status_end);
+        else if (c->data != r->data_crc) {
+            trace("RMAP data CRC 0x%02x, computed 0x%02x", c->data, r->data_crc);
+            r->status = 4;
+            r->phase = PH_SKIP;
+        } else
+            r->phase = PH_END;
+        return;
+    case PH_END:
+        if (!end) {
+            r->status = 6;
+            r->phase = PH_SKIP;
+        } else
+            rmap_packet_end(t, c->kind == RMAP_KIND_EEP ? 7 : 0);
+        return;
+    case PH_SKIP:
+        if (end)
+            rmap_packet_end(t, c->kind == RMAP_KIND_EEP ? 7 : 0);
+        return;
+    default: return;
+    }
+}
+
+/* The target reads one character on tick t when it is reading and one waits */
+static void rmap_read_step(long long t)
+{
+    struct rmap_target *r = &m.rm;
+    struct rmap_char c;
+
+    if (r->access != ACCESS_NONE || r->executing || r->waiting || r->end_due > t || t < r->resume)
+        return;
+    if (r->head == r->tail || r->queue[r->head % RMAP_CHARS].readable > t)
+        return;
+    c = r->queue[r->head++ % RMAP_CHARS];
+    rmap_take(t, &c);
+}
+
+/* Make the target's access that is answered on tick t */
+static void rmap_answer(long long t)
+{
+    struct rmap_target *r = &m.rm;
+    unsigned value = 0;
+    int error;
+
+    r->master = MASTER_RMAP;
+    if (r->access_write)
+        error = apb_write((int)r->access_addr, r->access_data, 0xF);
+    else {
+        for (int i = 0; i < m.spans; i++)
+            if (m.span[i].addr == r->access_addr && span_open(i, t - 1))
+                model_error("RMAP read of 0x%04x while its %s is bounded", r->access_addr, m.span[i].what);
+        if (r->access_addr >= VT_REG_SPW_TC_COUNT0 && r->access_addr <= VT_REG_SPW_TC_COUNT2)
+            model_error("RMAP read of a time-code count, which the model judges only over APB");
+        error = apb_read((int)r->access_addr, &value);
+        if (r->access_addr >= VT_MON_LAST && r->access_addr < VT_MON_PREV + MON_WINDOW_BYTES)
+            detect_disturbed(t, "a monitor window read over RMAP");
+    }
+    r->master = MASTER_APB;
+    trace("RMAP %s 0x%04x %08x%s", r->access_write ? "write" : "read", r->access_addr,
+          r->access_write ? r->access_data : value, error ? " refused" : "");
+    r->accesses++;
+    r->access = ACCESS_NONE;
+    r->resume = t + 1;
+
+    if (!r->access_write)
+        r->buffer[r->next_word - 1] = value;
+    if (error) {
+        r->status = 10;
+        r->executing = 0;
+        if (r->phase == PH_FIRST)
+            rmap_command_done(t);
+        else
+            r->phase = PH_SKIP;
+        return;
+    }
+    if (r->executing) {
+        if (r->next_word < r->words) {
+            int i = r->next_word++;
+            rmap_issue(t + 1, r->access_write, rmap_word_address(i), r->access_write ? r->buffer[i] : 0);
+        } else {
+            r->executing = 0;
+            rmap_command_done(t);
+        }
+    }
+}
+
+/* One access starts on tick t when the block is free, the master that did not start the last going first */
+static void rmap_arbitrate(long long t)
+{
+    struct rmap_target *r = &m.rm;
+    int target = r->access == ACCESS_WAITING && r->access_setup <= t;
+    int apb = r->apb_waiting && r->apb_setup <= t;
+
+    if (r->access == ACCESS_STARTED || r->apb_busy || (!target && !apb))
+        return;
+    if (target && apb)
+        target = r->last_starter == MASTER_APB;
+    if (target) {
+        r->access = ACCESS_STARTED;
+        r->access_answer = t + 1 + rmap_waits(r->access_addr, r->access_write);
+        r->last_starter = MASTER_RMAP;
+        trace("RMAP access 0x%04x starts, answered on %lld", r->access_addr, r->access_answer);
+    } else {
+        r->apb_waiting = 0;
+        r->apb_busy = 1;
+        r->apb_start = t;
+        r->last_starter = MASTER_APB;
+        if (t > r->apb_setup)
+            r->apb_waited++;
+    }
+}
+
+static void rmap_tick(long long t)
+{
+    struct rmap_target *r = &m.rm;
+
+    if (r->access == ACCESS_STARTED && r->access_answer == t)
+        rmap_answer(t);
+    rmap_arbitrate(t);
+    if (r->end_due == t) {
+        r->end_due = -1;
+        rmap_end(t, r->slack);
+    }
+
+    /* a reply is dropped on the first tick it waits with the enable clear or the link out of Run */
+    if (r->waiting && t >= r->ready) {
+        if (!(m.spw_ctrl & VT_SPW_ENABLE))
+            rmap_drop(t, 0);
+        else if (r->down_last >= 0 && t >= r->down_last) {
+            long long lo = r->ready > r->down_first ? r->ready : r->down_first;
+            rmap_drop(t, t - lo);
+        }
+    }
+    rmap_read_step(t);
+}
+
+/*
+ * The link left Run on a tick from first to last: the queue ends a packet
+ * it holds part of with an EEP, and a reply that waits is dropped
+ */
+static void rmap_link_down(long long first, long long last)
+{
+    struct rmap_target *r = &m.rm;
+
+    r->down_first = first;
+    r->down_last = last;
+    if (r->packet_open) {
+        if (r->tail - r->head >= RMAP_CHARS)
+            model_error("RMAP receive queue of the model overflows");
+        else
+            r->queue[r->tail++ % RMAP_CHARS] = (struct rmap_char){ RMAP_KIND_EEP, 0, last + 1, first + 1 };
+        r->packet_open = 0;
+    }
+    if (r->last_sent >= first && r->last_sent <= last) {
+        trace("RMAP reply sent on %lld inside the link's exit", r->last_sent);
+        r->last_sent = -1;
+        r->pairs++;
+    }
+    if (r->waiting && r->ready <= m.tick && last <= m.tick) {
+        long long lo = r->ready > first ? r->ready : first;
+        rmap_drop(m.tick, m.tick - lo);
+        rmap_read_step(m.tick);
+    }
+}
+
 /* Tick */
 
 static void registers_hold(void);
@@ -4080,6 +4765,7 @@ static int step_one(const svBitVecVal *lines, int pps, int fe_busy, int acc_last
         stream_finish(t);
     spw_tick(t);
     tc_tick(t);
+    rmap_tick(t);
     if (rec_last_hs)
         m.rec_handshakes++;
     return accept;
@@ -4212,6 +4898,15 @@ static int local_value(unsigned addr, uint32_t *data)
     case VT_REG_SPW_TC_COUNT0:
     case VT_REG_SPW_TC_COUNT1:
     case VT_REG_SPW_TC_COUNT2: *data = tc_count_word(addr, m.tick); break;
+    case VT_REG_RMAP_CTRL: *data = m.rm.ctrl; break;
+    case VT_REG_RMAP_STATUS: *data = m.rm.status_word; break;
+    case VT_REG_RMAP_COUNT0:
+    case VT_REG_RMAP_COUNT1:
+    case VT_REG_RMAP_COUNT2: {
+        int field = (int)(addr - VT_REG_RMAP_COUNT0) / 2;
+        *data = m.rm.count[field] | m.rm.count[field + 1] << 16;
+        break;
+    }
     default: return 1;
     }
     return 0;
@@ -4275,6 +4970,23 @@ static int apb_read(int address, unsigned *data)
     if (addr >= 4 * LOCAL_WORDS || local_value(addr, &now))
         return 1;
     *data = m.held[addr >> 2];
+
+    /* each master reads and loads its own latches */
+    if (m.rm.master == MASTER_RMAP) {
+        if (addr == VT_REG_TIME_HI)
+            *data = m.rm.time_hi;
+        if (addr == VT_REG_SPW_TC_TIME_HI)
+            *data = m.rm.tc_hi;
+        if (addr == VT_REG_SPW_TC_CODE)
+            *data = m.rm.tc_code;
+        if (addr == VT_REG_TIME_LO)
+            m.rm.time_hi = (uint32_t)((unsigned long long)m.held_tick >> 32);
+        if (addr == VT_REG_SPW_TC_TIME_LO) {
+            m.rm.tc_hi = (uint32_t)(m.tc_held_time >> 32);
+            m.rm.tc_code = m.tc_held_code;
+        }
+        return 0;
+    }
     if (addr == VT_REG_TIME_LO)
         m.time_hi = (uint32_t)((unsigned long long)m.held_tick >> 32);
     if (addr == VT_REG_SPW_TC_TIME_LO) {
@@ -4341,8 +5053,8 @@ static int apb_write(int address, unsigned data, int strb)
         }
         break;
     case VT_REG_FLY_PERIOD: m.fly_period = data; break;
-    case VT_REG_IRQ_STATUS: m.irq_clear |= data & VT_IRQ_ALL; break;
-    case VT_REG_IRQ_ENABLE: m.irq_enable_next = data & VT_IRQ_ALL; break;
+    case VT_REG_IRQ_STATUS: m.irq_clear |= data & IRQ_BITS; break;
+    case VT_REG_IRQ_ENABLE: m.irq_enable_next = data & IRQ_BITS; break;
     case VT_REG_MON_CTRL:
         /* switching the detector on runs it once on the last completed interval */
         if ((data & 1) && !(m.mon_ctrl & 1)) {
@@ -4360,11 +5072,27 @@ static int apb_write(int address, unsigned data, int strb)
     case VT_REG_MON_THRESHOLD + 4:
     case VT_REG_MON_THRESHOLD + 8:
     case VT_REG_MON_THRESHOLD + 12: m.mon_threshold[(addr - VT_REG_MON_THRESHOLD) >> 2] = data; break;
-    case VT_REG_SPW_CTRL:
-        m.spw_ctrl = data & (VT_SPW_ENABLE | VT_SPW_ADDR_ENABLE | VT_SPW_ADDR_MASK | VT_SPW_ROUTE_MASK);
+    case VT_REG_SPW_CTRL: {
+        uint32_t pid = (data & VT_SPW_PID_MASK) >> VT_SPW_PID_SHIFT;
+        uint32_t value = data & (VT_SPW_ENABLE | VT_SPW_ADDR_ENABLE | VT_SPW_ADDR_MASK | VT_SPW_ROUTE_MASK |
+                                 VT_SPW_PID_ENABLE | VT_SPW_PID_MASK);
+
+        if ((data & VT_SPW_PID_ENABLE) && (pid < 0xF0 || pid > 0xFE))
+            return 1;
+
+        /* an RMAP write that clears the enable keeps it until its command ends, and any later write cancels that */
+        m.rm.clear_pending = 0;
+        if (m.rm.master == MASTER_RMAP && !(value & VT_SPW_ENABLE) && (m.spw_ctrl & VT_SPW_ENABLE)) {
+            value |= VT_SPW_ENABLE;
+            m.rm.clear_pending = 1;
+        }
+        m.spw_ctrl = value;
+        ctrl_note(m.tick + 1);
         if (data & VT_SPW_ENABLE)
             m.spw_state_unknown = 1;
         break;
+    }
+    case VT_REG_RMAP_CTRL: m.rm.ctrl = data & RMAP_CTRL_MASK; break;
     case VT_REG_SPW_RATE: m.spw_rate = data & VT_SPW_RATE_MASK; break;
     case VT_REG_SPW_CREDIT_TO: m.spw_credit_timeout = data & VT_SPW_CREDIT_TO_MASK; break;
     case VT_REG_SPW_TC_CTRL: m.tc_ctrl = data & VT_SPW_TC_MASTER; break;
@@ -4378,10 +5106,31 @@ static int apb_write(int address, unsigned data, int strb)
     return 0;
 }
 
+/* An APB access answered now frees the register block from the next tick */
+static void apb_answered(void)
+{
+    struct rmap_target *r = &m.rm;
+
+    if (!r->apb_told) {
+        if (r->access == ACCESS_STARTED)
+            model_error("APB access answered on tick %lld, with no setup told, during an RMAP access", m.tick);
+        r->last_starter = MASTER_APB;
+        return;
+    }
+    if (!r->apb_busy)
+        model_error("APB access answered on tick %lld before the register block started it", m.tick);
+    r->apb_told = 0;
+    r->apb_busy = 0;
+    r->apb_waiting = 0;
+}
+
 static int apb_read_one(int address, unsigned *data)
 {
     unsigned addr = (unsigned)address & 0xFFFC;
-    int error = apb_read(address, data);
+    int error;
+
+    apb_answered();
+    error = apb_read(address, data);
 
     if (addr >= VT_MON_LAST && addr < VT_MON_PREV + MON_WINDOW_BYTES)
         detect_disturbed(m.tick, "a monitor window read");
@@ -4403,7 +5152,10 @@ int vt_model_lock_refusal(int address, int strb)
 
 static int apb_write_one(int address, unsigned data, int strb)
 {
-    int error = apb_write(address, data, strb);
+    int error;
+
+    apb_answered();
+    error = apb_write(address, data, strb);
 
     trace("write 0x%04x <- 0x%08x strobe %x%s", (unsigned)address & 0xFFFF, data, (unsigned)strb, error ? " error" : "");
     return error;
@@ -4506,6 +5258,8 @@ static int read_check(int address, unsigned seen)
         return detect_check_proposals(seen);
     if (addr >= VT_REG_SPW_TC_COUNT0 && addr <= VT_REG_SPW_TC_COUNT2)
         return tc_count_check(addr, t, seen);
+    if (addr == VT_REG_RMAP_COUNT2 && m.rm.pairs)
+        return rmap_pairs_check(t, seen);
     if (addr == VT_REG_SPW_STATUS && m.spw_state_unknown)
         ignore = 0xFFFFFFFFu;
     if (addr == VT_REG_SCRUB_STATUS && m.slot[0].used) {
@@ -4624,6 +5378,14 @@ static void reset_one(void)
     m.spw_credit_timeout = VT_SPW_CREDIT_TO_RESET;
     m.tc_step_due = -1;
     m.tc_run_first = m.tc_run_last = m.tc_exit_first = m.tc_exit_last = NEVER;
+    m.rm.ctrl = VT_RMAP_CTRL_RESET;
+    m.rm.last_starter = MASTER_RMAP;
+    m.rm.phase = PH_FIRST;
+    m.rm.command = -1;
+    m.rm.down_first = m.rm.down_last = -1;
+    m.rm.drop_first = m.rm.drop_last = -1;
+    m.rm.end_tick = m.rm.end_due = m.rm.last_sent = -1;
+    m.rm.apb_start = m.rm.apb_setup = -1;
     config_decode();
 
     /* fill the history, so every earlier tick reads the reset image */
@@ -4959,58 +5721,245 @@ void vt_model_reset(void)
 
 /* RMAP target */
 
-void vt_model_apb_setup(long long setup, int write, int addr)
+/*
+ * A read of RMAP_COUNT2 while some replies counted as sent may have been
+ * dropped instead: the read shows how many were, which settles them all
+ */
+static int rmap_pairs_check(long long t, uint32_t seen)
 {
-    (void)setup;
-    (void)write;
-    (void)addr;
+    struct rmap_target *r = &m.rm;
+    long long sent = seen & 0xFFFF, dropped = seen >> 16, moved = (long long)r->count[RM_SENT] - sent;
+    int open = 0;
+
+    for (int i = 0; i < m.changes; i++)
+        open |= m.change[i].field == RMAP_FIELD + RM_SENT || m.change[i].field == RMAP_FIELD + RM_DROPPED;
+    snprintf(m.allowed, sizeof m.allowed, "sent %u less 0..%d, dropped %u more by as many", r->count[RM_SENT],
+             r->pairs, r->count[RM_DROPPED]);
+    m.allowed_range = 1;
+    if (open) {
+        /* a count still showing: judge the sum only */
+        long long total = (long long)r->count[RM_SENT] + r->count[RM_DROPPED];
+        (void)t;
+        return sent + dropped >= total - SPW_SHOW_LAG && sent + dropped <= total;
+    }
+    if (moved < 0 || moved > r->pairs || dropped != (long long)r->count[RM_DROPPED] + moved)
+        return 0;
+    r->count[RM_SENT] -= (uint32_t)moved;
+    r->count[RM_DROPPED] += (uint32_t)moved;
+    r->pairs = 0;
+    return 1;
 }
 
-long long vt_model_apb_start(void) { return -1; }
+static void apb_setup_one(long long setup, int write, int addr)
+{
+    struct rmap_target *r = &m.rm;
+
+    (void)write;
+    (void)addr;
+    if (setup >= 0 && setup <= m.tick)
+        model_error("APB setup on tick %lld told after that tick's step", setup);
+    if (r->apb_told)
+        model_error("APB setup on tick %lld while the access before it is not answered", setup);
+    r->apb_told = 1;
+    r->apb_waiting = 1;
+    r->apb_busy = 0;
+    r->apb_setup = setup < 0 ? 0 : setup;
+    r->apb_start = -1;
+}
+
+void vt_model_apb_setup(long long setup, int write, int addr)
+{
+    for (int i = 0; i < branches; i++) {
+        branch_select(i);
+        apb_setup_one(setup, write, addr);
+    }
+    branch_select(0);
+}
+
+long long vt_model_apb_start(void) { return m.rm.apb_start; }
 
 int vt_model_spw_head(long long start, int *head)
 {
-    (void)start;
+    const struct rmap_target *r = &m.rm;
+    uint32_t ctrl = 0;
+    int count = 0;
+
+    for (unsigned i = 0; i < r->ctrl_count; i++)
+        if (r->ctrl_from[i] <= start)
+            ctrl = r->ctrl_value[i];
+    if (r->ctrl_count == CTRL_HISTORY && start < r->ctrl_from[0])
+        model_error("SPW_CTRL of tick %lld is no longer kept", start);
     *head = 0;
-    return 0;
+    if (ctrl & VT_SPW_ADDR_ENABLE)
+        *head |= (int)((ctrl & VT_SPW_ADDR_MASK) >> VT_SPW_ADDR_SHIFT) << (8 * count++);
+    if (ctrl & VT_SPW_PID_ENABLE)
+        *head |= (int)((ctrl & VT_SPW_PID_MASK) >> VT_SPW_PID_SHIFT) << (8 * count++);
+    return count;
+}
+
+static void rmap_char_one(int kind, int data, long long k)
+{
+    struct rmap_target *r = &m.rm;
+    long long readable = k + 3;
+
+    if (kind < RMAP_KIND_DATA || kind > RMAP_KIND_EEP || data < 0 || data > 0xFF) {
+        model_error("RMAP character of kind %d, data %d cannot be taken", kind, data);
+        return;
+    }
+    if (readable <= m.tick)
+        model_error("character of the node with k = %lld told after tick %lld, the first it can be read on", k,
+                    readable);
+    if (r->tail != r->head && r->queue[(r->tail - 1) % RMAP_CHARS].readable > readable)
+        model_error("character of the node with k = %lld told out of order", k);
+    if (r->tail - r->head >= RMAP_CHARS) {
+        model_error("RMAP receive queue of the model overflows");
+        return;
+    }
+    if (r->down_last >= 0 && k > r->down_last)
+        r->down_first = r->down_last = -1;
+    r->queue[r->tail++ % RMAP_CHARS] = (struct rmap_char){ (uint8_t)kind, (uint8_t)data, readable, readable };
+    r->packet_open = kind == RMAP_KIND_DATA;
 }
 
 void vt_model_rmap_char(int kind, int data, long long k)
 {
-    (void)kind;
-    (void)data;
-    (void)k;
+    for (int i = 0; i < branches; i++) {
+        branch_select(i);
+        rmap_char_one(kind, data, k);
+    }
+    branch_select(0);
+}
+
+static int rmap_reply_one(long long *ready, long long *earliest)
+{
+    struct rmap_target *r = &m.rm;
+    const struct rmap_reply *p;
+
+    *ready = *earliest = -1;
+    if (r->reply_head == r->reply_tail || r->replies[r->reply_head % RMAP_REPLIES].ready > m.tick)
+        return -1;
+    r->reply_built = r->reply_head++ % RMAP_REPLIES;
+    p = &r->replies[r->reply_built];
+    *ready = p->ready;
+    *earliest = p->earliest;
+    return p->length;
 }
 
 int vt_model_rmap_reply(long long *ready, long long *earliest)
 {
-    *ready = -1;
-    *earliest = -1;
-    return -1;
+    int length = -1, differ = 0;
+    long long first_ready = -1, first_earliest = -1;
+
+    for (int i = 0; i < branches; i++) {
+        int n;
+
+        branch_select(i);
+        n = rmap_reply_one(ready, earliest);
+        if (i == 0) {
+            length = n;
+            first_ready = *ready;
+            first_earliest = *earliest;
+        }
+        differ |= n != length || *ready != first_ready;
+    }
+    *ready = first_ready;
+    *earliest = first_earliest;
+    branch_differ(differ, "an RMAP reply");
+    return length;
 }
 
 int vt_model_rmap_reply_byte(int index)
 {
-    (void)index;
-    return 0;
+    const struct rmap_reply *p = &m.rm.replies[m.rm.reply_built];
+
+    return index >= 0 && index < p->length ? p->bytes[index] : -1;
 }
 
-void vt_model_rmap_reply_sent(long long pins) { (void)pins; }
-long long vt_model_rmap_link_clear(void) { return -1; }
+static void rmap_sent_one(long long pins)
+{
+    struct rmap_target *r = &m.rm;
+
+    if (!r->waiting || pins < r->ready) {
+        model_error("reply counted as sent on tick %lld, when none waits", pins);
+        return;
+    }
+    if (pins > m.tick || pins < m.tick - 1)
+        model_error("reply counted as sent on tick %lld told on tick %lld", pins, m.tick);
+    if (pins < r->replies[(r->reply_tail - 1) % RMAP_REPLIES].earliest)
+        model_error("reply counted as sent on tick %lld, before its first bit could leave", pins);
+    trace("RMAP reply sent on %lld", pins);
+    rmap_count(RM_SENT, "RMAP sent count", pins, pins);
+    if (r->drop_last >= 0 || (r->down_last >= 0 && pins >= r->down_first))
+        r->pairs++;
+    else
+        r->last_sent = pins;
+    rmap_end(pins, 0);
+    if (pins == m.tick)
+        rmap_read_step(m.tick);
+}
+
+void vt_model_rmap_reply_sent(long long pins)
+{
+    for (int i = 0; i < branches; i++) {
+        branch_select(i);
+        rmap_sent_one(pins);
+    }
+    branch_select(0);
+}
+
+long long vt_model_rmap_link_clear(void)
+{
+    long long tick = -1;
+
+    for (int i = 0; i < branches; i++) {
+        struct rmap_target *r;
+
+        branch_select(i);
+        r = &m.rm;
+        if (r->clear_head != r->clear_tail && i == 0)
+            tick = r->clears[r->clear_head % RMAP_CLEARS];
+        if (r->clear_head != r->clear_tail)
+            r->clear_head++;
+    }
+    branch_select(0);
+    return tick;
+}
 
 long long vt_model_rmap_state(int what)
 {
-    (void)what;
-    return 0;
+    const struct rmap_target *r = &m.rm;
+    long long level = 0;
+
+    switch (what) {
+    case 0: return r->count[RM_DONE] + r->count[RM_ERROR];
+    case 1: return r->count[RM_DONE];
+    case 2: return r->count[RM_HEADER];
+    case 3: return r->count[RM_DISCARDED];
+    case 4: return r->count[RM_SENT];
+    case 5: return r->count[RM_DROPPED];
+    case 6: return r->accesses;
+    case 7: return r->chars_read;
+    case 8:
+        for (unsigned k = r->head; k != r->tail; k++)
+            level += r->queue[k % RMAP_CHARS].readable - 1 <= m.tick;
+        return level;
+    case 9: return r->end_status;
+    case 10: return r->end_tid;
+    case 11: return r->end_tick;
+    case 12: return r->apb_waited;
+    case 13: return r->pairs;
+    default: return -1;
+    }
 }
 
 int vt_model_rmap_crc8_byte(int crc, int data)
 {
-    uint8_t value = (uint8_t)(crc ^ data);
+    unsigned value = (unsigned)(crc ^ data) & 0xFF;
 
+    /* the register shifts towards bit 0, which holds the term of x^7, so x^8 = x^2 + x + 1 enters as 0xE0 */
     for (int bit = 0; bit < 8; bit++)
-        value = value & 1 ? (uint8_t)((value >> 1) ^ 0xE0) : (uint8_t)(value >> 1);
-    return value;
+        value = value & 1 ? (value >> 1) ^ 0xE0 : value >> 1;
+    return (int)value;
 }
 
 uint8_t vt_model_rmap_crc8(const uint8_t *bytes, unsigned length)

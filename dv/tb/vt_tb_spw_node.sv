@@ -78,6 +78,278 @@ package vt_tb_spw_pkg;
     spw_unit_e       kind;
   } spw_unit_rx_t;
 
+  // Data character, EOP or EEP the node sent whole, with the tick k on which a flop at the
+  // port's pins first holds its last bit. Exact is clear when that bit fell on a clock edge.
+  typedef struct {
+    int unsigned     kind;
+    byte unsigned    data;
+    longint unsigned k;
+    bit              exact;
+    int unsigned     state;
+  } spw_nchar_tx_t;
+
+  localparam int unsigned SpwNcharData = 0;
+  localparam int unsigned SpwNcharEop = 1;
+  localparam int unsigned SpwNcharEep = 2;
+
+  // RMAP initiator (ECSS-E-ST-50-52C)
+  localparam byte unsigned RmapPid = 8'h01;
+  localparam int unsigned RmapHeaderFixed = 16;
+
+  // Instruction fields
+  localparam int unsigned RmapTypeReply = 0;
+  localparam int unsigned RmapTypeCommand = 1;
+
+  // Statuses of the standard that the target answers with
+  localparam int unsigned RmapStatusOk = 0;
+  localparam int unsigned RmapStatusCommand = 2;
+  localparam int unsigned RmapStatusKey = 3;
+  localparam int unsigned RmapStatusDataCrc = 4;
+  localparam int unsigned RmapStatusEarlyEop = 5;
+  localparam int unsigned RmapStatusTooMuch = 6;
+  localparam int unsigned RmapStatusEep = 7;
+  localparam int unsigned RmapStatusNotPossible = 10;
+
+  // Step the CRC-8 of the standard by one byte. The register is kept in the generator's own
+  // order, x^7 in bit 7, and the byte's bits enter least significant first. The CRC byte is
+  // that register with its bits reversed, since the standard sends x^7 first in bit 0.
+  function automatic byte unsigned rmap_crc_step(byte unsigned remainder, byte unsigned value);
+    bit feedback;
+    for (int i = 0; i < 8; i++) begin
+      feedback = remainder[7] ^ value[i];
+      remainder = {remainder[6:0], 1'b0};
+      if (feedback) remainder ^= 8'h07;
+    end
+    return remainder;
+  endfunction
+
+  function automatic byte unsigned rmap_crc_value(byte unsigned remainder);
+    byte unsigned crc;
+    for (int i = 0; i < 8; i++) crc[i] = remainder[7-i];
+    return crc;
+  endfunction
+
+  // CRC of bytes[first] to bytes[last]
+  function automatic byte unsigned rmap_crc(byte unsigned bytes[$], int first, int last);
+    byte unsigned remainder = 0;
+    for (int i = first; i <= last && i < bytes.size(); i++) remainder = rmap_crc_step(remainder, bytes[i]);
+    return rmap_crc_value(remainder);
+  endfunction
+
+  // How a command packet is spoiled on purpose
+  typedef enum int unsigned {
+    RmapFaultNone,
+    RmapFaultHeaderCrc,
+    RmapFaultDataCrc,
+    RmapFaultCut,
+    RmapFaultEarlyEop,
+    RmapFaultExtra,
+    RmapFaultEep
+  } rmap_fault_e;
+
+  // One command and its expected reply
+  class rmap_command;
+    // header fields
+    byte unsigned target = 8'hFE;
+    int unsigned packet_type = RmapTypeCommand;
+    bit write;
+    bit verify;
+    bit reply = 1'b1;
+    bit increment = 1'b1;
+    byte unsigned key;
+    int unsigned reply_words;
+    byte unsigned reply_address[12];
+    byte unsigned initiator = 8'h67;
+    bit [15:0] tid;
+    byte unsigned extended;
+    bit [31:0] address;
+    int unsigned length;
+    byte unsigned data[$];
+
+    // spoiling: the fault, the byte count kept by a cut or an early end, whether the cut ends
+    // with EEP, and the bytes added by an extra-data fault
+    rmap_fault_e fault = RmapFaultNone;
+    int unsigned keep;
+    bit cut_eep;
+    int unsigned extra = 1;
+
+    // what the target holds, for the expected status
+    byte unsigned target_key;
+    byte unsigned target_address = 8'hFE;
+    bit target_enable = 1'b1;
+
+    function byte unsigned instruction();
+      return byte'({2'(packet_type), write, verify, reply, increment, 2'(reply_words)});
+    endfunction
+
+    function bit [3:0] code();
+      return {write, verify, reply, increment};
+    endfunction
+
+    // Command codes of the target's table
+    function bit known_code();
+      return code() inside {4'b0010, 4'b0011, 4'b0111} || write;
+    endfunction
+
+    function int unsigned header_bytes();
+      return RmapHeaderFixed + 4 * reply_words;
+    endfunction
+
+    function bit carries_data();
+      return packet_type == RmapTypeCommand && write;
+    endfunction
+
+    // Bytes of the packet before its end character, and that end (EOP, or EEP when cut_eep).
+    // A cut keeps the first `keep` bytes, an early EOP the header and `keep` data bytes.
+    function void encode(output byte unsigned bytes[$], output bit eep);
+      int unsigned header;
+      bytes = {};
+      bytes.push_back(target);
+      bytes.push_back(RmapPid);
+      bytes.push_back(instruction());
+      bytes.push_back(key);
+      for (int i = 0; i < 4 * reply_words; i++) bytes.push_back(reply_address[i]);
+      bytes.push_back(initiator);
+      bytes.push_back(tid[15:8]);
+      bytes.push_back(tid[7:0]);
+      bytes.push_back(extended);
+      for (int i = 3; i >= 0; i--) bytes.push_back(address[8*i+:8]);
+      for (int i = 2; i >= 0; i--) bytes.push_back(8'(length >> (8 * i)));
+      header = bytes.size();
+      bytes.push_back(rmap_crc(bytes, 0, header - 1) ^ (fault == RmapFaultHeaderCrc ? 8'h5A : 8'h00));
+      if (carries_data()) begin
+        foreach (data[i]) bytes.push_back(data[i]);
+        bytes.push_back(rmap_crc(data, 0, data.size() - 1) ^ (fault == RmapFaultDataCrc ? 8'h81 : 8'h00));
+      end
+      eep = 1'b0;
+      case (fault)
+        RmapFaultCut: begin
+          while (bytes.size() > keep) void'(bytes.pop_back());
+          eep = cut_eep;
+        end
+        RmapFaultEarlyEop: while (bytes.size() > header + 1 + keep) void'(bytes.pop_back());
+        RmapFaultExtra: repeat (extra) bytes.push_back(8'hC3);
+        RmapFaultEep: begin
+          while (bytes.size() > header + 1 + keep) void'(bytes.pop_back());
+          eep = 1'b1;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Leading bytes of the reply: the reply address without its leading zeros, the initiator
+    // logical address and the protocol identifier
+    function void reply_prefix(output byte unsigned bytes[$]);
+      bit leading = 1'b1;
+      bytes = {};
+      for (int i = 0; i < 4 * reply_words; i++) begin
+        if (leading && reply_address[i] == 0) continue;
+        leading = 1'b0;
+        bytes.push_back(reply_address[i]);
+      end
+      bytes.push_back(initiator);
+      bytes.push_back(RmapPid);
+    endfunction
+
+    // A packet that the target takes as one of its commands, and whether its header is whole
+    function bit addressed();
+      return target_enable && target == target_address;
+    endfunction
+
+    function bit header_whole();
+      if (fault == RmapFaultHeaderCrc) return 1'b0;
+      if (fault == RmapFaultCut && keep <= header_bytes()) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit word_range_bad();
+      longint last;
+      if (extended != 0 || address[1:0] != 0 || length % 4 != 0 || length < 4 || length > 256) return 1'b1;
+      last = increment ? longint'(address) + longint'(length) - 4 : longint'(address);
+      return last > 'h7FFC;
+    endfunction
+
+    // Status found on the header CRC byte, or -1 when the header passes
+    function int header_status();
+      if (packet_type != RmapTypeCommand || !known_code()) return RmapStatusCommand;
+      if (key != target_key) return RmapStatusKey;
+      if (code() == 4'b0111 || word_range_bad()) return RmapStatusNotPossible;
+      return -1;
+    endfunction
+
+    // Status the command ends with when no word access is refused. Only for a packet whose
+    // header is whole and that the target takes.
+    function int unsigned expected_status();
+      int status = header_status();
+      if (status >= 0) return status;
+      if (!write) begin
+        if (fault == RmapFaultExtra) return RmapStatusTooMuch;
+        if (fault == RmapFaultEep) return RmapStatusEep;
+        return RmapStatusOk;
+      end
+      case (fault)
+        RmapFaultDataCrc: return RmapStatusDataCrc;
+        RmapFaultEarlyEop: return RmapStatusEarlyEop;
+        RmapFaultExtra: return RmapStatusTooMuch;
+        RmapFaultEep: return RmapStatusEep;
+        default: return RmapStatusOk;
+      endcase
+    endfunction
+
+    // A reply follows when the header passes and the reply bit is set
+    function bit answered();
+      return addressed() && header_whole() && reply;
+    endfunction
+
+    // Check a whole reply against this command: its CRCs, its fields, and the status given.
+    // Returns an empty string when it matches, and the read data in data_read.
+    function string check_reply(byte unsigned bytes[$], int unsigned status, output byte unsigned data_read[$]);
+      byte unsigned prefix[$];
+      int unsigned at;
+      int unsigned header;
+      int unsigned count;
+      bit read_format;
+      data_read = {};
+      reply_prefix(prefix);
+      foreach (prefix[i])
+        if (i >= bytes.size() || bytes[i] != prefix[i])
+          return $sformatf("reply byte %0d is not that of the reply address, initiator and protocol", i);
+      at = prefix.size() - 2;
+      read_format = !write;
+      header = read_format ? 12 : 8;
+      if (bytes.size() < at + header)
+        return $sformatf("reply of %0d bytes, shorter than its header", bytes.size());
+      if (rmap_crc(bytes, at, at + header - 2) != bytes[at+header-1])
+        return $sformatf("reply header CRC %02h, expected %02h", bytes[at+header-1],
+                         rmap_crc(bytes, at, at + header - 2));
+      if (bytes[at+2] != (instruction() & 8'h3F))
+        return $sformatf("reply instruction %02h, expected %02h", bytes[at+2], instruction() & 8'h3F);
+      if (int'(bytes[at+3]) != status) return $sformatf("reply status %0d, expected %0d", bytes[at+3], status);
+      if (bytes[at+4] != target) return $sformatf("reply target address %02h, expected %02h", bytes[at+4], target);
+      if ({bytes[at+5], bytes[at+6]} != tid)
+        return $sformatf("reply transaction %04h, expected %04h", {bytes[at+5], bytes[at+6]}, tid);
+      if (!read_format) return bytes.size() == at + header ? "" : $sformatf("write reply of %0d bytes", bytes.size());
+      if (bytes[at+7] != 8'h00) return $sformatf("reply reserved byte %02h", bytes[at+7]);
+      count = 32'({bytes[at+8], bytes[at+9], bytes[at+10]});
+      if (count != (status == RmapStatusOk ? length : 0))
+        return $sformatf("reply data length %0d with status %0d, command length %0d", count, status, length);
+      if (bytes.size() != at + header + count + 1)
+        return $sformatf("read reply of %0d bytes for %0d data bytes", bytes.size(), count);
+      for (int i = 0; i < count; i++) data_read.push_back(bytes[at+header+i]);
+      if (rmap_crc(data_read, 0, int'(count) - 1) != bytes[bytes.size()-1])
+        return $sformatf("reply data CRC %02h, expected %02h", bytes[bytes.size()-1],
+                         rmap_crc(data_read, 0, int'(count) - 1));
+      return "";
+    endfunction
+
+    function string describe();
+      return $sformatf("tid %04h %s%s%s%s type %0d key %02h addr %08h ext %02h length %0d reply address %0d words, fault %s",
+                       tid, write ? "write" : "read", verify ? " verify" : "", reply ? " reply" : "",
+                       increment ? " incr" : "", packet_type, key, address, extended, length, reply_words,
+                       fault.name());
+    endfunction
+  endclass
+
 endpackage
 
 module vt_tb_spw_node (
@@ -167,9 +439,28 @@ module vt_tb_spw_node (
   bit muted = 1'b0;
   longint mute_end = 0;
 
-  // Packets to send
+  // Packets to send, each ended by EOP or by EEP
   byte unsigned send_queue[$][$];
+  bit send_eep[$];
   int unsigned send_pos = 0;
+
+  // Data characters, EOPs and EEPs sent whole, for the testbench to take
+  spw_nchar_tx_t nchars_sent[$];
+  bit log_nchars = 1'b0;
+  bit log_hold = 1'b0;
+
+  // Dispatch of received packets: replies by their leading bytes, messages by the byte after the
+  // address byte when the port sends a protocol identifier, which is taken out before the message
+  // checks see the packet
+  bit addr_enable = 1'b0;
+  bit pid_enable = 1'b0;
+  byte unsigned msg_pid = 8'hF0;
+  bit strip_pid = 1'b1;
+  byte unsigned reply_prefixes[$][$];
+  spw_packet_t replies[$];
+  spw_packet_t strays[$];
+  int unsigned pid_messages = 0;
+  event reply_ev;
 
   // Injection
   bit inject_armed = 1'b0;
@@ -300,6 +591,13 @@ module vt_tb_spw_node (
   // Queue a packet, sent when the node has credit in Run
   task automatic send_packet(input byte unsigned bytes[$]);
     send_queue.push_back(bytes);
+    send_eep.push_back(1'b0);
+  endtask
+
+  // Queue a packet ended by EEP instead of EOP
+  task automatic send_packet_eep(input byte unsigned bytes[$]);
+    send_queue.push_back(bytes);
+    send_eep.push_back(1'b1);
   endtask
 
   // Change state and start its timer
@@ -308,6 +606,7 @@ module vt_tb_spw_node (
     if (state == SpwNodeRun && next != SpwNodeRun) leave_run();
     state = next;
     state_serial++;
+    if (next == SpwNodeRun) log_hold = 1'b0;
     mine = state_serial;
     ->state_ev;
     case (next)
@@ -360,17 +659,48 @@ module vt_tb_spw_node (
     link_down_tick = tick;
 
     // Drop the rest of a packet cut by the link
-    if (send_queue.size() != 0 && send_pos != 0) void'(send_queue.pop_front());
+    if (send_queue.size() != 0 && send_pos != 0) begin
+      void'(send_queue.pop_front());
+      void'(send_eep.pop_front());
+    end
     send_pos = 0;
 
     // End a packet cut by the link with EEP, stamped with the tick it was cut
     if (rx_packet_open) begin
       rx_packet.eep = 1'b1;
       rx_packet.eop_tick = tick;
-      received.push_back(rx_packet);
       rx_packet_open = 1'b0;
-      ->packet_ev;
+      deliver(rx_packet);
     end
+  endtask
+
+  function automatic bit starts_with(byte unsigned bytes[$], byte unsigned prefix[$]);
+    if (bytes.size() < prefix.size()) return 1'b0;
+    foreach (prefix[i]) if (bytes[i] != prefix[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Hand a received packet to the reply decoder or to the message checks
+  task automatic deliver(spw_packet_t packet);
+    int unsigned head = addr_enable ? 1 : 0;
+    foreach (reply_prefixes[i]) begin
+      if (starts_with(packet.bytes, reply_prefixes[i])) begin
+        replies.push_back(packet);
+        ->reply_ev;
+        return;
+      end
+    end
+    if (pid_enable && packet.bytes.size() > head) begin
+      if (packet.bytes[head] != msg_pid) begin
+        strays.push_back(packet);
+        ->reply_ev;
+        return;
+      end
+      pid_messages++;
+      if (strip_pid) packet.bytes.delete(head);
+    end
+    received.push_back(packet);
+    ->packet_ev;
   endtask
 
   task automatic link_error(spw_error_e kind);
@@ -484,9 +814,11 @@ module vt_tb_spw_node (
       return UnitTimeCode;
     end
 
-    // Fire an armed injection
+    // Fire an armed injection. The port takes no character after one that breaks the link, so
+    // the log stops until the next Run.
     if (inject_armed && inject_countdown == 0) begin
       inject_armed = 1'b0;
+      if (!(inject_kind inside {SpwInjEep, SpwInjTimeCode})) log_hold = 1'b1;
       case (inject_kind)
         SpwInjDisconnect: begin
           muted = 1'b1;
@@ -567,8 +899,9 @@ module vt_tb_spw_node (
         c = '{CharData, send_queue[0][send_pos]};
         send_pos++;
       end else begin
-        c = '{CharEop, 0};
+        c = '{send_eep[0] ? CharEep : CharEop, 0};
         void'(send_queue.pop_front());
+        void'(send_eep.pop_front());
         send_pos = 0;
       end
       tc_hold_fct = 1'b0;
@@ -617,6 +950,8 @@ module vt_tb_spw_node (
     int unsigned unit_bits;
     int unsigned bit_index;
     int unsigned code_index;
+    longint last_held;
+    bit last_exact;
     bit next_d;
     bit next_s;
     forever begin
@@ -684,6 +1019,8 @@ module vt_tb_spw_node (
 
             // Note the ticks of a code's bits and of the flag after it
             held = sample_tick($time, exact);
+            last_held = held;
+            last_exact = exact;
             if (tc_flag_open && bit_index == 1) begin
               tc_sent[$].flag_tick = held;
               tc_sent[$].exact &= exact;
@@ -709,6 +1046,12 @@ module vt_tb_spw_node (
         if (!alive) break;
         if (unit == UnitTimeCode) tc_flag_open = 1'b1;
         tc_last_nchar = (unit == UnitNchar);
+
+        // Log an N-character with the tick its last bit is first held at the port
+        if (unit == UnitNchar && log_nchars && !log_hold && state == SpwNodeRun)
+          nchars_sent.push_back('{chars[0].kind == CharData ? SpwNcharData :
+                                  (chars[0].kind == CharEop ? SpwNcharEop : SpwNcharEep),
+                                  chars[0].data, last_held, last_exact, state});
 
         // Note the last bit of a NULL or an FCT leaving
         if (unit == UnitNull && state == SpwNodeStarted) tx_null_done = 1'b1;
@@ -967,9 +1310,8 @@ module vt_tb_spw_node (
     end else begin
       rx_packet.eep = (c.kind == CharEep);
       rx_packet.eop_tick = tick;
-      received.push_back(rx_packet);
       rx_packet_open = 1'b0;
-      ->packet_ev;
+      deliver(rx_packet);
     end
   endtask
 

@@ -2710,6 +2710,510 @@ static void test_tc_receive(void)
     check(!no_model_message(), "a code told after its tick m is refused");
 }
 
+/* ---------------------------------------------------------------- RMAP target */
+
+enum {
+    RMAP_CTRL = 0x168,
+    RMAP_STATUS = 0x16C,
+    RMAP_COUNT0 = 0x170,
+    RMAP_COUNT1 = 0x174,
+    RMAP_COUNT2 = 0x178,
+    CFG_CRC = 0x018,
+    CFG_BOUND = 0x01C,
+    MON_THRESHOLD = 0x110,
+    TARGET = 0xFE,
+    INITIATOR = 0x67,
+    KEY = 0x00,
+    SPACING = 20
+};
+
+enum { KIND_DATA, KIND_EOP, KIND_EEP };
+
+/* CRC-8 by the bit stream: each byte least significant bit first, the remainder of M(x) x^8 by x^8 + x^2 + x + 1 */
+static uint8_t crc8_by_division(const uint8_t *bytes, unsigned length)
+{
+    unsigned remainder = 0;
+    uint8_t out = 0;
+
+    for (unsigned i = 0; i < length; i++)
+        for (int b = 0; b < 8; b++) {
+            unsigned top = ((remainder >> 7) & 1) ^ ((bytes[i] >> b) & 1);
+            remainder = (remainder << 1) & 0xFF;
+            if (top)
+                remainder ^= 0x07;
+        }
+    /* the byte carries the term of x^7 in bit 0 */
+    for (int b = 0; b < 8; b++)
+        out |= (uint8_t)(((remainder >> (7 - b)) & 1) << b);
+    return out;
+}
+
+static void test_rmap_crc(void)
+{
+    uint8_t byte, bytes[64];
+    int table_ok = 1;
+
+    printf("RMAP: CRC-8\n");
+    for (unsigned n = 0; n < 256; n++) {
+        byte = (uint8_t)n;
+        table_ok &= vt_model_rmap_crc8(&byte, 1) == crc8_by_division(&byte, 1);
+    }
+    check(table_ok, "every byte from register 0 matches the division by the bit stream");
+
+    /* x^7 (byte 0x01) times x^8 leaves x^7 + x^3 + 1, which is 0x91 with x^7 in bit 0 */
+    byte = 0x01;
+    check(vt_model_rmap_crc8(&byte, 1) == 0x91, "byte 0x01 gives 0x91, worked by hand");
+    byte = 0x04;
+    check(vt_model_rmap_crc8(&byte, 1) == 0x07, "byte 0x04 gives 0x07");
+    for (int i = 0; i < 64; i++)
+        bytes[i] = (uint8_t)(i * 37 + 5);
+    check(vt_model_rmap_crc8(bytes, 64) == crc8_by_division(bytes, 64), "64 bytes match the division");
+    {
+        uint8_t with[65];
+        memcpy(with, bytes, 64);
+        with[64] = vt_model_rmap_crc8(bytes, 64);
+        check(vt_model_rmap_crc8(with, 65) == 0, "a string followed by its CRC leaves 0");
+    }
+}
+
+/* Command bytes: header with its CRC, and for a write the data and the data CRC */
+static int command(uint8_t *b, int instruction, int key, const uint8_t *reply_address, int tid, uint32_t address,
+                   unsigned length, const uint32_t *data)
+{
+    int n = 0, ra = 4 * (instruction & 3), start;
+
+    b[n++] = TARGET;
+    b[n++] = 0x01;
+    b[n++] = (uint8_t)instruction;
+    b[n++] = (uint8_t)key;
+    for (int i = 0; i < ra; i++)
+        b[n++] = reply_address ? reply_address[i] : 0;
+    b[n++] = INITIATOR;
+    b[n++] = (uint8_t)(tid >> 8);
+    b[n++] = (uint8_t)tid;
+    b[n++] = 0;
+    for (int k = 3; k >= 0; k--)
+        b[n++] = (uint8_t)(address >> (8 * k));
+    for (int k = 2; k >= 0; k--)
+        b[n++] = (uint8_t)(length >> (8 * k));
+    b[n] = crc8_by_division(b, (unsigned)n);
+    n++;
+    if (instruction & 0x20) {
+        start = n;
+        for (unsigned w = 0; w < length / 4; w++)
+            for (int k = 3; k >= 0; k--)
+                b[n++] = (uint8_t)(data[w] >> (8 * k));
+        b[n] = crc8_by_division(b + start, (unsigned)(n - start));
+        n++;
+    }
+    return n;
+}
+
+/* Hand the model a packet whose characters reach the port every SPACING ticks from k, and return the end's k */
+static long long send(const uint8_t *b, int n, int end, long long k)
+{
+    for (int i = 0; i < n; i++)
+        vt_model_rmap_char(KIND_DATA, b[i], k + (long long)SPACING * i);
+    if (end >= 0)
+        vt_model_rmap_char(end, 0, k + (long long)SPACING * n);
+    return k + (long long)SPACING * n;
+}
+
+/* Step to tick t and take the reply the model has ready, or -1 */
+static int reply_at(long long t, uint8_t *bytes, long long *ready)
+{
+    long long earliest;
+    int n;
+
+    advance(t);
+    n = vt_model_rmap_reply(ready, &earliest);
+    for (int i = 0; i < n; i++)
+        bytes[i] = (uint8_t)vt_model_rmap_reply_byte(i);
+    return n;
+}
+
+static void rmap_scenario(void)
+{
+    scenario(1);
+    spw_write(1, SPW_CTRL, SPW_ENABLE);
+}
+
+static void test_rmap_write(void)
+{
+    uint8_t b[300], reply[300];
+    uint32_t data[2] = { 0x12345678u, 0x9ABCDEF0u };
+    long long end, ready;
+    int n;
+
+    printf("RMAP: writes\n");
+
+    /* write without verify, no reply: byte 19 read on 103 + 19 * 20 = 483, access set up on 484 */
+    rmap_scenario();
+    n = command(b, 0x60, KEY, NULL, 0x1234, CFG_CRC, 4, data);
+    check(n == 21, "a one-word write is 21 bytes");
+    end = send(b, n, KIND_EOP, 100);
+    advance(484);
+    check(reg(CFG_CRC) == 0, "a read started on 483 sees the old word");
+    advance(487);
+    check(reg(CFG_CRC) == 0x12345678u, "one started on 486, the first free tick after the answer on 485, the new");
+    advance(end + 3);
+    check(reg(RMAP_STATUS) == 0 && vt_model_rmap_state(0) == 0, "the command has not ended when its EOP is read");
+    advance(end + 5);
+    check(vt_model_rmap_state(11) == end + 4 && reg(RMAP_STATUS) == 0, "it ends on the tick after its EOP is read");
+    advance(end + 6);
+    check(reg(RMAP_STATUS) == 0x12340000u, "and RMAP_STATUS shows it from the next");
+    advance(end + 9);
+    check(reg(RMAP_COUNT0) == 1 && vt_model_rmap_state(6) == 1, "counted as done, with one access");
+    check(vt_model_rmap_reply(&ready, &ready) == -1, "and no reply");
+
+    /* incrementing write with reply and a reply address 00 00 00 05 (zeros stripped) */
+    rmap_scenario();
+    {
+        const uint8_t address[4] = { 0, 0, 0, 5 };
+        n = command(b, 0x6D, KEY, address, 7, MON_THRESHOLD, 8, data);
+    }
+    end = send(b, n, KIND_EOP, 100);
+    n = reply_at(end + 4, reply, &ready);
+    check(n == 9 && ready == end + 4, "a write reply of 9 bytes is ready on the tick after the EOP is read");
+    check(reply[0] == 5 && reply[1] == INITIATOR && reply[2] == 0x01 && reply[3] == 0x2D && reply[4] == 0 &&
+              reply[5] == TARGET && reply[6] == 0 && reply[7] == 7 && reply[8] == crc8_by_division(reply + 1, 7),
+          "reply address 5 alone, instruction 0x2D, status 0, target, transaction 7, CRC from the initiator");
+    check(reg(MON_THRESHOLD) == 0x12345678u && reg(MON_THRESHOLD + 4) == 0x9ABCDEF0u, "both words written");
+    advance(end + 400);
+    check(reg(RMAP_STATUS) == 0 && vt_model_rmap_state(0) == 0, "the command waits for its reply");
+    vt_model_rmap_reply_sent(end + 400);
+    advance(end + 402);
+    check(reg(RMAP_STATUS) == 7u << 16, "RMAP_STATUS from the tick after the reply counts as sent");
+    advance(end + 410);
+    check(reg(RMAP_COUNT0) == 1 && reg(RMAP_COUNT2) == 1, "done and reply sent counted");
+
+    /* verified single-address write: the access waits for the EOP, then two accesses of one address */
+    rmap_scenario();
+    n = command(b, 0x78, KEY, NULL, 9, CFG_CRC, 8, data);
+    end = send(b, n, KIND_EOP, 100);
+    advance(end + 4);
+    check(reg(CFG_CRC) == 0 && vt_model_rmap_state(6) == 0, "nothing written before the EOP is read");
+    advance(end + 8);
+    check(vt_model_rmap_state(6) == 2 && reg(CFG_CRC) == 0x9ABCDEF0u,
+          "accesses on end + 4 and end + 6, the second word last into one address");
+    n = reply_at(end + 8, reply, &ready);
+    check(n == 8 && ready == end + 8, "reply ready on the tick after the last answer");
+}
+
+static void test_rmap_read(void)
+{
+    uint8_t b[300], reply[300];
+    long long end, ready;
+    int n;
+
+    printf("RMAP: reads\n");
+    rmap_scenario();
+    spw_write(5, CFG_CRC, 0xCAFEF00Du);
+    n = command(b, 0x4C, KEY, NULL, 0x0102, CFG_CRC, 8, NULL);
+    check(n == 16, "a read command is 16 bytes");
+    end = send(b, n, KIND_EOP, 100);
+    n = reply_at(end + 8, reply, &ready);
+    check(n == 21 && ready == end + 8, "reply of 12 + 8 + 1 bytes ready after accesses on end + 4 and + 6");
+    check(reply[0] == INITIATOR && reply[2] == 0x0C && reply[3] == 0 && reply[5] == 1 && reply[6] == 2 &&
+              reply[7] == 0 && reply[8] == 0 && reply[9] == 0 && reply[10] == 8 &&
+              reply[11] == crc8_by_division(reply, 11),
+          "header of the read reply: reserved byte, length 8, CRC");
+    check(reply[12] == 0xCA && reply[15] == 0x0D && reply[16] == 0 && reply[17] == 0 && reply[18] == 0x04 &&
+              reply[19] == 0 && reply[20] == crc8_by_division(reply + 12, 8),
+          "data most significant byte first, CFG_BOUND 0x400 next, data CRC");
+
+    /* TIME_LO and TIME_HI in one incrementing read, and an APB read of TIME_HI between keeps its own latch */
+    rmap_scenario();
+    n = command(b, 0x4C, KEY, NULL, 3, 0x040, 8, NULL);
+    end = send(b, n, KIND_EOP, 100);
+    n = reply_at(end + 8, reply, &ready);
+    check(n == 21 && reply[12] == 0 && reply[13] == 0 && reply[14] == (uint8_t)((end + 4) >> 8) &&
+              reply[15] == (uint8_t)(end + 4),
+          "TIME_LO reads its start tick, end + 4");
+    check(reg(0x044) == 0, "the APB latch is untouched");
+}
+
+/* A command cut before its header CRC byte, after its second byte, is a header error */
+static void test_rmap_cuts(void)
+{
+    uint8_t b[300];
+    int n, counted = 1, irq_ok = 1, silent = 1, short_ok = 1;
+    long long end;
+
+    printf("RMAP: cut headers\n");
+    for (int cut = 2; cut <= 15; cut++)
+        for (int kind = KIND_EOP; kind <= KIND_EEP; kind++) {
+            rmap_scenario();
+            spw_write(2, IRQ_ENABLE, 1u << 14);
+            n = command(b, 0x4C, KEY, NULL, 1, CFG_CRC, 4, NULL);
+            (void)n;
+            end = send(b, cut, kind, 100);
+            advance(end + 4);
+            irq_ok &= (reg(0x0F0) & (1u << 14)) == 0;
+            advance(end + 6);
+            irq_ok &= (reg(0x0F0) & (1u << 14)) != 0;
+            advance(end + 10);
+            counted &= reg(RMAP_COUNT1) == 1 && reg(RMAP_COUNT0) == 0;
+            silent &= vt_model_rmap_state(0) == 0;
+        }
+    check(counted, "cut after 2 to 15 bytes, the last in place of the CRC byte: one header error each");
+    check(irq_ok, "interrupt bit 14 set two ticks after the cutting end is read");
+    check(silent, "no command ends");
+    for (int cut = 0; cut <= 1; cut++) {
+        rmap_scenario();
+        n = command(b, 0x4C, KEY, NULL, 1, CFG_CRC, 4, NULL);
+        end = send(b, cut, KIND_EOP, 100);
+        advance(end + 10);
+        short_ok &= reg(RMAP_COUNT1) == 1u << 16;
+    }
+    check(short_ok, "a packet ending before its second byte is discarded");
+
+    /* the header CRC byte wrong: a header error and no reply */
+    rmap_scenario();
+    n = command(b, 0x4C, KEY, NULL, 1, CFG_CRC, 4, NULL);
+    b[15] ^= 1;
+    end = send(b, n, KIND_EOP, 100);
+    advance(end + 10);
+    check(reg(RMAP_COUNT1) == 1 && vt_model_rmap_state(0) == 0, "a bad header CRC is a header error");
+}
+
+/* Every status with what it leaves written */
+static void test_rmap_status(void)
+{
+    uint8_t b[300], reply[300];
+    uint32_t data[2] = { 0x11111111u, 0x22222222u };
+    long long end, ready;
+    int n;
+    struct { int instruction, key; uint32_t address; unsigned length; int status; const char *what; } header[] = {
+        { 0x0C, KEY, CFG_CRC, 4, 2, "packet type 00 gives status 2" },
+        { 0x54, KEY, CFG_CRC, 4, 2, "command code 0101 gives status 2" },
+        { 0x4C, 0x55, CFG_CRC, 4, 3, "a wrong key gives status 3" },
+        { 0x5C, KEY, CFG_CRC, 4, 10, "read-modify-write gives status 10" },
+        { 0x4C, KEY, CFG_CRC + 2, 4, 10, "an unaligned address gives status 10" },
+        { 0x4C, KEY, CFG_CRC, 6, 10, "a length of 6 gives status 10" },
+        { 0x4C, KEY, CFG_CRC, 260, 10, "a length of 260 gives status 10" },
+        { 0x4C, KEY, 0x7FFC, 8, 10, "an incrementing read past 0x7FFC gives status 10" },
+        { 0x48, KEY, 0x7FFC, 8, 0, "a single-address read of 0x7FFC passes the header" },
+        { 0x54, 0x55, CFG_CRC, 4, 2, "status 2 comes before 3" },
+        { 0x5C, 0x55, CFG_CRC, 4, 3, "and 3 before 10" },
+    };
+
+    printf("RMAP: statuses\n");
+    for (unsigned i = 0; i < sizeof header / sizeof header[0]; i++) {
+        rmap_scenario();
+        n = command(b, header[i].instruction, header[i].key, NULL, 0x55AA, header[i].address, header[i].length, NULL);
+        end = send(b, n, KIND_EOP, 100);
+        advance(end + 20);
+        n = vt_model_rmap_reply(&ready, &ready);
+        if (n > 0)
+            vt_model_rmap_reply_sent(end + 20);
+        advance(end + 30);
+        check((int)(reg(RMAP_STATUS) & 0xFF) == header[i].status && (header[i].status != 0 || n > 0),
+              header[i].what);
+    }
+
+    /* extended address */
+    rmap_scenario();
+    n = command(b, 0x4C, KEY, NULL, 1, CFG_CRC, 4, NULL);
+    b[8] = 1;
+    b[15] = crc8_by_division(b, 15);
+    end = send(b, n, KIND_EOP, 100);
+    n = reply_at(end + 40, reply, &ready);
+    check(n == 13 && reply[3] == 10 && reply[7] == 0 && reply[10] == 0 && reply[12] == 0,
+          "extended address 1: status 10, a read reply with length 0, no data, data CRC 0");
+
+    /* data CRC: verified writes nothing, a plain write both words */
+    for (int verify = 0; verify <= 1; verify++) {
+        rmap_scenario();
+        n = command(b, verify ? 0x7C : 0x6C, KEY, NULL, 1, MON_THRESHOLD, 8, data);
+        b[n - 1] ^= 0x80;
+        end = send(b, n, KIND_EOP, 100);
+        n = reply_at(end + 40, reply, &ready);
+        check(n == 8 && reply[3] == 4 && reg(MON_THRESHOLD) == (verify ? 0 : 0x11111111u) &&
+                  reg(MON_THRESHOLD + 4) == (verify ? 0 : 0x22222222u),
+              verify ? "bad data CRC with verify: status 4, nothing written" : "without verify: status 4, both written");
+    }
+
+    /* early EOP after five data bytes: one whole word before it without verify */
+    for (int verify = 0; verify <= 1; verify++) {
+        rmap_scenario();
+        n = command(b, verify ? 0x7C : 0x6C, KEY, NULL, 1, MON_THRESHOLD, 8, data);
+        end = send(b, 21, KIND_EOP, 100);
+        n = reply_at(end + 40, reply, &ready);
+        check(n == 8 && reply[3] == 5 && reg(MON_THRESHOLD) == (verify ? 0 : 0x11111111u) &&
+                  reg(MON_THRESHOLD + 4) == 0,
+              verify ? "early EOP with verify: status 5, nothing written" : "without verify: status 5, the whole word written");
+    }
+
+    /* EEP after the header: status 7 */
+    for (int verify = 0; verify <= 1; verify++) {
+        rmap_scenario();
+        n = command(b, verify ? 0x7C : 0x6C, KEY, NULL, 1, MON_THRESHOLD, 8, data);
+        end = send(b, 24, KIND_EEP, 100);
+        n = reply_at(end + 40, reply, &ready);
+        check(n == 8 && reply[3] == 7 && reg(MON_THRESHOLD) == (verify ? 0 : 0x11111111u) &&
+                  reg(MON_THRESHOLD + 4) == (verify ? 0 : 0x22222222u),
+              verify ? "EEP on the data CRC with verify: status 7, nothing written" : "without verify: status 7, both words written");
+    }
+
+    /* too much data after a write's data CRC and after a read's header */
+    for (int verify = 0; verify <= 1; verify++) {
+        rmap_scenario();
+        n = command(b, verify ? 0x7C : 0x6C, KEY, NULL, 1, MON_THRESHOLD, 8, data);
+        b[n] = 0x99;
+        end = send(b, n + 1, KIND_EOP, 100);
+        n = reply_at(end + 40, reply, &ready);
+        check(n == 8 && reply[3] == 6 && reg(MON_THRESHOLD) == (verify ? 0 : 0x11111111u),
+              verify ? "a byte after the data CRC with verify: status 6, nothing written" : "without verify: status 6, every word written");
+    }
+    rmap_scenario();
+    n = command(b, 0x4C, KEY, NULL, 1, CFG_CRC, 4, NULL);
+    b[n] = 0x99;
+    end = send(b, n + 1, KIND_EOP, 100);
+    n = reply_at(end + 40, reply, &ready);
+    check(n == 13 && reply[3] == 6 && vt_model_rmap_state(6) == 0, "a byte after a read's header: status 6, no access");
+
+    /* a refused word stops the command: a write to 0x004 (BUILD, read-only) second */
+    rmap_scenario();
+    n = command(b, 0x6C, KEY, NULL, 1, 0x000, 8, data);
+    end = send(b, n, KIND_EOP, 100);
+    n = reply_at(end + 40, reply, &ready);
+    check(n == 8 && reply[3] == 10 && vt_model_rmap_state(6) == 1, "a write to ID refused on the first word: status 10");
+    rmap_scenario();
+    {
+        uint32_t words[2] = { 0xAAAA5555u, 0x12345678u };
+        n = command(b, 0x7C, KEY, NULL, 1, CFG_BOUND, 8, words);
+    }
+    end = send(b, n, KIND_EOP, 100);
+    n = reply_at(end + 8, reply, &ready);
+    check(n == 8 && reply[3] == 10 && reg(CFG_BOUND) == 0x5555u && vt_model_rmap_state(6) == 2,
+          "a verified write whose second word (CFG_STATUS) is refused: the first word written");
+
+    /* SPW_CTRL refuses an enabled identifier outside 0xF0 to 0xFE over RMAP too */
+    rmap_scenario();
+    {
+        uint32_t word = 0x12000005u;
+        n = command(b, 0x6C, KEY, NULL, 1, 0x120, 4, &word);
+    }
+    end = send(b, n, KIND_EOP, 100);
+    n = reply_at(end + 40, reply, &ready);
+    check(n == 8 && reply[3] == 10 && reg(SPW_CTRL) == SPW_ENABLE, "SPW_CTRL with identifier 0x12 enabled: status 10");
+}
+
+/* APB and RMAP take turns at a free block, the one that did not start the last access first */
+static void test_rmap_turns(void)
+{
+    uint8_t b[300];
+    uint32_t data[1] = { 0x01020304u };
+    long long end, setup;
+    unsigned value;
+    int n;
+
+    printf("RMAP: two masters\n");
+
+    /* APB wrote SPW_CTRL last, so the target's access set up on 484 goes first and APB starts on 486 */
+    rmap_scenario();
+    n = command(b, 0x60, KEY, NULL, 1, CFG_CRC, 4, data);
+    end = send(b, n, KIND_EOP, 100);
+    advance(483);
+    vt_model_apb_setup(484, 0, CFG_CRC);
+    advance(485);
+    check(vt_model_apb_start() == -1, "APB set up on 484 waits while the target's access runs");
+    advance(486);
+    check(vt_model_apb_start() == 486 && vt_model_rmap_state(12) == 1, "and starts on 486, after the answer on 485");
+    advance(487);
+    vt_model_apb_read(CFG_CRC, &value);
+    check(value == 0x01020304u, "reading the word written, as of its own start tick");
+    advance(end + 10);
+
+    /* a verified write of two words: APB, which did not start the last access, wins the tie with the second */
+    {
+        uint32_t words[2] = { 0xA1u, 0xB2u };
+        n = command(b, 0x7C, KEY, NULL, 2, MON_THRESHOLD, 8, words);
+    }
+    end = send(b, n, KIND_EOP, end + 100);
+    setup = end + 3 + 3;
+    advance(setup - 1);
+    check(vt_model_rmap_state(6) == 2, "the first word's access is answered on end + 5");
+    vt_model_apb_setup(setup, 0, MON_THRESHOLD + 4);
+    advance(setup);
+    check(vt_model_apb_start() == setup, "APB set up with the second word's access goes first");
+    advance(setup + 1);
+    vt_model_apb_read(MON_THRESHOLD + 4, &value);
+    check(value == 0, "and reads the word before the target writes it");
+    advance(setup + 4);
+    check(vt_model_rmap_state(6) == 3 && reg(MON_THRESHOLD + 4) == 0xB2u, "the target's access starts on the tick after");
+}
+
+static void test_rmap_link(void)
+{
+    uint8_t b[300], reply[300];
+    long long end, ready;
+    int n;
+
+    printf("RMAP: link and control\n");
+
+    /* a reply waiting when APB clears the enable is dropped on the first tick the enable is clear */
+    rmap_scenario();
+    n = command(b, 0x4C, KEY, NULL, 1, CFG_CRC, 4, NULL);
+    end = send(b, n, KIND_EOP, 100);
+    n = reply_at(end + 10, reply, &ready);
+    spw_write(end + 20, SPW_CTRL, 0);
+    advance(end + 30);
+    check(vt_model_rmap_state(5) == 1 && vt_model_rmap_state(11) == end + 21, "dropped on the tick after the access");
+
+    /* an RMAP write clearing the enable: the command ends first, the enable clears from the next tick */
+    rmap_scenario();
+    {
+        uint32_t word = 0x00000200u;
+        n = command(b, 0x6C, KEY, NULL, 4, 0x120, 4, &word);
+    }
+    end = send(b, n, KIND_EOP, 100);
+    n = reply_at(end + 4, reply, &ready);
+    advance(end + 100);
+    check(reg(SPW_CTRL) == 0x201u, "the write takes effect with the enable kept");
+    vt_model_rmap_reply_sent(end + 100);
+    check(vt_model_rmap_link_clear() == -1, "the enable still set on the end tick");
+    advance(end + 101);
+    check(reg(SPW_CTRL) == 0x201u && vt_model_rmap_link_clear() == end + 101, "and clear from the tick after");
+    advance(end + 102);
+    check(reg(SPW_CTRL) == 0x200u, "as a read started then shows");
+
+    /* RMAP_CTRL applies from the next packet: logical address 0x42 written over RMAP */
+    rmap_scenario();
+    {
+        uint32_t word = 0x00004201u;
+        n = command(b, 0x60, KEY, NULL, 4, RMAP_CTRL, 4, &word);
+    }
+    end = send(b, n, KIND_EOP, 100);
+    n = command(b, 0x60, KEY, NULL, 5, CFG_CRC, 4, &(uint32_t){ 7 });
+    end = send(b, n, KIND_EOP, end + 20);
+    advance(end + 10);
+    check(reg(RMAP_CTRL) == 0x4201u && reg(RMAP_COUNT1) == 1u << 16 && reg(CFG_CRC) == 0,
+          "the next command to 0xFE is discarded");
+
+    /* a command cut by the link's exit: status 7 and its reply dropped */
+    rmap_scenario();
+    n = command(b, 0x7C, KEY, NULL, 1, CFG_CRC, 8, (uint32_t[]){ 1, 2 });
+    end = send(b, 20, -1, 100);
+    advance(end + 60);
+    vt_model_spw_down(end + 10, end + 14);
+    advance(end + 80);
+    check(vt_model_rmap_state(5) == 1 && vt_model_rmap_state(9) == 7, "status 7 and the reply dropped");
+
+    /* message protocol identifier ahead of the message after the address byte */
+    rmap_scenario();
+    spw_write(10, SPW_CTRL, 0xF5000000u | 0x3300u | 7u);
+    advance(20);
+    {
+        int head = 0;
+        n = vt_model_spw_head(11, &head);
+        check(n == 2 && head == (0x33 | 0xF5 << 8), "a packet started on 11 carries the address byte and 0xF5");
+        n = vt_model_spw_head(10, &head);
+        check(n == 0, "one started on 10 carries neither");
+    }
+}
+
 static void test_speed(void)
 {
     clock_t start;
@@ -2789,6 +3293,13 @@ int main(void)
     test_tc_counter();
     test_tc_send();
     test_tc_receive();
+    test_rmap_crc();
+    test_rmap_write();
+    test_rmap_read();
+    test_rmap_cuts();
+    test_rmap_status();
+    test_rmap_turns();
+    test_rmap_link();
     test_speed();
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;

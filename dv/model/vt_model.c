@@ -4564,9 +4564,10 @@ static void rmap_tick(long long t)
 {
     struct rmap_target *r = &m.rm;
 
+    /* the block is busy on the answer tick, so the other master can start on the tick after at the earliest */
+    rmap_arbitrate(t);
     if (r->access == ACCESS_STARTED && r->access_answer == t)
         rmap_answer(t);
-    rmap_arbitrate(t);
     if (r->end_due == t) {
         r->end_due = -1;
         rmap_end(t, r->slack);

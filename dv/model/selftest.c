@@ -2933,6 +2933,58 @@ static void test_rmap_read(void)
     check(reg(0x044) == 0, "the APB latch is untouched");
 }
 
+/* Every command code of the table, each with and without the increment */
+static void test_rmap_kinds(void)
+{
+    uint8_t b[300], reply[300];
+    uint32_t data[2] = { 0x0A0B0C0Du, 0x01020304u };
+    long long end, ready;
+    int n, all = 1;
+
+    printf("RMAP: command kinds\n");
+    for (int code = 8; code <= 15; code++) {
+        int increment = code & 1, reply_bit = (code >> 1) & 1;
+        rmap_scenario();
+        n = command(b, 0x40 | code << 2, KEY, NULL, code, MON_THRESHOLD, 8, data);
+        end = send(b, n, KIND_EOP, 100);
+        n = reply_at(end + 40, reply, &ready);
+        if (n > 0)
+            vt_model_rmap_reply_sent(end + 40);
+        advance(end + 50);
+        all &= (n > 0) == reply_bit && (n < 0 || (n == 8 && reply[3] == 0 && reply[2] == code << 2)) &&
+               reg(MON_THRESHOLD) == (increment ? data[0] : data[1]) &&
+               reg(MON_THRESHOLD + 4) == (increment ? data[1] : 0) && (reg(RMAP_COUNT0) & 0xFFFF) == 1;
+    }
+    check(all, "writes 1000 to 1111: reply with the reply bit, words at one or two addresses");
+    for (int code = 2; code <= 3; code++) {
+        rmap_scenario();
+        spw_write(3, MON_THRESHOLD, 0x31u);
+        spw_write(4, MON_THRESHOLD + 4, 0x32u);
+        n = command(b, 0x40 | code << 2, KEY, NULL, code, MON_THRESHOLD, 8, NULL);
+        end = send(b, n, KIND_EOP, 100);
+        n = reply_at(end + 40, reply, &ready);
+        check(n == 21 && reply[15] == 0x31 && reply[19] == (code & 1 ? 0x32 : 0x31),
+              code & 1 ? "incrementing read: two words" : "single-address read: one word twice");
+    }
+
+    /* only the reply address's leading zeros are removed */
+    {
+        const uint8_t zeros[8] = { 0 }, inner[8] = { 0, 0, 0, 5, 0, 7, 0, 0 };
+        rmap_scenario();
+        n = command(b, 0x4A, KEY, zeros, 1, MON_THRESHOLD, 4, NULL);
+        end = send(b, n, KIND_EOP, 100);
+        n = reply_at(end + 40, reply, &ready);
+        check(n == 17 && reply[0] == INITIATOR, "a reply address of eight zeros leaves none");
+        rmap_scenario();
+        n = command(b, 0x4A, KEY, inner, 1, MON_THRESHOLD, 4, NULL);
+        end = send(b, n, KIND_EOP, 100);
+        n = reply_at(end + 40, reply, &ready);
+        check(n == 22 && reply[0] == 5 && reply[1] == 0 && reply[2] == 7 && reply[3] == 0 && reply[4] == 0 &&
+                  reply[5] == INITIATOR && reply[16] == crc8_by_division(reply + 5, 11),
+              "00 00 00 05 00 07 00 00 keeps 05 00 07 00 00, and the CRC starts after it");
+    }
+}
+
 /* A command cut before its header CRC byte, after its second byte, is a header error */
 static void test_rmap_cuts(void)
 {
@@ -3296,6 +3348,7 @@ int main(void)
     test_rmap_crc();
     test_rmap_write();
     test_rmap_read();
+    test_rmap_kinds();
     test_rmap_cuts();
     test_rmap_status();
     test_rmap_turns();

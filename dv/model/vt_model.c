@@ -4098,16 +4098,19 @@ static void rmap_change(int field, uint32_t value, const char *what, long long f
 
     if (field == RMAP_IRQ_FIELD) {
         int listed = 0;
-        for (int i = 0; i < m.changes; i++)
-            listed |= m.change[i].field == RMAP_IRQ_FIELD;
-        if (listed || !irq_free(VT_IRQ_RMAP))
-            return;
+
         lo = first + RMAP_IRQ_LAG;
         hi = last + RMAP_IRQ_LAG;
         if (lo == hi && hi > m.tick) {
             raise(VT_IRQ_RMAP, first);
             return;
         }
+
+        /* a bounded set of a bit that is already set or due shows nothing */
+        for (int i = 0; i < m.changes; i++)
+            listed |= m.change[i].field == RMAP_IRQ_FIELD;
+        if (listed || !irq_free(VT_IRQ_RMAP))
+            return;
     } else if (field == RMAP_STATUS_FIELD || field == RMAP_CLEAR_FIELD) {
         lo = first + RMAP_STATUS_LAG;
         hi = last + RMAP_STATUS_LAG;

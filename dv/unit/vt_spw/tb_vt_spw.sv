@@ -67,6 +67,14 @@ module tb_vt_spw;
     longint      eop;
   } guard_t;
 
+  // Packet started by the port: a message by its sequence number with the header bytes read
+  // at its start, or a reply by its number
+  typedef struct {
+    int unsigned  seq;
+    bit           reply;
+    byte unsigned header[$];
+  } flight_t;
+
   // Clock and resets
   logic clk = 1'b0;
   logic rst_raw_n = 1'b1;
@@ -102,31 +110,47 @@ module tb_vt_spw;
   logic [DataWidth-1:0] fly_period = DataWidth'(480000480);
   spw_tc_status_t tc_status;
   spw_tc_events_t tc_events;
+  logic rx_valid;
+  spw_nchar_t rx_char;
+  logic rx_pop;
+  logic reply_valid = 1'b0;
+  spw_nchar_t reply_char = '0;
+  logic reply_take;
+  logic reply_sent;
+  logic reply_drop;
 
   vt_spw dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .cfg_i       (cfg),
-      .status_o    (status),
-      .events_o    (events),
-      .msg_valid_i (msg_valid),
-      .msg_i       (msg),
-      .msg_again_i (msg_again),
-      .msg_start_o (msg_start),
-      .msg_sent_o  (msg_sent),
-      .msg_finish_o(msg_finish),
-      .msg_rewind_o(msg_rewind),
-      .spw_d_i     (node_d),
-      .spw_s_i     (node_s),
-      .spw_d_o     (dut_d),
-      .spw_s_o     (dut_s),
-      .tc_cfg_i    (tc_cfg),
-      .time_i      (time_count),
-      .strobe_i    (strobe),
-      .flywheel_i  (flywheel),
-      .fly_period_i(fly_period),
-      .tc_status_o (tc_status),
-      .tc_events_o (tc_events)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .status_o     (status),
+      .events_o     (events),
+      .msg_valid_i  (msg_valid),
+      .msg_i        (msg),
+      .msg_again_i  (msg_again),
+      .msg_start_o  (msg_start),
+      .msg_sent_o   (msg_sent),
+      .msg_finish_o (msg_finish),
+      .msg_rewind_o (msg_rewind),
+      .rx_valid_o   (rx_valid),
+      .rx_char_o    (rx_char),
+      .rx_pop_i     (rx_pop),
+      .reply_valid_i(reply_valid),
+      .reply_char_i (reply_char),
+      .reply_take_o (reply_take),
+      .reply_sent_o (reply_sent),
+      .reply_drop_o (reply_drop),
+      .spw_d_i      (node_d),
+      .spw_s_i      (node_s),
+      .spw_d_o      (dut_d),
+      .spw_s_o      (dut_s),
+      .tc_cfg_i     (tc_cfg),
+      .time_i       (time_count),
+      .strobe_i     (strobe),
+      .flywheel_i   (flywheel),
+      .fly_period_i (fly_period),
+      .tc_status_o  (tc_status),
+      .tc_events_o  (tc_events)
   );
 
   vt_tb_spw_node node (
@@ -213,10 +237,11 @@ module tb_vt_spw;
   int unsigned want_messages = 0;
   msg_beats_t message_store[int unsigned];
   longint last_move = -10;
-  int unsigned in_flight[$];
+  flight_t in_flight[$];
   int unsigned stale = 0;
   bit reset_cut = 1'b0;
   guard_t guards[$];
+  longint last_eop = -1;
   int unsigned finishes = 0;
   int unsigned starts = 0;
   int unsigned resent_starts = 0;
@@ -244,6 +269,16 @@ module tb_vt_spw;
     return beats[index/8][8*(index%8)+:8];
   endfunction
 
+  // Count a packet started by the port, dropping those that a link exit lost on the way
+  function automatic void start_flight(flight_t f);
+    if (stale > 0) begin
+      repeat (stale) void'(in_flight.pop_front());
+      stale = 0;
+    end
+    reset_cut = 1'b0;
+    in_flight.push_back(f);
+  endfunction
+
   // One tick of the queue's link reader, from the port's outputs on tick t
   task automatic queue_step(longint t);
     int unsigned index;
@@ -254,12 +289,15 @@ module tb_vt_spw;
         if (t == last_move + 1) fail("packet started on the tick after a move of the pointer");
         if (msg_again != entries[link_ptr].started) fail("msg_again_i model mismatch");
         entries[link_ptr].started = 1'b1;
-        if (stale > 0) begin
-          repeat (stale) void'(in_flight.pop_front());
-          stale = 0;
+        begin
+          flight_t f;
+          f.seq   = entries[link_ptr].seq;
+          f.reply = 1'b0;
+          if (cfg.addr_enable) f.header.push_back(cfg.addr);
+          if (cfg.pid_enable) f.header.push_back(cfg.pid);
+          start_flight(f);
         end
-        reset_cut = 1'b0;
-        in_flight.push_back(entries[link_ptr].seq);
+        message_started(t);
         starts++;
         if (msg_again) resent_starts++;
       end
@@ -331,6 +369,7 @@ module tb_vt_spw;
   endtask
 
   `include "tb_vt_spw_tc.svh"
+  `include "tb_vt_spw_queue.svh"
 
   // Sample the port once per tick and drive the queue side like registers
   logic next_valid;
@@ -426,10 +465,12 @@ module tb_vt_spw;
     node_x = node_d ^ node_s;
 
     // Sent events with the last bit of each EOP on the pins
-    if (bits[EvSent] && (guards.size() == 0 || guards[$].eop > t || t > guards[$].eop + CountLag))
-      sent_late++;
+    if (bits[EvSent] && (last_eop < 0 || last_eop > t || t > last_eop + CountLag)) sent_late++;
 
     tc_observe(t, state);
+    level_step(t, state);
+    reader_step(t);
+    reply_step(t, state);
     queue_step(t);
     guard_step(t, state);
     next_valid = link_ptr < entries.size() && entries[link_ptr].pending;
@@ -463,6 +504,7 @@ module tb_vt_spw;
   int unsigned packets_checked = 0;
 
   task automatic check_packet(spw_packet_t p);
+    flight_t flight;
     int unsigned seq;
     byte unsigned expect_bytes[$];
     string where;
@@ -472,9 +514,14 @@ module tb_vt_spw;
         fail("packet received with no message started");
       return;
     end
-    seq = in_flight.pop_front();
+    flight = in_flight.pop_front();
     if (stale > 0) stale--;
-    if (cfg.addr_enable) expect_bytes.push_back(cfg.addr);
+    if (flight.reply) begin
+      check_reply_packet(flight.seq, p);
+      return;
+    end
+    seq = flight.seq;
+    expect_bytes = flight.header;
     for (int i = 0; i < int'(MessageBytes); i++)
       expect_bytes.push_back(message_byte(message_store[seq], i));
     if (!p.eep) begin
@@ -490,6 +537,7 @@ module tb_vt_spw;
                        expect_bytes.size(), where));
       end
       guards.push_back('{seq, longint'(p.eop_tick)});
+      last_eop = longint'(p.eop_tick);
       complete_packets++;
       if (seq_received.exists(seq)) seq_received[seq]++;
       else seq_received[seq] = 1;
@@ -1237,6 +1285,11 @@ module tb_vt_spw;
       "tc_start": test_tc_start();
       "rate_change": test_rate_change();
       "error_meet": test_error_meet();
+      "queue_full": test_queue_full();
+      "queue_cut": test_queue_cut();
+      "reply_turns": test_reply_turns();
+      "reply_drop": test_reply_drop();
+      "pid": test_pid();
       default: fail("unknown test");
     endcase
 
@@ -1261,6 +1314,7 @@ module tb_vt_spw;
     foreach (wait_worst[period])
       $display("longest wait of a time code at P_run %0d: %0d ticks, bound %0d", period,
                wait_worst[period], code_bound(period));
+    reply_summary();
     if (node.tc_rule_errors != 0)
       fail($sformatf("node found %0d time-code rule errors", node.tc_rule_errors));
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);

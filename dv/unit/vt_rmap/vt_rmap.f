@@ -1,0 +1,2 @@
++incdir+dv/unit/vt_rmap
+dv/unit/vt_rmap/tb_vt_rmap.sv

@@ -276,7 +276,7 @@ module vt_rmap
                   reply_found_d = 1'b1;
                   reply_first_d = reply_index_q;
                 end
-                if (reply_index_q == reply_index_t'({instr_q[1:0], 2'b11})) begin
+                if (reply_index_d == reply_index_t'({instr_q[1:0], 2'b00})) begin
                   state_d = StInitiator;
                 end
               end

@@ -3224,10 +3224,11 @@ static void test_rmap_link(void)
     n = reply_at(end + 4, reply, &ready);
     advance(end + 100);
     check(reg(SPW_CTRL) == 0x201u, "the write takes effect with the enable kept");
+    check(vt_model_rmap_link_clear() == -1, "no clear told before the command ends");
     vt_model_rmap_reply_sent(end + 100);
-    check(vt_model_rmap_link_clear() == -1, "the enable still set on the end tick");
+    check(vt_model_rmap_link_clear() == end + 101, "the end tick tells the clear of the tick after");
     advance(end + 101);
-    check(reg(SPW_CTRL) == 0x201u && vt_model_rmap_link_clear() == end + 101, "and clear from the tick after");
+    check(reg(SPW_CTRL) == 0x201u, "the enable still set on the end tick");
     advance(end + 102);
     check(reg(SPW_CTRL) == 0x200u, "as a read started then shows");
 

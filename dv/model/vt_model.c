@@ -4078,8 +4078,6 @@ static void rmap_apply(int field, uint32_t value)
         r->clear_pending = 0;
         m.spw_ctrl &= ~VT_SPW_ENABLE;
         ctrl_note(m.tick);
-        if (r->clear_tail - r->clear_head < RMAP_CLEARS)
-            r->clears[r->clear_tail++ % RMAP_CLEARS] = m.tick;
     } else if (r->count[field - RMAP_FIELD] < RMAP_FIELD_COUNT_MAX)
         r->count[field - RMAP_FIELD]++;
 }
@@ -4271,8 +4269,11 @@ static void rmap_end(long long e, long long slack)
     if (r->status)
         rmap_change(RMAP_IRQ_FIELD, 0, "RMAP interrupt", e - slack, e);
     rmap_change(RMAP_STATUS_FIELD, (uint32_t)r->status | (uint32_t)r->tid << 16, "RMAP_STATUS", e - slack, e);
-    if (r->clear_pending)
+    if (r->clear_pending) {
         rmap_change(RMAP_CLEAR_FIELD, 0, "link enable cleared by RMAP", e - slack, e);
+        if (r->clear_tail - r->clear_head < RMAP_CLEARS)
+            r->clears[r->clear_tail++ % RMAP_CLEARS] = e + RMAP_STATUS_LAG;
+    }
     r->end_tick = e;
     r->end_status = r->status;
     r->end_tid = r->tid;

@@ -158,8 +158,8 @@ int vt_model_rmap_reply_byte(int index);
 void vt_model_rmap_reply_sent(long long pins);
 
 /*
- * The tick from which an RMAP write cleared the link enable (the tick after
- * its command ended), each such clear once, or -1
+ * The tick from which an RMAP write clears the link enable (the tick after
+ * its command ends), each such clear once from the end tick, or -1
  */
 long long vt_model_rmap_link_clear(void);
 

@@ -1,23 +1,42 @@
 -- SpaceWire link model
 
+-- End A is the port with its messages, receive queue and RMAP target, and end B
+-- an initiator. The queue holds the credit cap and one more FCT, as 64 = 56 + 8
+-- does in the port.
 const
   MESSAGES: 2;
-  CREDIT_LIMIT: 2;
-  BUFFER_SIZE: 3;
+  COMMANDS: 2;
+  COMMAND_DATA: 2;
+  IDENTS: (MESSAGES > COMMANDS ? MESSAGES : COMMANDS);
+  FCT_CREDIT: 2;
+  CREDIT_LIMIT: 4;
+  QUEUE_SIZE: 6;
   WIRE_LENGTH: 2;
   ERROR_LIMIT: 2;
+
+  -- Rules under trial, all off in the passing model
+  FCT_ROOM_ONLY: false;
+  HELD_UNCOUNTED: false;
+  DATA_BEFORE_FCT: false;
 
 type
   Side: enum { A, B };
   LinkState: enum { ErrorReset, ErrorWait, Ready, Started, Connecting, Run };
-  Kind: enum { Null, Fct, Data, Eop };
-  Message: 0 .. MESSAGES - 1;
+  Kind: enum { Null, Fct, Data, Eop, Eep };
+  Source: enum { Message, Reply, Command };
+  Ident: 0 .. IDENTS - 1;
+  MessageId: 0 .. MESSAGES - 1;
   MessageCount: 0 .. MESSAGES;
+  CommandId: 0 .. COMMANDS - 1;
+  CommandCount: 0 .. COMMANDS;
   Credit: 0 .. CREDIT_LIMIT;
+  Granted: 0 .. QUEUE_SIZE;
+  TargetState: enum { Reading, Executing, Waiting, Sending };
 
   Character: record
     kind: Kind;
-    message: Message;
+    source: Source;
+    ident: Ident;
   end;
 
   Wire: record
@@ -32,7 +51,9 @@ type
     got_null: boolean;
     sent_null: boolean;
     tx_credit: Credit;
-    rx_credit: Credit;
+    rx_credit: Granted;
+    holding: boolean;
+    held: Character;
   end;
 
 var
@@ -41,18 +62,33 @@ var
   wire: array [Side] of Wire;
   errors: 0 .. ERROR_LIMIT;
 
-  -- Message queue of end A
+  -- Message queue and packetizer of end A
   finished: MessageCount;
   pointer: MessageCount;
-  at_eop: boolean;
+  fct_sent: boolean;
+  sending: boolean;
+  sending_source: Source;
+  last_source: Source;
+  passed_reply: 0 .. 1;
+
+  -- Receive queue and RMAP target of end A
+  queue_count: 0 .. QUEUE_SIZE;
+  queue: array [0 .. QUEUE_SIZE - 1] of Character;
+  queue_open: boolean;
+  target: TargetState;
+  command_open: boolean;
+  command: Ident;
+
+  -- Command source of end B
+  next_command: CommandCount;
+  command_sent: 0 .. COMMAND_DATA;
 
   -- Receiver and output log of end B
-  holding: boolean;
-  held: Character;
   packet_open: boolean;
-  packet_message: Message;
-  delivered: array [Message] of boolean;
-  eop_taken: array [Message] of boolean;
+  packet: Character;
+  delivered: array [MessageId] of boolean;
+  eop_taken: array [MessageId] of boolean;
+  replied: array [CommandId] of boolean;
 
 function other(side: Side): Side;
 begin
@@ -72,34 +108,53 @@ begin
   return link[side].state = Connecting | link[side].state = Run;
 end;
 
-function buffer_used(): 0 .. 2;
-var used: 0 .. 2;
+-- Count the queue entries that the receiver has already spent credit on
+function queue_used(): 0 .. QUEUE_SIZE + 1;
 begin
-  used := 0;
-  if packet_open then
-    used := used + 1;
+  if link[A].holding & !HELD_UNCOUNTED then
+    return queue_count + 1;
   end;
-  if holding then
-    used := used + 1;
-  end;
-  return used;
+  return queue_count;
 end;
 
--- Grant credit below the limit, from B only for room left in its buffer
+-- Grant credit up to the cap, and from A only while its queue has room for the
+-- credit granted, one more FCT and an EEP. B takes every character at once.
 function fct_due(side: Side): boolean;
 begin
-  if !connected(side) | link[side].rx_credit = CREDIT_LIMIT then
+  if !connected(side) then
     return false;
   end;
-  if side = B then
-    return link[B].rx_credit + buffer_used() < BUFFER_SIZE;
+  if side = A & FCT_ROOM_ONLY then
+    return queue_used() + link[A].rx_credit + FCT_CREDIT + 1 <= QUEUE_SIZE;
+  end;
+  if link[side].rx_credit > CREDIT_LIMIT - FCT_CREDIT then
+    return false;
+  end;
+  if side = A then
+    return queue_used() + link[A].rx_credit + FCT_CREDIT + 1 <= QUEUE_SIZE;
   end;
   return true;
 end;
 
-function packet_due(): boolean;
+function message_waits(): boolean;
 begin
-  return link[A].state = Run & pointer < MESSAGES & link[A].tx_credit > 0;
+  return pointer < MESSAGES;
+end;
+
+function reply_waits(): boolean;
+begin
+  return target = Waiting;
+end;
+
+function packet_due(side: Side): boolean;
+begin
+  if link[side].state != Run | link[side].tx_credit = 0 then
+    return false;
+  end;
+  if side = A then
+    return (fct_sent | DATA_BEFORE_FCT) & (sending | message_waits() | reply_waits());
+  end;
+  return next_command < COMMANDS;
 end;
 
 -- Count characters in flight towards one end
@@ -119,7 +174,44 @@ begin
   return count;
 end;
 
--- Reset one end after an error or a timeout
+procedure push(c: Character);
+begin
+  assert queue_count < QUEUE_SIZE "receive queue overflow";
+  queue[queue_count] := c;
+  queue_count := queue_count + 1;
+  queue_open := c.kind = Data;
+end;
+
+-- End the packet that the link cut in the queue
+procedure push_eep();
+var c: Character;
+begin
+  if queue_open then
+    c.kind := Eep;
+    undefine c.source;
+    undefine c.ident;
+    push(c);
+  end;
+end;
+
+procedure pop_queue();
+begin
+  for i := 0 to QUEUE_SIZE - 2 do
+    queue[i] := queue[i + 1];
+  end;
+  undefine queue[QUEUE_SIZE - 1];
+  queue_count := queue_count - 1;
+end;
+
+procedure drop_reply();
+begin
+  if target = Waiting | target = Sending then
+    target := Reading;
+    undefine command;
+  end;
+end;
+
+-- Reset one end after an error, a timeout or a disconnection
 procedure go_down(side: Side);
 begin
   link[side].state := ErrorReset;
@@ -128,23 +220,36 @@ begin
   undefine link[side].sent_null;
   link[side].tx_credit := 0;
   link[side].rx_credit := 0;
+  link[side].holding := false;
+  undefine link[side].held;
 
   -- Drop what is in flight towards the reset receiver
   wire[side].count := 0;
   undefine wire[side].slot;
   wire[side].silent := false;
 
-  -- Rewind A, and cut the open packet of B
   if side = A then
+    -- Rewind the messages, drop the reply and end a cut command with EEP
     pointer := finished;
-    at_eop := false;
+    fct_sent := false;
+    if sending & sending_source = Reply then
+      assert target = Sending "reply sent without its command";
+    end;
+    sending := false;
+    undefine sending_source;
+    passed_reply := 0;
+    drop_reply();
+    push_eep();
   else
-    holding := false;
-    undefine held;
+    -- Cut the open packet, and give up a command that was cut
     packet_open := false;
-    undefine packet_message;
-    for m: Message do
+    undefine packet;
+    for m: MessageId do
       eop_taken[m] := false;
+    end;
+    if command_sent > 0 then
+      next_command := next_command + 1;
+      command_sent := 0;
     end;
   end;
 end;
@@ -153,6 +258,9 @@ procedure connect(side: Side);
 begin
   link[side].state := Connecting;
   undefine link[side].sent_null;
+  if side = A then
+    fct_sent := false;
+  end;
 end;
 
 procedure send(side: Side; c: Character);
@@ -178,38 +286,58 @@ begin
   wire[side].count := wire[side].count - 1;
 end;
 
-procedure deliver(m: Message);
+procedure deliver(c: Character);
 begin
-  for j: Message do
-    if j < m then
-      assert delivered[j] "message delivered ahead of an earlier one";
+  if c.source = Message then
+    for j: MessageId do
+      if j < c.ident then
+        assert delivered[j] "message delivered ahead of an earlier one";
+      end;
     end;
+    if delivered[c.ident] then
+      assert errors > 0 "message repeated without an error";
+    end;
+    delivered[c.ident] := true;
+    eop_taken[c.ident] := true;
+  else
+    assert c.ident < next_command | (command_sent > 0 & c.ident = next_command)
+      "reply to a command never sent";
+    assert !replied[c.ident] "reply repeated";
+    for j: CommandId do
+      if j > c.ident then
+        assert !replied[j] "reply ahead of a later command's";
+      end;
+    end;
+    replied[c.ident] := true;
   end;
-  if delivered[m] then
-    assert errors > 0 "message repeated without an error";
-  end;
-
-  delivered[m] := true;
-  eop_taken[m] := true;
-  packet_open := false;
-  undefine packet_message;
 end;
 
--- Pass the held N-character into the packet buffer of B
-procedure take_held();
+-- Pass the held N-character on: into the queue at A, into the packet log at B
+procedure take_held(side: Side);
+var c: Character;
 begin
-  assert link[B].state = Run "N-character taken outside Run";
-  if held.kind = Data then
-    assert !packet_open "data character inside an open packet";
-    packet_open := true;
-    packet_message := held.message;
+  assert link[side].state = Run "N-character taken outside Run";
+  c := link[side].held;
+  link[side].holding := false;
+  undefine link[side].held;
+
+  if side = A then
+    assert c.source = Command "A received a packet that B does not send";
+    push(c);
   else
-    assert packet_open "EOP without data";
-    assert packet_message = held.message "packet of two messages";
-    deliver(held.message);
+    assert c.source != Command "B received a packet that A does not send";
+    if c.kind = Data then
+      assert !packet_open "data character inside an open packet";
+      packet_open := true;
+      packet := c;
+    else
+      assert packet_open "EOP without data";
+      assert packet.source = c.source & packet.ident = c.ident "packet of two sources or idents";
+      packet_open := false;
+      undefine packet;
+      deliver(c);
+    end;
   end;
-  holding := false;
-  undefine held;
 end;
 
 procedure receive(side: Side; c: Character);
@@ -228,8 +356,8 @@ begin
   end;
 
   -- Confirm the parity of the held character
-  if side = B & holding then
-    take_held();
+  if link[side].holding then
+    take_held(side);
   end;
 
   switch c.kind
@@ -238,19 +366,23 @@ begin
     if !connected(side) then
       error "character sequence error: FCT before Connecting";
     end;
-    assert link[side].tx_credit < CREDIT_LIMIT "FCT beyond the credit limit";
-    link[side].tx_credit := link[side].tx_credit + 1;
+    if link[side].tx_credit + FCT_CREDIT > CREDIT_LIMIT then
+      error "credit error: FCT beyond the credit cap";
+    end;
+    link[side].tx_credit := link[side].tx_credit + FCT_CREDIT;
     link[side].state := Run;
   case Data, Eop:
     if link[side].state != Run then
       error "character sequence error: N-character before Run";
     end;
-    assert link[side].rx_credit > 0 "N-character beyond the credit granted";
-    link[side].rx_credit := link[side].rx_credit - 1;
-    if side = B then
-      holding := true;
-      held := c;
+    if link[side].rx_credit = 0 then
+      error "credit error: N-character beyond the credit granted";
     end;
+    link[side].rx_credit := link[side].rx_credit - 1;
+    link[side].holding := true;
+    link[side].held := c;
+  case Eep:
+    error "EEP on the wire";
   end;
 end;
 
@@ -263,6 +395,8 @@ begin
     undefine link[side].sent_null;
     link[side].tx_credit := 0;
     link[side].rx_credit := 0;
+    link[side].holding := false;
+    undefine link[side].held;
     wire[side].count := 0;
     undefine wire[side].slot;
     wire[side].silent := false;
@@ -271,15 +405,30 @@ begin
 
   finished := 0;
   pointer := 0;
-  at_eop := false;
+  fct_sent := false;
+  sending := false;
+  undefine sending_source;
+  last_source := Reply;
+  passed_reply := 0;
 
-  holding := false;
-  undefine held;
+  queue_count := 0;
+  undefine queue;
+  queue_open := false;
+  target := Reading;
+  command_open := false;
+  undefine command;
+
+  next_command := 0;
+  command_sent := 0;
+
   packet_open := false;
-  undefine packet_message;
-  for m: Message do
+  undefine packet;
+  for m: MessageId do
     delivered[m] := false;
     eop_taken[m] := false;
+  end;
+  for m: CommandId do
+    replied[m] := false;
   end;
 end;
 
@@ -336,21 +485,26 @@ ruleset side: Side do
   var c: Character;
   begin
     c.kind := Fct;
-    undefine c.message;
-    link[side].rx_credit := link[side].rx_credit + 1;
+    undefine c.source;
+    undefine c.ident;
+    link[side].rx_credit := link[side].rx_credit + FCT_CREDIT;
+    if side = A then
+      fct_sent := true;
+    end;
     send(side, c);
   end;
 
   -- Send a NULL only into an empty wire. A NULL behind another character changes
   -- nothing at the receiver.
   rule "send NULL"
-    transmitting(side) & !fct_due(side) & !(side = A & packet_due())
+    transmitting(side) & !fct_due(side) & !packet_due(side)
     & wire[other(side)].count = 0
   ==>
   var c: Character;
   begin
     c.kind := Null;
-    undefine c.message;
+    undefine c.source;
+    undefine c.ident;
     send(side, c);
     if link[side].state = Started then
       link[side].sent_null := true;
@@ -391,8 +545,8 @@ ruleset side: Side do
   ==>
   begin
     pop(side);
-    if side = B & holding then
-      take_held();
+    if link[side].holding then
+      take_held(side);
     end;
     errors := errors + 1;
     go_down(side);
@@ -411,21 +565,61 @@ end;
 
 -- Send the packets of end A
 
+-- Pick the source at a packet boundary, and when both wait take the one that did
+-- not start the last packet.
 rule "A sends a packet character"
-  packet_due() & !fct_due(A) & wire[B].count < WIRE_LENGTH
+  packet_due(A) & !fct_due(A) & wire[B].count < WIRE_LENGTH
 ==>
 var c: Character;
 begin
-  -- Read and lower the credit in one step, as the transmitter does on one tick.
-  c.message := pointer;
-  link[A].tx_credit := link[A].tx_credit - 1;
-  if at_eop then
-    c.kind := Eop;
-    pointer := pointer + 1;
-    at_eop := false;
-  else
+  if !sending then
+    if message_waits() & reply_waits() then
+      if last_source = Message then
+        sending_source := Reply;
+      else
+        sending_source := Message;
+      end;
+    elsif message_waits() then
+      sending_source := Message;
+    else
+      sending_source := Reply;
+    end;
+
+    if sending_source = Message & reply_waits() then
+      assert passed_reply = 0 "reply held off by two messages";
+      passed_reply := passed_reply + 1;
+    end;
+    if sending_source = Reply then
+      target := Sending;
+      passed_reply := 0;
+    end;
+
+    last_source := sending_source;
+    sending := true;
     c.kind := Data;
-    at_eop := true;
+  else
+    c.kind := Eop;
+    sending := false;
+  end;
+
+  -- Read and lower the credit in one step, as the transmitter does on one tick.
+  link[A].tx_credit := link[A].tx_credit - 1;
+  c.source := sending_source;
+  if sending_source = Message then
+    c.ident := pointer;
+  else
+    c.ident := command;
+  end;
+
+  -- Move the link pointer on at the message's EOP, and free the target at the reply's
+  if c.kind = Eop then
+    if sending_source = Message then
+      pointer := pointer + 1;
+    else
+      target := Reading;
+      undefine command;
+    end;
+    undefine sending_source;
   end;
   send(A, c);
 end;
@@ -442,25 +636,110 @@ begin
   finished := finished + 1;
 end;
 
--- Check delivery and credit
+-- Run the RMAP target of end A
+
+-- Read the queue only while no command executes and no reply waits or leaves.
+rule "target reads the queue"
+  target = Reading & queue_count > 0
+==>
+var c: Character;
+begin
+  c := queue[0];
+  pop_queue();
+
+  switch c.kind
+  case Data:
+    if command_open then
+      assert command = c.ident "command of two packets";
+    end;
+    command_open := true;
+    command := c.ident;
+  case Eop:
+    assert command_open "EOP without a command";
+    assert command = c.ident "command of two packets";
+    command_open := false;
+    target := Executing;
+  case Eep:
+    assert command_open "EEP without a command";
+    command_open := false;
+    undefine command;
+  else
+    error "control character in the receive queue";
+  end;
+end;
+
+-- Answer a command cut by EEP as well, as the target does after a good header.
+rule "target answers a cut command"
+  target = Reading & queue_count > 0 & queue[0].kind = Eep & command_open
+==>
+begin
+  pop_queue();
+  command_open := false;
+  target := Executing;
+end;
+
+-- Drop a reply that is ready while the link is out of Run.
+rule "command ends"
+  target = Executing
+==>
+begin
+  if link[A].state = Run then
+    target := Waiting;
+  else
+    target := Reading;
+    undefine command;
+  end;
+end;
+
+-- Send the commands of end B
+
+rule "B sends a command character"
+  packet_due(B) & !fct_due(B) & wire[A].count < WIRE_LENGTH
+==>
+var c: Character;
+begin
+  link[B].tx_credit := link[B].tx_credit - 1;
+  c.source := Command;
+  c.ident := next_command;
+  if command_sent = COMMAND_DATA then
+    c.kind := Eop;
+    next_command := next_command + 1;
+    command_sent := 0;
+  else
+    c.kind := Data;
+    command_sent := command_sent + 1;
+  end;
+  send(B, c);
+end;
+
+-- Check delivery, credit and the queue
 
 invariant "every finished message was delivered"
-  forall m: Message do
+  forall m: MessageId do
     m < finished -> delivered[m]
   end;
 
 invariant "A sends no more than B granted"
   connected(A) & connected(B)
-  -> link[A].tx_credit + in_flight(B, false) + in_flight(A, true) <= link[B].rx_credit;
+  -> link[A].tx_credit + in_flight(B, false) + FCT_CREDIT * in_flight(A, true) <= link[B].rx_credit;
 
-invariant "B grants no more than A has room for"
+invariant "B sends no more than A granted"
   connected(A) & connected(B)
-  -> link[B].tx_credit + in_flight(B, true) <= link[A].rx_credit;
+  -> link[B].tx_credit + in_flight(A, false) + FCT_CREDIT * in_flight(B, true) <= link[A].rx_credit;
 
-liveness "B delivers both messages"
-  forall m: Message do
-    delivered[m]
-  end;
+invariant "the queue has room for every character granted and an EEP"
+  link[A].rx_credit > 0 & !FCT_ROOM_ONLY
+  -> queue_count + (link[A].holding ? 1 : 0) + link[A].rx_credit + 1 <= QUEUE_SIZE;
 
-liveness "A finishes both messages"
-  finished = MESSAGES;
+invariant "a reply waits only in Run"
+  target = Waiting | target = Sending -> link[A].state = Run;
+
+-- From every state, B can still get every message, send every command and, when
+-- no error has struck, get every reply, with the target idle.
+liveness "both ends finish their packets"
+  finished = MESSAGES & next_command = COMMANDS & queue_count = 0 & target = Reading
+  & !command_open
+  & (errors > 0
+     | forall m: CommandId do
+         replied[m]
+       end);

@@ -517,7 +517,7 @@ The target reads at most one character a tick, on every tick on which the queue 
 Packets and commands
 ~~~~~~~~~~~~~~~~~~~~
 
-The target reads every packet to its EOP or EEP. A packet is a command of this target when its first byte is the logical address of ``RMAP_CTRL`` and its second byte is 0x01, the RMAP protocol identifier, and the target is enabled in ``RMAP_CTRL`` when the first byte is read. Every other packet, including one that ends before its second byte, is discarded and counted in ``RMAP_COUNT1[31:16]``. ``RMAP_CTRL`` is read when the first byte of a packet is read, so a write to it applies from the next packet, and the command that writes it is still judged and answered under the old settings.
+The target reads every packet to its EOP or EEP. A packet is a command of this target when its first byte is the logical address of ``RMAP_CTRL`` and its second byte is 0x01, the RMAP protocol identifier, and the target is enabled in ``RMAP_CTRL`` when the first byte is read. Every other packet, including an empty one and one that ends before its second byte, is discarded and counted in ``RMAP_COUNT1[31:16]``. ``RMAP_CTRL`` is read when the first byte of a packet is read, so a write to it applies from the next packet, and the command that writes it is still judged and answered under the old settings.
 
 A command is laid out as the standard has it: target logical address, protocol identifier, instruction, key, reply address (0, 4, 8 or 12 bytes, set by instruction bits 1:0), initiator logical address, transaction identifier (two bytes, most significant first), extended address, address (four bytes, most significant first), data length (three bytes, most significant first) and header CRC. A write command goes on with its data and a data CRC, and every command ends with EOP. Instruction bits 7:6 hold the packet type (01 for a command), and bits 5:2 the command code: write (bit 5), verify before write (bit 4), reply (bit 3) and increment address (bit 2).
 
@@ -550,7 +550,7 @@ An access that the target issues on tick ``a`` is its setup tick. When the regis
 Errors and status
 ~~~~~~~~~~~~~~~~~
 
-A packet whose header CRC fails, or that ends with EOP or EEP after its second byte and before its header CRC byte, is discarded without a reply, because its reply address and transaction identifier cannot be trusted. It is counted in ``RMAP_COUNT1[15:0]`` and sets the RMAP interrupt. Once the header CRC has passed, every command ends with a status, counted as done (status 0) or as an error, and answered when its reply bit is set. After an error the target reads and discards the rest of the packet up to its EOP or EEP, and the reply follows that end. The statuses are those of the standard. The first error found decides, and of the errors found on the header CRC byte, status 2 comes before 3 and 3 before 10.
+A packet whose header CRC fails, or that ends with EOP or EEP after its second byte and before its header CRC byte, is discarded without a reply, because its reply address and transaction identifier cannot be trusted. It is counted in ``RMAP_COUNT1[15:0]`` alone and sets the RMAP interrupt. Once the header CRC has passed, every command ends with a status, counted as done (status 0) or as an error, and answered when its reply bit is set. After an error the target reads and discards the rest of the packet up to its EOP or EEP, and the reply follows that end. The statuses are those of the standard. The first error found decides, and of the errors found on the header CRC byte, status 2 comes before 3 and 3 before 10.
 
 ======  ==========================================  ===================================================  =====================================================
 Status  Error                                       Found                                                Written by then
@@ -579,18 +579,18 @@ A refused word stops the command at that word, so the words before it are done a
 Replies
 ~~~~~~~
 
-A reply starts with the command's reply address, with its leading zero bytes removed (a reply address of only zeros leaves none), followed by the initiator logical address, protocol identifier 0x01, the command's instruction with packet type 00, the status, the target logical address, the transaction identifier and the header CRC, which covers the bytes from the initiator logical address on. A write reply ends there with EOP. A read reply goes on with a reserved byte 0x00 and the data length before its header CRC, then the data read, the data CRC and EOP. A read reply with a non-zero status carries data length 0, no data and the data CRC 0x00.
+A reply starts with the command's reply address, with its leading zero bytes removed (a reply address of only zeros leaves none), followed by the initiator logical address, protocol identifier 0x01, the command's instruction with packet type 00, the status, the target logical address, the transaction identifier and the header CRC, which covers the bytes from the initiator logical address on. A write reply ends there with EOP. A read reply goes on with a reserved byte 0x00 and the data length before its header CRC, then the data read, the data CRC and EOP. A read reply with a non-zero status carries data length 0, no data and the data CRC 0x00. The write bit of the command's instruction chooses between the two layouts, also for a command answered with status 2.
 
 A reply is ready on the tick after the command's last access is answered, or after the target reads the packet's last character when that comes later. The port's packetizer sends it at the next packet boundary. When a reply and a message both wait at a boundary they take turns, the source that did not send the last packet going first, so neither can hold the other off for more than one packet, and a message packet is never split by a reply. A reply takes credit like any packet and has no address byte from ``SPW_CTRL``, no guard time and no resend. It counts as sent on the first tick on which the pins carry the second bit of the character after its EOP, because that character's parity and flag bits complete the check of the EOP at the peer. A reply that waits or is being sent is dropped on the first tick before it counts as sent on which the link is not in Run or the link enable is clear, and the initiator recovers by its own timeout. A link error still rewinds the messages only.
 
-The command ends on the tick its reply counts as sent or is dropped, or, without a reply, on the tick after its last access is answered or its packet's last character is read, whichever comes later. ``RMAP_STATUS`` shows its status and transaction identifier from the tick after it ends, the counts show it within 4 ticks, and a non-zero status sets the RMAP interrupt (bit 14) two ticks after the end. A header error sets it two ticks after the tick on which the header CRC byte, or the character that cut the header, is read.
+The command ends on the tick its reply counts as sent or is dropped, or, without a reply, on the tick after its last access is answered or its packet's last character is read, whichever comes later. The target reads the queue again from the tick on which the command ends. ``RMAP_STATUS`` shows its status and transaction identifier from the tick after it ends, the counts show it within 4 ticks, and a non-zero status sets the RMAP interrupt (bit 14) two ticks after the end. A header error sets it two ticks after the tick on which the header CRC byte, or the character that cut the header, is read.
 
 A write over RMAP that clears the link enable in ``SPW_CTRL`` takes effect when its command ends, so the command is written whole, answered and counted as done first. Every other field of that write takes effect at once, and a later write of ``SPW_CTRL`` by either master before the command ends cancels the pending clear.
 
 Register access by two masters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The register block serves one access at a time. When the APB and the target both wait to start an access on a tick on which the block is free, the master that did not start the last access goes first. With the target idle, every APB access keeps the timing of release 1.6 exactly. An APB access whose setup phase meets an RMAP access waits for it and starts on the first tick on which the block is free, with the same rules as an access phase whose setup fell in reset, so an APB access can wait for one RMAP access at most. Commands, keys, injections and image window accesses from either master follow the rules of Configuration, in the order in which their accesses start.
+The register block serves one access at a time. When the APB and the target both wait to start an access on a tick on which the block is free, the master that did not start the last access goes first, and the APB goes first on the first such tick after reset. With the target idle, every APB access keeps the timing of release 1.6 exactly. An APB access whose setup phase meets an RMAP access waits for it and starts on the first tick on which the block is free, with the same rules as an access phase whose setup fell in reset, so an APB access can wait for one RMAP access at most. Commands, keys, injections and image window accesses from either master follow the rules of Configuration, in the order in which their accesses start.
 
 Each master has its own latch for the pairs ``TIME_LO`` and ``TIME_HI``, and ``SPW_TC_TIME_LO`` with ``SPW_TC_TIME_HI`` and ``SPW_TC_CODE``. A read by one master never changes what the other reads. Over RMAP several transactions can be outstanding at the initiator, so a pair is coherent only within one command: read it with one incrementing read from the low word (8 or 12 bytes).
 

@@ -1,8 +1,20 @@
 // Top-level testbench
 
+// Tick arithmetic mixes 32-bit draws and settings with 64-bit ticks, as in vt_tb_pkg.
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+package vt_tb_rmap_pkg;
+  import vt_tb_build_pkg::*;
+  import vt_tb_pkg::*;
+  `include "vt_tb_rmap.svh"
+endpackage
+// verilator lint_on WIDTHEXPAND
+// verilator lint_on WIDTHTRUNC
+
 module tb_top;
   import vt_tb_build_pkg::*;
   import vt_tb_pkg::*;
+  import vt_tb_rmap_pkg::*;
 
   vt_tb_if bus ();
   vt_tb_peer_if peer ();
@@ -113,6 +125,41 @@ module tb_top;
     node_tc_missed = node.tc_missed;
   end
 
+  // RMAP: packets and settings to the node, and the node's logs of what it sent and received
+  int rmap_chars_copied = 0;
+  int rmap_replies_copied = 0;
+  int rmap_strays_copied = 0;
+
+  always @(posedge bus.clk) begin
+    rmap_node_packet_t packet;
+    while (rmap_node_sends.size() != 0) begin
+      packet = rmap_node_sends.pop_front();
+      if (packet.eep) node.send_packet_eep(packet.bytes);
+      else node.send_packet(packet.bytes);
+    end
+    node.log_nchars = rmap_node_log;
+    node.addr_enable = rmap_node_addr_enable;
+    node.pid_enable = rmap_node_pid_enable;
+    node.msg_pid = rmap_node_msg_pid;
+    node.strip_pid = rmap_node_strip_pid;
+    node.reply_prefixes = rmap_node_prefixes;
+    while (rmap_chars_copied < node.nchars_sent.size()) begin
+      rmap_node_chars.push_back(node.nchars_sent[rmap_chars_copied]);
+      rmap_chars_copied++;
+    end
+    while (rmap_replies_copied < node.replies.size()) begin
+      rmap_node_replies.push_back(node.replies[rmap_replies_copied]);
+      rmap_replies_copied++;
+    end
+    while (rmap_strays_copied < node.strays.size()) begin
+      rmap_node_strays.push_back(node.strays[rmap_strays_copied]);
+      rmap_strays_copied++;
+    end
+    rmap_node_pid_messages = node.pid_messages;
+    rmap_node_tx_credit = node.tx_credit;
+    rmap_node_send_waiting = node.send_queue.size();
+  end
+
   // peer observations
   assign peer.state = node.state;
   assign peer.nchars_received = node.nchars_received;
@@ -163,6 +210,7 @@ module tb_top;
     env.check_header();
     if (name.substr(0, 3) == "cal_") test = make_cal_test(env, name);
     else if (name.substr(0, 3) == "spw_") test = make_spw_test(env, name);
+    else if (name.substr(0, 4) == "rmap_") test = make_rmap_test(env, name);
     else test = make_test(env, name);
     $display("test %s, %s build, seed %0d", name, SmallBuild ? "small" : "large", seed);
 

@@ -258,7 +258,7 @@ package vt_tb_spw_pkg;
 
     function bit header_whole();
       if (fault == RmapFaultHeaderCrc) return 1'b0;
-      if (fault == RmapFaultCut && keep <= header_bytes()) return 1'b0;
+      if (fault == RmapFaultCut && keep < header_bytes()) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -282,6 +282,11 @@ package vt_tb_spw_pkg;
     function int unsigned expected_status();
       int status = header_status();
       if (status >= 0) return status;
+      if (fault == RmapFaultCut) begin
+        if (cut_eep) return RmapStatusEep;
+        if (write && keep < header_bytes() + data.size() + 1) return RmapStatusEarlyEop;
+        return RmapStatusOk;
+      end
       if (!write) begin
         if (fault == RmapFaultExtra) return RmapStatusTooMuch;
         if (fault == RmapFaultEep) return RmapStatusEep;

@@ -53,6 +53,7 @@ rtl/vt_cfg_scrub.sv
 rtl/vt_cfg_ctrl.sv
 rtl/vt_cfg.sv
 rtl/vt_regs_spw.sv
+rtl/vt_regs_rmap.sv
 rtl/vt_regs.sv
 rtl/vt_mon_count.sv
 rtl/vt_mon_engine.sv

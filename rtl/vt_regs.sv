@@ -84,7 +84,13 @@ module vt_regs
     input  logic                                                   spw_abandon_i,
     output spw_tc_cfg_t                                            spw_tc_cfg_o,
     input  spw_tc_status_t                                         spw_tc_status_i,
-    input  spw_tc_events_t                                         spw_tc_events_i
+    input  spw_tc_events_t                                         spw_tc_events_i,
+    // RMAP target
+    input  reg_access_t                                            rmap_req_i,
+    output reg_answer_t                                            rmap_ans_o,
+    output rmap_cfg_t                                              rmap_cfg_o,
+    input  rmap_result_t                                           rmap_result_i,
+    input  rmap_events_t                                           rmap_events_i
 );
 
   localparam logic [DataWidth-1:0] IdValue = 32'h5654_4731;
@@ -103,6 +109,14 @@ module vt_regs
   localparam int unsigned WordWidth = LocalShift - 2;
 
   typedef logic [WordWidth-1:0] word_t;
+
+  // Masters of the register block, each with its own latched pairs
+  localparam int unsigned NumMasters = 2;
+
+  typedef enum logic {
+    MasterApb  = 1'b0,
+    MasterRmap = 1'b1
+  } master_e;
 
   typedef enum logic [WordWidth-1:0] {
     RegId            = 7'h00,
@@ -186,7 +200,7 @@ module vt_regs
   img_sel_e inj_img_q;
   copy_mask_t inj_copies_q;
   logic inj_start_q;
-  logic [DataWidth-1:0] time_hi_q;
+  logic [NumMasters-1:0][DataWidth-1:0] time_hi_q;
   logic [DataWidth-1:0] fly_period_q;
   logic [NumIrq-1:0] irq_status_q, irq_status_d;
   logic [NumIrq-1:0] irq_enable_q;
@@ -198,6 +212,10 @@ module vt_regs
 
   // Decode the address in the setup phase
   logic setup, access, local_read;
+  logic [AddrWidth-1:2] req_addr;
+  logic req_write;
+  logic [DataWidth-1:0] req_wdata;
+  master_e req_master;
   word_t word;
   logic [AddrWidth-WindowShift-1:0] window;
   logic is_local, is_window, is_monitor, window_write_ok;
@@ -208,12 +226,18 @@ module vt_regs
   logic inj_start_ok;
   logic [DataWidth-1:0] read_value;
 
-  // SpaceWire port registers
-  logic spw_known, spw_read_only;
+  // SpaceWire port and RMAP target registers
+  logic spw_known, spw_read_only, spw_refused;
   logic [DataWidth-1:0] spw_read_value;
   logic spw_irq, tc_irq;
+  logic rmap_known, rmap_read_only;
+  logic [DataWidth-1:0] rmap_read_value;
+  logic rmap_irq;
 
   // Transfer state
+  // The master that started the last access owns the transfer under way. Reset gives it to the
+  // target, so the APB goes first when both masters first meet.
+  master_e owner_q;
   logic ready_q, slverr_q;
   logic [DataWidth-1:0] rdata_q;
   logic local_write_q;
@@ -222,23 +246,42 @@ module vt_regs
   logic mon_req_q, mon_wait_q;
   logic [MonAddrWidth-1:0] mon_addr_q;
 
-  // Start a transfer whenever one is selected and none is under way. This also catches an access
-  // phase whose setup phase fell in the last tick of reset, one wait state late.
-  logic transfer_pending;
+  // Start a transfer whenever a master waits and none is under way
+  // When both wait, the master that did not start the last access goes first. An APB access that
+  // waits is started from its access phase one or more ticks late, by the same path that takes
+  // an access phase whose setup phase fell in the last tick of reset.
+  logic transfer_pending, start_apb, start_rmap;
 
   assign transfer_pending = ready_q || img_req_q.req || mon_wait_q;
-  assign setup = psel_i && !transfer_pending;
+  assign req_master = (rmap_req_i.req && !(psel_i && owner_q == MasterRmap)) ? MasterRmap :
+      MasterApb;
+  assign start_rmap = !transfer_pending && req_master == MasterRmap;
+  assign start_apb = !transfer_pending && req_master == MasterApb && psel_i;
+  assign setup = start_apb || start_rmap;
   assign access = psel_i && penable_i;
-  assign local_read = setup && is_local && !pwrite_i;
-  assign word = paddr_i[LocalShift-1:2];
-  assign window = paddr_i[AddrWidth-1:WindowShift];
-  assign is_local = paddr_i[AddrWidth-1:LocalShift] == '0;
+
+  // Take the access of the master that starts
+  always_comb begin
+    req_addr  = paddr_i[AddrWidth-1:2];
+    req_write = pwrite_i;
+    req_wdata = pwdata_i;
+    if (req_master == MasterRmap) begin
+      req_addr  = rmap_req_i.addr[AddrWidth-1:2];
+      req_write = rmap_req_i.write;
+      req_wdata = rmap_req_i.wdata;
+    end
+  end
+
+  assign local_read = setup && is_local && !req_write;
+  assign word = req_addr[LocalShift-1:2];
+  assign window = req_addr[AddrWidth-1:WindowShift];
+  assign is_local = req_addr[AddrWidth-1:LocalShift] == '0;
   assign is_window = window >= WindowStaging && window <= WindowLastGood;
-  assign is_monitor = paddr_i[AddrWidth-1:MonitorShift] == MonitorWindows;
+  assign is_monitor = req_addr[AddrWidth-1:MonitorShift] == MonitorWindows;
   assign img_sel = img_sel_e'(window - WindowStaging);
-  assign img_addr = paddr_i[WindowShift-1:2];
+  assign img_addr = req_addr[WindowShift-1:2];
   assign window_write_ok = img_sel == ImgStaging && img_is_defined(img_addr);
-  assign full_strobe = pstrb_i == 4'hF;
+  assign full_strobe = req_master == MasterRmap || pstrb_i == 4'hF;
 
   // Refuse an injection into an image that does not exist, into locked staging or while one runs
   // Map and table words are held in one copy, so a copy mask for one of them is refused too.
@@ -246,10 +289,10 @@ module vt_regs
   img_addr_t inj_addr_req;
   logic inj_locked, inj_copies_bad;
 
-  assign inj_img_req = img_sel_e'(pwdata_i[13:12]);
-  assign inj_addr_req = pwdata_i[8:0];
+  assign inj_img_req = img_sel_e'(req_wdata[13:12]);
+  assign inj_addr_req = req_wdata[8:0];
   assign inj_locked = inj_img_req == ImgStaging && cfg_status_i[StatusLockedBit];
-  assign inj_copies_bad = pwdata_i[InjCopiesLsb+:NumCopies] != '0 && img_is_ecc(inj_addr_req);
+  assign inj_copies_bad = req_wdata[InjCopiesLsb+:NumCopies] != '0 && img_is_ecc(inj_addr_req);
   assign inj_start_ok = !(inj_start_q || inj_busy_i) &&
                         inj_img_req inside {ImgStaging, ImgActive, ImgLastGood} && !inj_locked &&
                         !inj_copies_bad;
@@ -321,7 +364,7 @@ module vt_regs
         end
         RegTimeHi: begin
           read_only  = 1'b1;
-          read_value = time_hi_q;
+          read_value = time_hi_q[req_master];
         end
         RegFlyPeriod: read_value = fly_period_q;
         RegTimeStatus: begin
@@ -356,9 +399,9 @@ module vt_regs
           read_value = mon_prop_count_i;
         end
         default: begin
-          known = spw_known;
-          read_only = spw_read_only;
-          read_value = spw_read_value;
+          known = spw_known || rmap_known;
+          read_only = spw_read_only || rmap_read_only;
+          read_value = spw_read_value | rmap_read_value;
         end
       endcase
     end
@@ -367,15 +410,17 @@ module vt_regs
   // Judge the transfer
   logic local_error, window_error, inj_refused;
 
-  assign inj_refused  = word == RegInjCtrl && pwdata_i[InjGoBit] && !inj_start_ok;
-  assign local_error  = !known || (pwrite_i && (!full_strobe || read_only || inj_refused));
-  assign window_error = pwrite_i && (!is_window || !full_strobe || !window_write_ok);
+  assign inj_refused = word == RegInjCtrl && req_wdata[InjGoBit] && !inj_start_ok;
+  assign local_error = !known ||
+      (req_write && (!full_strobe || read_only || inj_refused || spw_refused));
+  assign window_error = req_write && (!is_window || !full_strobe || !window_write_ok);
 
   // Local transfers complete in their first access cycle, so the response is registered in the
   // setup phase.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      owner_q <= MasterRmap;
       ready_q <= 1'b0;
       slverr_q <= 1'b0;
       rdata_q <= '0;
@@ -390,22 +435,23 @@ module vt_regs
       local_write_q <= 1'b0;
       mon_req_q <= 1'b0;
       if (setup) begin
+        owner_q <= req_master;
         if (is_local || !(is_window || is_monitor) || window_error) begin
           ready_q <= 1'b1;
           slverr_q <= !is_local || local_error;
-          rdata_q <= (is_local && !pwrite_i && known && !write_only) ? read_value : '0;
-          local_write_q <= is_local && pwrite_i && !local_error;
+          rdata_q <= (is_local && !req_write && known && !write_only) ? read_value : '0;
+          local_write_q <= is_local && req_write && !local_error;
           local_word_q <= word;
         end else if (is_monitor) begin
           mon_req_q  <= 1'b1;
           mon_wait_q <= 1'b1;
-          mon_addr_q <= paddr_i[MonitorShift-1:2];
+          mon_addr_q <= req_addr[MonitorShift-1:2];
         end else begin
           img_req_q.req   <= 1'b1;
-          img_req_q.write <= pwrite_i;
+          img_req_q.write <= req_write;
           img_req_q.img   <= img_sel;
           img_req_q.addr  <= img_addr;
-          img_req_q.wdata <= pwdata_i;
+          img_req_q.wdata <= req_wdata;
         end
       end
       if (img_req_q.req && img_ack_i) begin
@@ -418,29 +464,43 @@ module vt_regs
   end
 
   // Answer from the register, the image window or the monitor window
+  logic answer, answer_err;
+  logic [DataWidth-1:0] answer_rdata;
+
   always_comb begin
-    pready_o  = ready_q;
-    prdata_o  = rdata_q;
-    pslverr_o = slverr_q;
+    answer = ready_q;
+    answer_rdata = rdata_q;
+    answer_err = slverr_q;
     if (img_req_q.req) begin
-      pready_o  = img_ack_i;
-      prdata_o  = img_rdata_i;
-      pslverr_o = img_err_i;
+      answer = img_ack_i;
+      answer_rdata = img_rdata_i;
+      answer_err = img_err_i;
     end else if (mon_wait_q) begin
-      pready_o  = mon_rd_ready_i;
-      prdata_o  = mon_rd_data_i;
-      pslverr_o = 1'b0;
+      answer = mon_rd_ready_i;
+      answer_rdata = mon_rd_data_i;
+      answer_err = 1'b0;
     end
   end
+
+  // Hand the answer to the master that owns the transfer
+  assign pready_o = answer && owner_q == MasterApb;
+  assign prdata_o = answer_rdata;
+  assign pslverr_o = answer_err;
+  assign rmap_ans_o.ack = answer && owner_q == MasterRmap;
+  assign rmap_ans_o.err = answer_err;
+  assign rmap_ans_o.rdata = answer_rdata;
 
   assign img_req_o = img_req_q;
   assign mon_rd_req_o = mon_req_q;
   assign mon_rd_addr_o = mon_addr_q;
 
   // Apply local writes in the access cycle
+  // Both masters hold their write data until the answer.
   logic write_now;
+  logic [DataWidth-1:0] write_data;
 
-  assign write_now = access && ready_q && local_write_q;
+  assign write_now  = ready_q && local_write_q && (owner_q == MasterRmap || access);
+  assign write_data = (owner_q == MasterRmap) ? rmap_req_i.wdata : pwdata_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -469,31 +529,31 @@ module vt_regs
         unique case (local_word_q)
           RegCfgCmd: begin
             cmd_valid_q <= 1'b1;
-            cmd_q <= pwdata_i;
+            cmd_q <= write_data;
           end
           RegCfgKey: begin
             key_valid_q <= 1'b1;
-            key_q <= pwdata_i;
+            key_q <= write_data;
           end
-          RegCfgCrc:    crc_expected_q <= pwdata_i;
-          RegCfgBound:  bound_q <= pwdata_i[BoundWidth-1:0];
-          RegScrubCtrl: scrub_enable_q <= pwdata_i[0];
-          RegInjData:   inj_data_q <= pwdata_i;
-          RegInjCheck:  inj_check_q <= pwdata_i[CheckWidth-1:0];
+          RegCfgCrc:    crc_expected_q <= write_data;
+          RegCfgBound:  bound_q <= write_data[BoundWidth-1:0];
+          RegScrubCtrl: scrub_enable_q <= write_data[0];
+          RegInjData:   inj_data_q <= write_data;
+          RegInjCheck:  inj_check_q <= write_data[CheckWidth-1:0];
           RegInjCtrl: begin
-            inj_addr_q <= pwdata_i[8:0];
-            inj_img_q <= img_sel_e'(pwdata_i[13:12]);
-            inj_copies_q <= pwdata_i[InjCopiesLsb+:NumCopies];
-            inj_start_q <= pwdata_i[InjGoBit];
+            inj_addr_q <= write_data[8:0];
+            inj_img_q <= img_sel_e'(write_data[13:12]);
+            inj_copies_q <= write_data[InjCopiesLsb+:NumCopies];
+            inj_start_q <= write_data[InjGoBit];
           end
-          RegFlyPeriod: fly_period_q <= pwdata_i;
-          RegIrqEnable: irq_enable_q <= pwdata_i[NumIrq-1:0];
-          RegMonCtrl:   mon_detect_enable_q <= pwdata_i[0];
+          RegFlyPeriod: fly_period_q <= write_data;
+          RegIrqEnable: irq_enable_q <= write_data[NumIrq-1:0];
+          RegMonCtrl:   mon_detect_enable_q <= write_data[0];
           default:      ;
         endcase
         for (int unsigned class_index = 0; class_index < NumInClasses; class_index++) begin
           if (local_word_q == MonThresholdBase + word_t'(class_index)) begin
-            mon_threshold_q[class_index] <= pwdata_i;
+            mon_threshold_q[class_index] <= write_data;
           end
         end
       end
@@ -505,12 +565,17 @@ module vt_regs
       .rst_ni       (rst_ni),
       .word_i       (word),
       .read_i       (local_read),
+      .read_rmap_i  (req_master == MasterRmap),
+      .setup_wdata_i(req_wdata),
       .known_o      (spw_known),
       .read_only_o  (spw_read_only),
+      .refused_o    (spw_refused),
       .rdata_o      (spw_read_value),
       .write_i      (write_now),
+      .write_rmap_i (owner_q == MasterRmap),
       .write_word_i (local_word_q),
-      .wdata_i      (pwdata_i),
+      .wdata_i      (write_data),
+      .command_end_i(rmap_result_i.valid),
       .spw_cfg_o    (spw_cfg_o),
       .spw_status_i (spw_status_i),
       .spw_events_i (spw_events_i),
@@ -522,12 +587,33 @@ module vt_regs
       .tc_irq_o     (tc_irq)
   );
 
+  vt_regs_rmap u_rmap (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .word_i      (word),
+      .known_o     (rmap_known),
+      .read_only_o (rmap_read_only),
+      .rdata_o     (rmap_read_value),
+      .write_i     (write_now),
+      .write_word_i(local_word_q),
+      .wdata_i     (write_data),
+      .rmap_cfg_o  (rmap_cfg_o),
+      .result_i    (rmap_result_i),
+      .events_i    (rmap_events_i),
+      .irq_o       (rmap_irq)
+  );
+
   // Latch the high half of the tick count when the low half is read
+  // Each master reads into its own latch, so neither tears the other's pair.
+  logic time_latch_read;
+
+  assign time_latch_read = local_read && word == RegTimeLo;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       time_hi_q <= '0;
-    end else if (local_read && word == RegTimeLo) begin
-      time_hi_q <= time_i[63:32];
+    end else if (time_latch_read) begin
+      time_hi_q[req_master] <= time_i[63:32];
     end
   end
 
@@ -560,7 +646,8 @@ module vt_regs
     irq_set[IrqCal] = cal_event_q;
     irq_set[IrqSpw] = spw_irq;
     irq_set[IrqTimeCode] = tc_irq;
-    irq_clear = (write_now && local_word_q == RegIrqStatus) ? pwdata_i[NumIrq-1:0] : '0;
+    irq_set[IrqRmap] = rmap_irq;
+    irq_clear = (write_now && local_word_q == RegIrqStatus) ? write_data[NumIrq-1:0] : '0;
     irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
   end
 
@@ -598,16 +685,60 @@ module vt_regs
 
   assign unused_pprot = ^pprot_i;
 
+  // Follow each master's access from its start to its answer
+`ifndef SYNTHESIS
+  logic apb_started_q, rmap_started_q;
+  logic [1:0] apb_passed_q, rmap_passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_started_q  <= 1'b0;
+      rmap_started_q <= 1'b0;
+    end else begin
+      if (start_apb) begin
+        apb_started_q <= 1'b1;
+      end else if (pready_o) begin
+        apb_started_q <= 1'b0;
+      end
+      if (start_rmap) begin
+        rmap_started_q <= 1'b1;
+      end else if (rmap_ans_o.ack) begin
+        rmap_started_q <= 1'b0;
+      end
+    end
+  end
+
+  // Count the accesses of the other master that a waiting master lets pass
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_passed_q  <= '0;
+      rmap_passed_q <= '0;
+    end else begin
+      if (!psel_i || start_apb) begin
+        apb_passed_q <= '0;
+      end else if (start_rmap && apb_passed_q != '1) begin
+        apb_passed_q <= apb_passed_q + 1'b1;
+      end
+      if (!rmap_req_i.req || start_rmap) begin
+        rmap_passed_q <= '0;
+      end else if (start_apb && rmap_passed_q != '1) begin
+        rmap_passed_q <= rmap_passed_q + 1'b1;
+      end
+    end
+  end
+`endif
+
   // APB and handshake invariants
-  `VT_ASSUME(PenableAfterSetup, setup |=> (psel_i && penable_i))
+  `VT_ASSUME(PenableAfterSetup, (psel_i && !penable_i) |=> (psel_i && penable_i))
   `VT_ASSUME(StableDuringWait, (access && !pready_o) |=> ($stable(paddr_i) && $stable(pwrite_i)
                                && $stable(pwdata_i)))
   `VT_ASSERT(ReadyOnlyInAccess, pready_o |-> access)
   // Take the setup from a tick out of reset only. The disable condition reads the reset as it is
   // after the releasing edge, so a setup seen in the last reset tick would otherwise be checked.
   `VT_ASSERT(LocalWithoutWait,
-             (rst_ni && setup && (is_local || !(is_window || is_monitor))) |=> pready_o)
-  `VT_ASSERT(MonitorAfterFiveWaits, mon_rd_req_o |-> ##5 (mon_rd_ready_i && pready_o))
+             (rst_ni && start_apb && (is_local || !(is_window || is_monitor))) |=> pready_o)
+  `VT_ASSERT(MonitorAfterFiveWaits,
+             mon_rd_req_o |-> ##5 (mon_rd_ready_i && (pready_o || rmap_ans_o.ack)))
   `VT_ASSERT(MonitorRequestWaits, mon_rd_req_o |-> mon_wait_q)
   `VT_ASSERT(MonitorOneAtATime, (mon_wait_q && !mon_rd_ready_i) |=> !mon_rd_req_o)
   `VT_ASSERT(MonitorAnswerAwaited, mon_rd_ready_i |-> mon_wait_q)
@@ -617,9 +748,37 @@ module vt_regs
   `VT_ASSERT(WindowWriteIsStaging,
              (img_req_q.req && img_req_q.write) |-> img_req_q.img == ImgStaging)
   `VT_ASSERT(OneCommandPerTick, !(cmd_valid_q && key_valid_q))
-  `VT_ASSERT(KnownResponse, !$isunknown({pready_o, irq_o}))
+  `VT_ASSERT(KnownResponse, !$isunknown({pready_o, rmap_ans_o.ack, irq_o}))
   `VT_ASSERT(CalIrqTwoTicksLate, $past(cal_event_i, 2) |-> irq_status_q[IrqCal])
   `VT_ASSERT(SpwIrqAfterEvent, spw_irq |=> irq_status_q[IrqSpw])
   `VT_ASSERT(TimeCodeIrqTwoTicksLate, spw_tc_events_i.tick |-> ##2 irq_status_q[IrqTimeCode])
+  `VT_ASSERT(RmapIrqTwoTicksLate,
+             (rmap_events_i.error || rmap_events_i.header) |-> ##2 irq_status_q[IrqRmap])
+
+  // Second master
+  `VT_ASSUME(RmapRequestHeld, (rmap_req_i.req && !rmap_ans_o.ack) |=> (rmap_req_i.req && $stable
+                              (rmap_req_i)))
+  `VT_ASSUME(RmapWordAddress,
+             rmap_req_i.req |-> (rmap_req_i.addr[1:0] == '0 && !rmap_req_i.addr[AddrWidth-1]))
+  `VT_ASSERT(RmapLocalWithoutWait,
+             (start_rmap && (is_local || !(is_window || is_monitor))) |=> rmap_ans_o.ack)
+  `VT_ASSERT(OneMasterStarts, !(start_apb && start_rmap))
+  `VT_ASSERT(OneAccessAtATime, !(apb_started_q && rmap_started_q))
+  `VT_ASSERT(StartOnlyWhenIdle, setup |-> !(apb_started_q || rmap_started_q))
+  `VT_ASSERT(ReadyOnlyWhenStarted, pready_o |-> apb_started_q)
+  `VT_ASSERT(RmapAckOnlyWhenStarted, rmap_ans_o.ack |-> rmap_started_q)
+  `VT_ASSERT(ApbPassesOneRmapAccess, apb_passed_q <= 2'd1)
+  `VT_ASSERT(RmapPassesOneApbAccess, rmap_passed_q <= 2'd1)
+  for (genvar master = 0; master < NumMasters; master++) begin : gen_latch_check
+    `VT_ASSERT(
+        TimeLatchOnOwnLowRead,
+        !$stable(time_hi_q[master]) |-> $past(time_latch_read && req_master == master_e'(master)))
+  end
+
+  `VT_COVER(MastersMeet, !transfer_pending && psel_i && rmap_req_i.req)
+  `VT_COVER(ApbWaitsForRmap, start_rmap && psel_i)
+  `VT_COVER(RmapWaitsForApb, start_apb && rmap_req_i.req)
+  `VT_COVER(RmapWindowAccess, start_rmap && (is_window || is_monitor) && !window_error)
+  `VT_COVER(RmapRefused, rmap_ans_o.ack && rmap_ans_o.err)
 
 endmodule

@@ -12,12 +12,17 @@ module vt_regs_spw
     // Register access
     input  logic           [WordWidth-1:0] word_i,
     input  logic                           read_i,
+    input  logic                           read_rmap_i,
+    input  logic           [DataWidth-1:0] setup_wdata_i,
     output logic                           known_o,
     output logic                           read_only_o,
+    output logic                           refused_o,
     output logic           [DataWidth-1:0] rdata_o,
     input  logic                           write_i,
+    input  logic                           write_rmap_i,
     input  logic           [WordWidth-1:0] write_word_i,
     input  logic           [DataWidth-1:0] wdata_i,
+    input  logic                           command_end_i,
     // SpaceWire port
     output spw_cfg_t                       spw_cfg_o,
     input  spw_status_t                    spw_status_i,
@@ -89,11 +94,23 @@ module vt_regs_spw
     return {counts[2*index+1], counts[2*index]};
   endfunction
 
+  // Latches of the capture, one for each master
+  localparam int unsigned NumMasters = 2;
+
+  typedef enum logic {
+    MasterApb  = 1'b0,
+    MasterRmap = 1'b1
+  } master_e;
+
   spw_cfg_t spw_cfg_q;
+  logic clear_pending_q;
   spw_count_t [NumSpwCounts-1:0] spw_count_q;
   logic tc_master_q;
-  logic [DataWidth-1:0] tc_time_hi_q;
-  spw_code_t tc_code_q;
+  logic [NumMasters-1:0][DataWidth-1:0] tc_time_hi_q;
+  spw_code_t [NumMasters-1:0] tc_code_q;
+  master_e read_master;
+
+  assign read_master = read_rmap_i ? MasterRmap : MasterApb;
   spw_count_t [NumTcCounts-1:0] tc_count_q;
 
   // Decode the read
@@ -109,8 +126,10 @@ module vt_regs_spw
         RegSpwCtrl: begin
           rdata_o[0]     = spw_cfg_q.enable;
           rdata_o[1]     = spw_cfg_q.addr_enable;
+          rdata_o[2]     = spw_cfg_q.pid_enable;
           rdata_o[15:8]  = spw_cfg_q.addr;
           rdata_o[17:16] = spw_cfg_q.route;
+          rdata_o[31:24] = spw_cfg_q.pid;
         end
         RegSpwRate: begin
           rdata_o[7:0] = spw_cfg_q.rate;
@@ -141,11 +160,11 @@ module vt_regs_spw
         end
         RegTcTimeHi: begin
           read_only_o = 1'b1;
-          rdata_o = tc_time_hi_q;
+          rdata_o = tc_time_hi_q[read_master];
         end
         RegTcCode: begin
           read_only_o  = 1'b1;
-          rdata_o[7:0] = tc_code_q;
+          rdata_o[7:0] = tc_code_q[read_master];
         end
         RegTcCount0: begin
           read_only_o = 1'b1;
@@ -164,12 +183,40 @@ module vt_regs_spw
     end
   end
 
+  // Refuse an enabled identifier outside the user range
+  logic [7:0] setup_pid;
+
+  assign setup_pid = setup_wdata_i[31:24];
+  assign refused_o = word_i == RegSpwCtrl && setup_wdata_i[2] &&
+                     !(setup_pid >= PidUserFirst && setup_pid <= PidUserLast);
+
   // Apply writes in the access cycle
+  // An RMAP write that clears the link enable leaves it set until its command ends, so the
+  // command can still be answered. Any later write of SPW_CTRL replaces the pending clear.
+  logic ctrl_write, clear_deferred;
+
+  assign ctrl_write = write_i && write_word_i == RegSpwCtrl;
+  assign clear_deferred = write_rmap_i && !wdata_i[0] && spw_cfg_q.enable;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spw_cfg_q.enable <= 1'b0;
+      clear_pending_q  <= 1'b0;
+    end else if (ctrl_write) begin
+      spw_cfg_q.enable <= wdata_i[0] || clear_deferred;
+      clear_pending_q  <= clear_deferred;
+    end else if (command_end_i && clear_pending_q) begin
+      spw_cfg_q.enable <= 1'b0;
+      clear_pending_q  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       spw_cfg_q.addr_enable <= 1'b0;
       spw_cfg_q.addr <= '0;
+      spw_cfg_q.pid_enable <= 1'b0;
+      spw_cfg_q.pid <= '0;
       spw_cfg_q.route <= '0;
       spw_cfg_q.rate <= SpwRateReset;
       spw_cfg_q.credit_timeout <= SpwCreditTimeoutReset;
@@ -177,9 +224,10 @@ module vt_regs_spw
     end else if (write_i) begin
       unique case (write_word_i)
         RegSpwCtrl: begin
-          spw_cfg_q.enable      <= wdata_i[0];
           spw_cfg_q.addr_enable <= wdata_i[1];
           spw_cfg_q.addr        <= wdata_i[15:8];
+          spw_cfg_q.pid_enable  <= wdata_i[2];
+          spw_cfg_q.pid         <= wdata_i[31:24];
           spw_cfg_q.route       <= wdata_i[17:16];
         end
         RegSpwRate: begin
@@ -229,6 +277,7 @@ module vt_regs_spw
   end
 
   // Latch the high half of the capture and its code when the low half is read
+  // Each master reads into its own latch, so neither tears the other's pair.
   logic tc_latch_read;
 
   assign tc_latch_read = read_i && word_i == RegTcTimeLo;
@@ -238,8 +287,8 @@ module vt_regs_spw
       tc_time_hi_q <= '0;
       tc_code_q <= '0;
     end else if (tc_latch_read) begin
-      tc_time_hi_q <= tc_status_i.capture_time[63:32];
-      tc_code_q <= tc_status_i.capture_code;
+      tc_time_hi_q[read_master] <= tc_status_i.capture_time[63:32];
+      tc_code_q[read_master] <= tc_status_i.capture_code;
     end
   end
 
@@ -276,10 +325,10 @@ module vt_regs_spw
   assign tc_cfg_o.tx_value = wdata_i[SpwTimeWidth-1:0];
   assign tc_irq_o = tc_count_event_q[TcCountTick];
 
-  // No field reaches the top byte of a write
-  logic unused_wdata;
+  // Only SPW_CTRL's identifier is judged from the setup data
+  logic unused_setup_wdata;
 
-  assign unused_wdata = ^wdata_i[DataWidth-1:SpwTimeoutWidth];
+  assign unused_setup_wdata = ^{setup_wdata_i[23:3], setup_wdata_i[1:0]};
 
   // Counts and latches
   for (genvar count = 0; count < NumSpwCounts; count++) begin : gen_spw_count_check
@@ -296,7 +345,17 @@ module vt_regs_spw
                    tc_count_q[count]
                ) + 1'b1)
   end
-  `VT_ASSERT(LatchOnlyOnLowRead, !$stable({tc_time_hi_q, tc_code_q}) |-> $past(tc_latch_read))
+  for (genvar master = 0; master < NumMasters; master++) begin : gen_latch_check
+    `VT_ASSERT(LatchOnlyOnOwnLowRead,
+               !$stable(
+                   {tc_time_hi_q[master], tc_code_q[master]}
+               ) |-> $past(
+                   tc_latch_read && read_master == master_e'(master)
+               ))
+  end
+  `VT_ASSERT(PidInUserRange,
+             spw_cfg_q.pid_enable |-> spw_cfg_q.pid inside {[PidUserFirst : PidUserLast]})
+  `VT_ASSERT(ClearPendingOnlyEnabled, clear_pending_q |-> spw_cfg_q.enable)
   `VT_ASSERT(TxWriteOnlyOnWrite, tc_cfg_o.tx_write |-> write_i)
 `ifndef SYNTHESIS
   // Note a capture that lands after a low-word read
@@ -324,5 +383,7 @@ module vt_regs_spw
 
   `VT_COVER(CaptureBetweenReads, read_i && word_i == RegTcTimeHi && captured_since_read_q)
   `VT_COVER(TxWritten, tc_cfg_o.tx_write)
+  `VT_COVER(DeferredClearApplied, !ctrl_write && command_end_i && clear_pending_q)
+  `VT_COVER(DeferredClearCancelled, ctrl_write && clear_pending_q && !clear_deferred)
 
 endmodule

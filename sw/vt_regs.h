@@ -81,6 +81,11 @@
 #define VT_REG_SPW_TC_COUNT0 0x15Cu
 #define VT_REG_SPW_TC_COUNT1 0x160u
 #define VT_REG_SPW_TC_COUNT2 0x164u
+#define VT_REG_RMAP_CTRL 0x168u
+#define VT_REG_RMAP_STATUS 0x16Cu
+#define VT_REG_RMAP_COUNT0 0x170u
+#define VT_REG_RMAP_COUNT1 0x174u
+#define VT_REG_RMAP_COUNT2 0x178u
 
 /* Image windows, one 32-bit word per image word */
 #define VT_IMG_STAGING 0x1000u
@@ -101,15 +106,16 @@
 
 /* Reset values */
 #define VT_ID_VALUE 0x56544731u
-#define VT_VERSION_VALUE 0x00000106u
+#define VT_VERSION_VALUE 0x00000107u
 #define VT_CFG_BOUND_RESET 0x400u
 #define VT_CFG_STATUS_RESET 0x10u
 #define VT_SCRUB_CTRL_RESET 0x1u
 #define VT_FLY_PERIOD_RESET 480000480u
 #define VT_SPW_RATE_RESET 48u
 #define VT_SPW_CREDIT_TO_RESET 48000u
+#define VT_RMAP_CTRL_RESET 0x0000FE01u
 
-/* VERSION, release 1.6 */
+/* VERSION, release 1.7 */
 #define VT_VERSION_MINOR_SHIFT 0u
 #define VT_VERSION_MAJOR_SHIFT 8u
 #define VT_VERSION_FIELD_MASK 0xFFu
@@ -240,12 +246,19 @@
 /* SPW_CTRL, SPW_RATE and SPW_CREDIT_TO */
 #define VT_SPW_ENABLE (1u << 0)
 #define VT_SPW_ADDR_ENABLE (1u << 1)
+#define VT_SPW_PID_ENABLE (1u << 2)
 #define VT_SPW_ADDR_SHIFT 8u
 #define VT_SPW_ADDR_MASK (0xFFu << VT_SPW_ADDR_SHIFT)
 #define VT_SPW_ROUTE_SHIFT 16u
 #define VT_SPW_ROUTE_MASK (0x3u << VT_SPW_ROUTE_SHIFT)
+#define VT_SPW_PID_SHIFT 24u
+#define VT_SPW_PID_MASK (0xFFu << VT_SPW_PID_SHIFT)
 #define VT_SPW_RATE_MASK 0xFFu
 #define VT_SPW_CREDIT_TO_MASK 0xFFFFFFu
+
+/* Message protocol identifiers that SPW_CTRL accepts with its enable set */
+#define VT_SPW_PID_FIRST 0xF0u
+#define VT_SPW_PID_LAST 0xFEu
 
 /* Routes of a message, 0 acting as the stream port alone */
 #define VT_SPW_ROUTE_STREAM 1u
@@ -310,6 +323,45 @@
 #define VT_SPW_TC_COUNT_REG(event) (VT_REG_SPW_TC_COUNT0 + 4u * ((event) / 2u))
 #define VT_SPW_TC_COUNT_SHIFT(event) (16u * ((event) % 2u))
 
+/* RMAP_CTRL */
+#define VT_RMAP_ENABLE (1u << 0)
+#define VT_RMAP_ADDR_SHIFT 8u
+#define VT_RMAP_ADDR_MASK (0xFFu << VT_RMAP_ADDR_SHIFT)
+#define VT_RMAP_KEY_SHIFT 16u
+#define VT_RMAP_KEY_MASK (0xFFu << VT_RMAP_KEY_SHIFT)
+
+/* RMAP_STATUS: status of the last command and its transaction identifier */
+#define VT_RMAP_STATUS_SHIFT 0u
+#define VT_RMAP_STATUS_MASK 0xFFu
+#define VT_RMAP_TID_SHIFT 16u
+#define VT_RMAP_TID_MASK (0xFFFFu << VT_RMAP_TID_SHIFT)
+
+/* Command statuses of the RMAP standard that the target answers */
+#define VT_RMAP_OK 0u
+#define VT_RMAP_BAD_COMMAND 2u
+#define VT_RMAP_BAD_KEY 3u
+#define VT_RMAP_BAD_DATA_CRC 4u
+#define VT_RMAP_EARLY_EOP 5u
+#define VT_RMAP_TOO_MUCH_DATA 6u
+#define VT_RMAP_EEP 7u
+#define VT_RMAP_NOT_POSSIBLE 10u
+
+/* Target events, counted two to a word from RMAP_COUNT0 in saturating 16-bit counts */
+#define VT_RMAP_DONE 0u
+#define VT_RMAP_ERROR 1u
+#define VT_RMAP_HEADER_ERROR 2u
+#define VT_RMAP_DISCARDED 3u
+#define VT_RMAP_REPLY_SENT 4u
+#define VT_RMAP_REPLY_DROPPED 5u
+#define VT_RMAP_NUM_COUNTS 6u
+#define VT_RMAP_COUNT_REG(event) (VT_REG_RMAP_COUNT0 + 4u * ((event) / 2u))
+#define VT_RMAP_COUNT_SHIFT(event) (16u * ((event) % 2u))
+
+/* Latched pairs over RMAP. The target has its own latch for TIME_HI and for SPW_TC_TIME_HI with
+ * SPW_TC_CODE, apart from the APB's, but every RMAP transaction shares it. Read a pair with one
+ * incrementing read from its low word (8 bytes for TIME_LO, 12 for SPW_TC_TIME_LO), so no other
+ * transaction of the initiator can latch between the words. */
+
 /* Interrupt bits */
 #define VT_IRQ_ARM_DONE (1u << 0)
 #define VT_IRQ_ARM_FAIL (1u << 1)
@@ -325,7 +377,8 @@
 #define VT_IRQ_CAL (1u << 11)
 #define VT_IRQ_SPW (1u << 12)
 #define VT_IRQ_TIME_CODE (1u << 13)
-#define VT_IRQ_ALL 0x3FFFu
+#define VT_IRQ_RMAP (1u << 14)
+#define VT_IRQ_ALL 0x7FFFu
 
 /* Image word addresses */
 #define VT_IMG_WORDS 512u

@@ -138,6 +138,21 @@ module vt_top
   spw_tc_status_t spw_tc_status;
   spw_tc_events_t spw_tc_events;
 
+  // RMAP target
+  logic rx_valid;
+  spw_nchar_t rx_char;
+  logic rx_pop;
+  logic reply_valid;
+  spw_nchar_t reply_char;
+  logic reply_take;
+  logic reply_sent;
+  logic reply_drop;
+  reg_access_t rmap_req;
+  reg_answer_t rmap_ans;
+  rmap_cfg_t rmap_cfg;
+  rmap_result_t rmap_result;
+  rmap_events_t rmap_events;
+
   // Time
   time_t tick_count;
   logic strobe;
@@ -380,29 +395,55 @@ module vt_top
   );
 
   vt_spw u_spw (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .cfg_i       (spw_cfg),
-      .status_o    (spw_status),
-      .events_o    (spw_events),
-      .msg_valid_i (spw_msg_valid),
-      .msg_i       (spw_msg),
-      .msg_again_i (spw_msg_again),
-      .msg_start_o (spw_msg_start),
-      .msg_sent_o  (spw_msg_sent),
-      .msg_finish_o(spw_msg_finish),
-      .msg_rewind_o(spw_msg_rewind),
-      .spw_d_i     (spw_d_i),
-      .spw_s_i     (spw_s_i),
-      .spw_d_o     (spw_d_o),
-      .spw_s_o     (spw_s_o),
-      .tc_cfg_i    (spw_tc_cfg),
-      .time_i      (tick_count),
-      .strobe_i    (strobe),
-      .flywheel_i  (flywheel),
-      .fly_period_i(fly_period),
-      .tc_status_o (spw_tc_status),
-      .tc_events_o (spw_tc_events)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (spw_cfg),
+      .status_o     (spw_status),
+      .events_o     (spw_events),
+      .msg_valid_i  (spw_msg_valid),
+      .msg_i        (spw_msg),
+      .msg_again_i  (spw_msg_again),
+      .msg_start_o  (spw_msg_start),
+      .msg_sent_o   (spw_msg_sent),
+      .msg_finish_o (spw_msg_finish),
+      .msg_rewind_o (spw_msg_rewind),
+      .rx_valid_o   (rx_valid),
+      .rx_char_o    (rx_char),
+      .rx_pop_i     (rx_pop),
+      .reply_valid_i(reply_valid),
+      .reply_char_i (reply_char),
+      .reply_take_o (reply_take),
+      .reply_sent_o (reply_sent),
+      .reply_drop_o (reply_drop),
+      .spw_d_i      (spw_d_i),
+      .spw_s_i      (spw_s_i),
+      .spw_d_o      (spw_d_o),
+      .spw_s_o      (spw_s_o),
+      .tc_cfg_i     (spw_tc_cfg),
+      .time_i       (tick_count),
+      .strobe_i     (strobe),
+      .flywheel_i   (flywheel),
+      .fly_period_i (fly_period),
+      .tc_status_o  (spw_tc_status),
+      .tc_events_o  (spw_tc_events)
+  );
+
+  vt_rmap u_rmap (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (rmap_cfg),
+      .rx_valid_i   (rx_valid),
+      .rx_char_i    (rx_char),
+      .rx_pop_o     (rx_pop),
+      .reply_valid_o(reply_valid),
+      .reply_char_o (reply_char),
+      .reply_take_i (reply_take),
+      .reply_sent_i (reply_sent),
+      .reply_drop_i (reply_drop),
+      .reg_req_o    (rmap_req),
+      .reg_ans_i    (rmap_ans),
+      .result_o     (rmap_result),
+      .events_o     (rmap_events)
   );
 
   vt_cfg u_cfg (
@@ -522,7 +563,12 @@ module vt_top
       .spw_abandon_i      (spw_abandon),
       .spw_tc_cfg_o       (spw_tc_cfg),
       .spw_tc_status_i    (spw_tc_status),
-      .spw_tc_events_i    (spw_tc_events)
+      .spw_tc_events_i    (spw_tc_events),
+      .rmap_req_i         (rmap_req),
+      .rmap_ans_o         (rmap_ans),
+      .rmap_cfg_o         (rmap_cfg),
+      .rmap_result_i      (rmap_result),
+      .rmap_events_i      (rmap_events)
   );
 
   vt_mon u_mon (

@@ -1,5 +1,5 @@
-# Every input of the port is free after the first tick, the receive pins, the time-code inputs
-# and the reset included.
+# Every input of the port is free after the first tick, the receive pins, the time-code inputs,
+# the queue's pop, the reply and the reset included.
 [tasks]
 prove
 
@@ -10,13 +10,14 @@ prove: mode prove
 prove: abc pdr
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL -I rtl rtl/vt_pkg.sv rtl/vt_sync.sv rtl/vt_spw_tx.sv rtl/vt_spw_rx.sv rtl/vt_spw_link.sv rtl/vt_spw_pkt.sv rtl/vt_spw_time.sv rtl/vt_spw.sv vt_spw_credit_check.sv vt_spw_credit_formal.sv --top vt_spw_credit_formal
+read_slang -DSYNTHESIS -DFORMAL -I rtl rtl/vt_pkg.sv rtl/vt_sync.sv rtl/vt_fifo.sv rtl/vt_spw_tx.sv rtl/vt_spw_rx.sv rtl/vt_spw_link.sv rtl/vt_spw_pkt.sv rtl/vt_spw_time.sv rtl/vt_spw.sv vt_spw_credit_check.sv vt_spw_credit_formal.sv --top vt_spw_credit_formal
 prep -top vt_spw_credit_formal
 
 [files]
 rtl/vt_assert.svh rtl/vt_assert.svh
 rtl/vt_pkg.sv rtl/vt_pkg.sv
 rtl/vt_sync.sv rtl/vt_sync.sv
+rtl/vt_fifo.sv rtl/vt_fifo.sv
 rtl/vt_spw_tx.sv rtl/vt_spw_tx.sv
 rtl/vt_spw_rx.sv rtl/vt_spw_rx.sv
 rtl/vt_spw_link.sv rtl/vt_spw_link.sv

@@ -2,11 +2,16 @@
 
 module vt_spw_credit_check
   import vt_pkg::*;
-(
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        nchar_take_i,
-    input spw_status_t status_i
+#(
+    localparam int unsigned LevelWidth = $clog2(SpwRxQueueDepth + 1)
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         nchar_take_i,
+    input spw_status_t                  status_i,
+    input logic                         queue_push_i,
+    input logic                         queue_full_i,
+    input logic        [LevelWidth-1:0] queue_level_i
 );
 
   localparam spw_credit_t MaxCredit = spw_credit_t'(SpwMaxCredit);
@@ -19,6 +24,8 @@ module vt_spw_credit_check
       TxCreditBounded : assert (status_i.tx_credit <= MaxCredit);
       RxCreditBounded : assert (status_i.rx_credit <= MaxCredit);
       RunCreditBounded : assert (status_i.state != SpwRun || status_i.tx_credit <= MaxCredit);
+      QueueNoOverflow : assert (!queue_push_i || !queue_full_i);
+      QueueBounded : assert (32'(queue_level_i) <= SpwRxQueueDepth);
     end
   end
 

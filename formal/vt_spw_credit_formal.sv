@@ -9,6 +9,9 @@ module vt_spw_credit_formal
     input logic                        msg_valid_i,
     input msg_beats_t                  msg_i,
     input logic                        msg_again_i,
+    input logic                        rx_pop_i,
+    input logic                        reply_valid_i,
+    input spw_nchar_t                  reply_char_i,
     input logic                        spw_d_i,
     input logic                        spw_s_i,
     input spw_tc_cfg_t                 tc_cfg_i,
@@ -42,6 +45,14 @@ module vt_spw_credit_formal
       .msg_sent_o  (),
       .msg_finish_o(),
       .msg_rewind_o(),
+      .rx_valid_o  (),
+      .rx_char_o   (),
+      .rx_pop_i,
+      .reply_valid_i,
+      .reply_char_i,
+      .reply_take_o(),
+      .reply_sent_o(),
+      .reply_drop_o(),
       .spw_d_i,
       .spw_s_i,
       .spw_d_o     (),
@@ -58,19 +69,27 @@ module vt_spw_credit_formal
   vt_spw_credit_check u_check (
       .clk_i,
       .rst_ni,
-      .nchar_take_i(u_spw.nchar_take),
-      .status_i    (status)
+      .nchar_take_i (u_spw.nchar_take),
+      .status_i     (status),
+      .queue_push_i (u_spw.queue_push),
+      .queue_full_i (u_spw.queue_full),
+      .queue_level_i(u_spw.queue_level)
   );
 
   // Strengthen the induction with the states that hold each credit
   // These facts are proved with the properties. The transmit credit is 0 outside Run and the
   // receive credit outside Connecting and Run, which rules out the unreachable states that
-  // would add 8 to a full credit.
+  // would add 8 to a full credit. The queue holds at most what was granted, and one place
+  // more while a packet is open for the EEP of a cut.
   always_comb begin
     assert (status.state inside {SpwErrorReset, SpwErrorWait, SpwReady, SpwStarted,
                                  SpwConnecting, SpwRun});
     assert (status.state == SpwRun || status.tx_credit == '0);
     assert (status.state inside {SpwConnecting, SpwRun} || status.rx_credit == '0);
+    assert (32'(u_spw.queue_level) + 32'(status.rx_credit) + 32'(u_spw.u_link.in_packet_q) <=
+            SpwRxQueueDepth);
+    assert (u_spw.queue_full == (32'(u_spw.queue_level) == SpwRxQueueDepth));
+    assert (u_spw.queue_empty == (u_spw.queue_level == '0));
   end
 
 endmodule

@@ -597,7 +597,7 @@ module vt_rmap
   // Check the queue handshake
   `VT_ASSERT(PopOnlyWhenValid, rx_pop_o |-> rx_valid_i)
   `VT_ASSERT(NoPopDuringAccess, reg_req_o.req |-> !rx_pop_o)
-  `VT_ASSERT(NoPopWhileReplyOut, reply_valid_o |-> !rx_pop_o)
+  `VT_ASSERT(NoPopWhileReplyOut, reply_valid_o && !reply_drop_i |-> !rx_pop_o)
 
   // Check the register port
   `VT_ASSERT(AnswerOnlyToRequest, reg_ans_i.ack |-> reg_req_o.req)

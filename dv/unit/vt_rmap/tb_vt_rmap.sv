@@ -122,38 +122,32 @@ module tb_vt_rmap;
     if (errors >= MaxErrors) $fatal(1, "TEST FAILED: too many errors");
   endfunction
 
-  // CRC-8 of the RMAP standard, from the generator bit by bit, least significant bit first
-  logic [7:0] crc_table[256];
-
+  // CRC-8 of the RMAP standard, one data bit at a time, least significant bit first
   function automatic logic [7:0] crc_step(logic [7:0] crc, logic [7:0] data);
-    return crc_table[crc^data];
+    /* verilator no_inline_task */
+    logic [7:0] value;
+    logic feedback;
+    value = crc;
+    for (int b = 0; b < 8; b++) begin
+      feedback = value[0] ^ data[b];
+      value = {1'b0, value[7:1]};
+      if (feedback) value ^= 8'hE0;
+    end
+    return value;
   endfunction
 
   function automatic logic [7:0] crc_of(byte_q bytes);
+    /* verilator no_inline_task */
     logic [7:0] crc = 8'h00;
     foreach (bytes[i]) crc = crc_step(crc, bytes[i]);
     return crc;
   endfunction
 
-  // Build the table by polynomial division and check it against the standard's first entries
+  // Check the first entries of the standard's table and the package's step
   task automatic crc_setup();
-    for (int value = 0; value < 256; value++) begin
-      logic [7:0] reg8;
-      logic feedback;
-      reg8 = 8'h00;
-      for (int b = 0; b < 8; b++) begin
-        feedback = reg8[0] ^ value[b];
-        reg8 = {1'b0, reg8[7:1]};
-        if (feedback) reg8 ^= 8'hE0;
-      end
-      crc_table[value] = reg8;
-    end
-    if (crc_table[0] != 8'h00 || crc_table[1] != 8'h91 || crc_table[2] != 8'hE3 ||
-        crc_table[3] != 8'h72)
-      fail($sformatf("CRC table starts %h %h %h %h", crc_table[0], crc_table[1], crc_table[2],
-                     crc_table[3]));
-
-    // Check the package's step, which the target is expected to use, against the table
+    if (crc_step(8'h00, 8'h00) != 8'h00 || crc_step(8'h00, 8'h01) != 8'h91 ||
+        crc_step(8'h00, 8'h02) != 8'hE3 || crc_step(8'h00, 8'h03) != 8'h72)
+      fail("CRC table does not start 00 91 E3 72");
     for (int c = 0; c < 256; c++) begin
       for (int d = 0; d < 256; d++) begin
         if (rmap_crc8(8'(c), 8'(d)) != crc_step(8'(c), 8'(d))) begin
@@ -166,10 +160,12 @@ module tb_vt_rmap;
 
   // Command encoder
   function automatic int unsigned reply_words(cmd_t c);
+    /* verilator no_inline_task */
     return int'(c.instr[1:0]);
   endfunction
 
   function automatic byte_q encode_header(cmd_t c);
+    /* verilator no_inline_task */
     byte_q bytes;
     bytes = {c.target, c.protocol, c.instr, c.key};
     for (int i = 0; i < 4 * int'(reply_words(c)); i++) bytes.push_back(c.reply_addr[i]);
@@ -185,6 +181,7 @@ module tb_vt_rmap;
 
   // Whole command: header, and for a write its data and data CRC
   function automatic byte_q encode(cmd_t c, byte_q data);
+    /* verilator no_inline_task */
     byte_q bytes;
     bytes = encode_header(c);
     if (c.instr[5]) begin
@@ -569,7 +566,8 @@ module tb_vt_rmap;
 
   function automatic string access_text(reg_access_t a);
     if (!a.req) return "none";
-    return $sformatf("%s %04h data %08h", a.write ? "write" : "read", a.addr, a.wdata);
+    if (!a.write) return $sformatf("read %04h", a.addr);
+    return $sformatf("write %04h data %08h", a.addr, a.wdata);
   endfunction
 
   function automatic string event_text(rmap_events_t e);
@@ -579,7 +577,9 @@ module tb_vt_rmap;
 
   task automatic mismatch(string what, string expected, string seen);
     if (case_bad) return;
-    fail($sformatf("%s: expected %s, seen %s", what, expected, seen));
+    fail($sformatf("%s: expected %s, seen %s (model: parse %s, access %0d, execute %0d, reply %0d, queue %0d)",
+                   what, expected, seen, m_parse.name(), m_access, m_execute, m_reply_out,
+                   rx_queue.size()));
     case_bad = 1'b1;
   endtask
 
@@ -591,8 +591,9 @@ module tb_vt_rmap;
     rmap_result_t exp_result;
     rmap_events_t exp_events;
 
-    // Outputs that follow from the state on entry to the tick
-    exp_pop = m_reading() && rx_valid;
+    // Outputs that follow from the state on entry to the tick. Reading starts again on the tick
+    // the reply counts as sent or is dropped, as on the end tick of a command without reply.
+    exp_pop = (m_reading() || (m_reply_out && (reply_sent || reply_drop))) && rx_valid;
     exp_req = '0;
     if (m_access) begin
       exp_req.req = 1'b1;
@@ -660,7 +661,9 @@ module tb_vt_rmap;
 
     // Compare
     if (rx_pop !== exp_pop) mismatch("rx_pop_o", $sformatf("%0d", exp_pop), $sformatf("%0d", rx_pop));
-    if (exp_req.req ? (reg_req !== exp_req) : (reg_req.req !== 1'b0))
+    if (exp_req.req ? (reg_req.req !== 1'b1 || reg_req.write !== exp_req.write ||
+                       reg_req.addr !== exp_req.addr ||
+                       (exp_req.write && reg_req.wdata !== exp_req.wdata)) : (reg_req.req !== 1'b0))
       mismatch("reg_req_o", access_text(exp_req), access_text(reg_req));
     if (reply_valid !== exp_valid)
       mismatch("reply_valid_o", $sformatf("%0d", exp_valid), $sformatf("%0d", reply_valid));
@@ -929,7 +932,7 @@ module tb_vt_rmap;
       cases_failed++;
       note($sformatf("case %s failed, access log:", case_name));
       foreach (access_log[i])
-        $display("  setup %0d answer %0d %s %04h wdata %08h rdata %08h err %0d", access_log[i].setup,
+        if (i < 24) $display("  setup %0d answer %0d %s %04h wdata %08h rdata %08h err %0d", access_log[i].setup,
                  access_log[i].answer, access_log[i].write ? "write" : "read", access_log[i].addr,
                  access_log[i].wdata, access_log[i].rdata, access_log[i].err);
       reset_target();
@@ -940,35 +943,128 @@ module tb_vt_rmap;
   // Command builders
   logic [15:0] next_tid = 16'h1000;
 
-  function automatic logic [7:0] instruction(logic [3:0] code, int unsigned reply_len);
-    return {2'b01, code, 2'(reply_len / 4)};
-  endfunction
-
-  function automatic cmd_t command(logic [3:0] code, logic [31:0] addr, int unsigned length,
-                                   int unsigned reply_len = 0);
+  function automatic cmd_t make_command(logic [3:0] code, logic [31:0] addr, int unsigned length,
+                                        int unsigned reply_len, logic [7:0] target,
+                                        logic [7:0] key, logic [15:0] tid);
+    /* verilator no_inline_task */
     cmd_t c;
-    c.target = cfg.addr;
+    c.target = target;
     c.protocol = ProtocolRmap;
-    c.instr = instruction(code, reply_len);
-    c.key = cfg.key;
+    c.instr = {2'b01, code, 2'(reply_len / 4)};
+    c.key = key;
     c.reply_addr = '0;
-    for (int i = 0; i < int'(reply_len); i++) c.reply_addr[i] = 8'(rnd_range(1, 255));
+    for (int i = 0; i < int'(reply_len); i++) c.reply_addr[i] = 8'(8'h31 * (i + 1) + tid[7:0]) | 8'h01;
     c.initiator = 8'h67;
-    c.tid = next_tid;
-    next_tid++;
+    c.tid = tid;
     c.ext = 8'h00;
     c.addr = addr;
     c.length = 24'(length);
     return c;
   endfunction
 
-  // Send a command with data of its length and wait for it to end
-  task automatic run_command(string name, cmd_t c, int status, int writes = -1, int reads = -1);
-    byte_q data;
-    case_start(name);
-    data = random_bytes((c.length > 300) ? 300 : int'(c.length));
-    send(encode(c, data));
-    case_end(int_q'{status}, 0, 0, writes, reads);
+  function automatic cmd_t command(logic [3:0] code, logic [31:0] addr, int unsigned length,
+                                   int unsigned reply_len = 0);
+    next_tid++;
+    return make_command(code, addr, length, reply_len, cfg.addr, cfg.key, next_tid);
+  endfunction
+
+  // Cases wait in a list with the settings of the moment they are added, so that each test
+  // has few call sites of the long tasks below
+  class case_c;
+    string name;
+    byte_q bytes;
+    spw_kind_e ending;
+    int unsigned gap;
+    int_q results;
+    int headers;
+    int discards;
+    int writes;
+    int reads;
+    int replies;
+    int dropped;
+    bit has_command;
+    cmd_t command;
+    rmap_cfg_t cfg;
+    int unsigned wait_min;
+    int unsigned wait_max;
+    int unsigned take_percent;
+    int unsigned sent_min;
+    int unsigned sent_max;
+    drop_e drop_mode;
+    int unsigned drop_after;
+    bit refuse_write[int unsigned];
+    bit refuse_read[int unsigned];
+  endclass
+
+  case_c queued_cases[$];
+  int expect_replies = -1;
+  int expect_dropped = -1;
+
+  task automatic add_packet(string name, byte_q bytes, spw_kind_e ending, int_q results,
+                            int headers = 0, int discards = 0, int writes = -1, int reads = -1,
+                            int unsigned gap = 1);
+    case_c k;
+    k = new;
+    k.name = name;
+    k.has_command = 1'b0;
+    k.bytes = bytes;
+    k.ending = ending;
+    k.gap = gap;
+    k.results = results;
+    k.headers = headers;
+    k.discards = discards;
+    k.writes = writes;
+    k.reads = reads;
+    k.replies = expect_replies;
+    k.dropped = expect_dropped;
+    k.cfg = cfg;
+    k.wait_min = wait_min;
+    k.wait_max = wait_max;
+    k.take_percent = take_percent;
+    k.sent_min = sent_min;
+    k.sent_max = sent_max;
+    k.drop_mode = drop_mode;
+    k.drop_after = drop_after;
+    k.refuse_write = refuse_write;
+    k.refuse_read = refuse_read;
+    queued_cases.push_back(k);
+  endtask
+
+  // Add a command with data of its length, encoded when it runs
+  task automatic add_command(string name, cmd_t c, int status, int writes = -1, int reads = -1,
+                             int unsigned gap = 1);
+    add_packet(name, no_bytes, SpwCharEop, {status}, 0, 0, writes, reads, gap);
+    queued_cases[$].has_command = 1'b1;
+    queued_cases[$].command = c;
+  endtask
+
+  // Run the cases added so far, each from an idle target
+  task automatic run_cases();
+    case_c k;
+    while (queued_cases.size() != 0) begin
+      k = queued_cases.pop_front();
+      cfg = k.cfg;
+      wait_min = k.wait_min;
+      wait_max = k.wait_max;
+      take_percent = k.take_percent;
+      sent_min = k.sent_min;
+      sent_max = k.sent_max;
+      drop_mode = k.drop_mode;
+      drop_after = k.drop_after;
+      refuse_write = k.refuse_write;
+      refuse_read = k.refuse_read;
+      case_start(k.name);
+      if (k.has_command)
+        k.bytes = encode(k.command, random_bytes((k.command.length > 300) ? 300 :
+                                                 int'(k.command.length)));
+      send(k.bytes, k.ending, k.gap);
+      case_end(k.results, k.headers, k.discards, k.writes, k.reads);
+      if (k.replies >= 0 && int'(case_sent + case_dropped) != k.replies)
+        fail($sformatf("%s: %0d replies sent and %0d dropped, expected %0d in all", k.name,
+                       case_sent, case_dropped, k.replies));
+      if (k.dropped >= 0 && int'(case_dropped) != k.dropped)
+        fail($sformatf("%s: %0d replies dropped, expected %0d", k.name, case_dropped, k.dropped));
+    end
   endtask
 
   function automatic int unsigned word_count(cmd_t c);

@@ -20,14 +20,6 @@ function automatic int unsigned reads_of(cmd_t c);
   return c.instr[5] ? 0 : word_count(c);
 endfunction
 
-// Send raw bytes as one packet and judge the case
-task automatic run_packet(string name, byte_q bytes, spw_kind_e ending, int_q results,
-                          int headers = 0, int discards = 0, int writes = -1, int reads = -1);
-  case_start(name);
-  send(bytes, ending);
-  case_end(results, headers, discards, writes, reads);
-endtask
-
 // Wait for the test thread to stand at the start of tick t
 task automatic wait_tick(longint t);
   while (tick + 1 < t) ticks(1);
@@ -71,90 +63,93 @@ task automatic test_commands();
 
   // Each code with each reply address length
   foreach (codes[k]) begin
+    /* verilator unroll_disable */
     for (int r = 0; r < 4; r++) begin
+      /* verilator unroll_disable */
       c = command(codes[k], free_addr(lengths[r]), lengths[r], 4 * r);
-      run_command($sformatf("code %04b reply %0d length %0d", codes[k], 4 * r, lengths[r]), c, St0,
+      add_command($sformatf("code %04b reply %0d length %0d", codes[k], 4 * r, lengths[r]), c, St0,
                   writes_of(c), reads_of(c));
     end
   end
-  note("every command code with reply addresses of 0 to 12 bytes");
 
   // Leading zeros of the reply address
   c = command(CodeWriteReply, 32'h100, 4, 4);
   c.reply_addr = '0;
-  run_command("reply address of zeros", c, St0, 1, 0);
+  add_command("reply address of zeros", c, St0, 1, 0);
   c = command(CodeReadInc, 32'h104, 8, 4);
   c.reply_addr = '0;
   c.reply_addr[2] = 8'h12;
-  run_command("reply address 00 00 12 00", c, St0, 0, 2);
+  add_command("reply address 00 00 12 00", c, St0, 0, 2);
   c = command(CodeVerifyReplyInc, 32'h200, 12, 8);
   c.reply_addr = '0;
   c.reply_addr[7] = 8'h09;
-  run_command("reply address of 8 bytes ending 09", c, St0, 3, 0);
+  add_command("reply address of 8 bytes ending 09", c, St0, 3, 0);
   c = command(CodeRead, 32'h300, 4, 12);
   c.reply_addr = '0;
   c.reply_addr[1] = 8'h05;
   c.reply_addr[5] = 8'h00;
-  run_command("reply address 00 05 then zeros and others", c, St0, 0, 1);
+  add_command("reply address 00 05 then zeros and others", c, St0, 0, 1);
   c = command(CodeReadInc, 32'h300, 16, 12);
   c.reply_addr = '0;
-  run_command("reply address of 12 zeros", c, St0, 0, 4);
+  add_command("reply address of 12 zeros", c, St0, 0, 4);
   c = command(CodeWriteReplyInc, 32'h400, 8, 12);
   c.reply_addr[0] = 8'h80;
   c.reply_addr[1] = 8'h00;
-  run_command("reply address starting non-zero", c, St0, 2, 0);
+  add_command("reply address starting non-zero", c, St0, 2, 0);
 
   // Single-address commands repeat their address
   c = command(CodeVerifyReply, 32'h7FFC, 32, 0);
-  run_command("single address write of 8 words", c, St0, 8, 0);
+  add_command("single address write of 8 words", c, St0, 8, 0);
   c = command(CodeRead, 32'h7FFC, 256, 4);
-  run_command("single address read of 64 words", c, St0, 0, 64);
+  add_command("single address read of 64 words", c, St0, 0, 64);
 
   // Packets for other targets and protocols, and short packets
   c = command(CodeReadInc, 32'h0, 8, 0);
   c.target = 8'hFD;
-  run_packet("other logical address", encode(c, no_bytes), SpwCharEop, no_results, 0, 1, 0, 0);
+  add_packet("other logical address", encode(c, no_bytes), SpwCharEop, no_results, 0, 1, 0, 0);
   c = command(CodeReadInc, 32'h0, 8, 0);
   c.protocol = 8'h02;
-  run_packet("other protocol", encode(c, no_bytes), SpwCharEop, no_results, 0, 1, 0, 0);
+  add_packet("other protocol", encode(c, no_bytes), SpwCharEop, no_results, 0, 1, 0, 0);
   c = command(CodeWriteReplyInc, 32'h0, 8, 0);
   c.protocol = 8'hF0;
-  run_packet("message protocol identifier", encode(c, random_bytes(8)), SpwCharEep, no_results, 0, 1, 0,
+  add_packet("message protocol identifier", encode(c, random_bytes(8)), SpwCharEep, no_results, 0, 1, 0,
              0);
   bytes = {};
   bytes.push_back(cfg.addr);
-  run_packet("one byte, EOP", bytes, SpwCharEop, no_results, 0, 1, 0, 0);
-  run_packet("one byte, EEP", bytes, SpwCharEep, no_results, 0, 1, 0, 0);
+  add_packet("one byte, EOP", bytes, SpwCharEop, no_results, 0, 1, 0, 0);
+  add_packet("one byte, EEP", bytes, SpwCharEep, no_results, 0, 1, 0, 0);
   bytes[0] = 8'h00;
-  run_packet("other address, one byte", bytes, SpwCharEop, no_results, 0, 1, 0, 0);
+  add_packet("other address, one byte", bytes, SpwCharEop, no_results, 0, 1, 0, 0);
   bytes = {};
   bytes.push_back(cfg.addr);
   bytes.push_back(ProtocolRmap);
-  run_packet("address and protocol only", bytes, SpwCharEop, no_results, 1, 0, 0, 0);
-  run_packet("empty packet", no_bytes, SpwCharEop, no_results, 0, 1, 0, 0);
-  run_packet("long packet for another node", random_bytes(300), SpwCharEop, no_results, 0, 1, 0, 0);
+  add_packet("address and protocol only", bytes, SpwCharEop, no_results, 1, 0, 0, 0);
+  add_packet("empty packet", no_bytes, SpwCharEop, no_results, 0, 1, 0, 0);
+  add_packet("long packet for another node", random_bytes(300), SpwCharEop, no_results, 0, 1, 0, 0);
   cfg.enable = 1'b0;
   c = command(CodeReadInc, 32'h0, 8, 0);
-  run_packet("target disabled", encode(c, no_bytes), SpwCharEop, no_results, 0, 1, 0, 0);
+  add_packet("target disabled", encode(c, no_bytes), SpwCharEop, no_results, 0, 1, 0, 0);
   cfg.enable = 1'b1;
-  note("discarded packets");
 
   // Other logical address and key
   cfg.addr = 8'h42;
   cfg.key  = 8'h99;
   c = command(CodeWriteReplyInc, 32'h40, 8, 0);
-  run_command("logical address 42 key 99", c, St0, 2, 0);
+  add_command("logical address 42 key 99", c, St0, 2, 0);
   c.target = CtrlAddrReset;
   c.tid++;
-  run_packet("reset address after a change", encode(c, random_bytes(8)), SpwCharEop, no_results, 0, 1, 0,
+  add_packet("reset address after a change", encode(c, random_bytes(8)), SpwCharEop, no_results, 0, 1, 0,
              0);
   c = command(CodeReadInc, 32'h40, 8, 0);
   c.key = 8'h00;
-  run_command("old key after a change", c, St3, 0, 0);
+  add_command("old key after a change", c, St3, 0, 0);
+  run_cases();
+  note("every command code, reply addresses and discarded packets");
 
   // Settings are read on the tick the first byte is read, which is the tick after it is
   // written while the target is idle
   for (int shift = -2; shift <= 2; shift++) begin
+    /* verilator unroll_disable */
     c = command(CodeWriteReplyInc, 32'h80, 4, 0);
     c.target = 8'h33;
     c.key = 8'h44;
@@ -170,6 +165,7 @@ task automatic test_commands();
     cfg.key  = 8'h99;
   end
   for (int shift = -1; shift <= 1; shift++) begin
+    /* verilator unroll_disable */
     c = command(CodeWriteReplyInc, 32'h80, 4, 0);
     first = tick + 20;
     case_start($sformatf("key change %0d ticks from the first byte", shift));
@@ -181,6 +177,7 @@ task automatic test_commands();
     cfg.key = 8'h99;
   end
   for (int shift = -1; shift <= 1; shift++) begin
+    /* verilator unroll_disable */
     c = command(CodeWriteInc, 32'h80, 4, 0);
     first = tick + 20;
     case_start($sformatf("enable cleared %0d ticks from the first byte", shift));
@@ -210,6 +207,7 @@ task automatic test_commands();
     reads  = 0;
     for (int i = 0; i < 16; i++) begin
       logic [3:0] code;
+      /* verilator unroll_disable */
       code = codes[rnd(12)];
       c = command(code, free_addr(64), 4 * rnd_range(1, 16), 4 * rnd(4));
       send(encode(c, random_bytes(int'(c.length))));
@@ -219,6 +217,7 @@ task automatic test_commands();
     end
     // Commands without reply end on the tick the next packet's first byte can be read
     for (int i = 0; i < 8; i++) begin
+      /* verilator unroll_disable */
       c = command(i[0] ? CodeWriteInc : CodeVerifyInc, free_addr(8), 8, 0);
       send(encode(c, random_bytes(8)));
       expected.push_back(St0);
@@ -245,102 +244,112 @@ task automatic test_errors();
 
   // Status 2: packet type or command code
   foreach (types[i]) begin
+    /* verilator unroll_disable */
     foreach (good_codes[k]) begin
+      /* verilator unroll_disable */
       c = command(good_codes[k], 32'h10, 8, 4);
       c.instr[7:6] = types[i];
-      run_command($sformatf("packet type %02b code %04b", types[i], good_codes[k]), c, St2, 0, 0);
+      add_command($sformatf("packet type %02b code %04b", types[i], good_codes[k]), c, St2, 0, 0);
     end
   end
   foreach (bad_codes[k]) begin
+    /* verilator unroll_disable */
     c = command(bad_codes[k], 32'h10, 8, 8);
-    run_command($sformatf("command code %04b", bad_codes[k]), c, St2, 0, 0);
+    add_command($sformatf("command code %04b", bad_codes[k]), c, St2, 0, 0);
   end
 
   // Order of the header errors: 2 before 3 before 10
   c = command(CodeReadInc, 32'h10, 8, 0);
   c.instr[7:6] = 2'b11;
   c.key = 8'h77;
-  run_command("type and key", c, St2, 0, 0);
+  add_command("type and key", c, St2, 0, 0);
   c = command(4'b0110, 32'h10, 8, 0);
   c.key = 8'h77;
   c.ext = 8'h01;
-  run_command("code, key and extended address", c, St2, 0, 0);
+  add_command("code, key and extended address", c, St2, 0, 0);
   c = command(CodeWriteReplyInc, 32'h11, 260, 0);
   c.key = 8'h77;
-  run_command("key, alignment and length", c, St3, 0, 0);
+  add_command("key, alignment and length", c, St3, 0, 0);
 
   // Status 3 for every kind
   foreach (good_codes[k]) begin
+    /* verilator unroll_disable */
     c = command(good_codes[k], 32'h10, 8, 4);
     c.key = 8'h01;
-    run_command($sformatf("key of code %04b", good_codes[k]), c, St3, 0, 0);
+    add_command($sformatf("key of code %04b", good_codes[k]), c, St3, 0, 0);
   end
 
   // Status 10 on the header
   c = command(CodeRmw, 32'h10, 8, 0);
-  run_command("read-modify-write", c, St10, 0, 0);
+  add_command("read-modify-write", c, St10, 0, 0);
   c = command(CodeRmw, 32'h10, 4, 4);
-  run_command("read-modify-write with reply address", c, St10, 0, 0);
+  add_command("read-modify-write with reply address", c, St10, 0, 0);
   foreach (good_codes[k]) begin
+    /* verilator unroll_disable */
     c = command(good_codes[k], 32'h10, 8, 0);
     c.ext = 8'h01;
-    run_command($sformatf("extended address, code %04b", good_codes[k]), c, St10, 0, 0);
+    add_command($sformatf("extended address, code %04b", good_codes[k]), c, St10, 0, 0);
     c = command(good_codes[k], 32'h12, 8, 0);
-    run_command($sformatf("alignment, code %04b", good_codes[k]), c, St10, 0, 0);
+    add_command($sformatf("alignment, code %04b", good_codes[k]), c, St10, 0, 0);
     c = command(good_codes[k], 32'h10, 10, 0);
-    run_command($sformatf("length 10, code %04b", good_codes[k]), c, St10, 0, 0);
+    add_command($sformatf("length 10, code %04b", good_codes[k]), c, St10, 0, 0);
     c = command(good_codes[k], 32'h8000, 4, 0);
-    run_command($sformatf("address 8000, code %04b", good_codes[k]), c, St10, 0, 0);
+    add_command($sformatf("address 8000, code %04b", good_codes[k]), c, St10, 0, 0);
   end
 
   // Status 4: data CRC, words written only without verify
   foreach (good_codes[k]) begin
+    /* verilator unroll_disable */
     if (!good_codes[k][3]) continue;
     c = command(good_codes[k], 32'h20, 16, 4);
     data = random_bytes(16);
     bytes = encode(c, data);
     bytes[bytes.size()-1] ^= 8'h01;
-    run_packet($sformatf("data CRC, code %04b", good_codes[k]), bytes, SpwCharEop, {St4}, 0, 0,
+    add_packet($sformatf("data CRC, code %04b", good_codes[k]), bytes, SpwCharEop, {St4}, 0, 0,
                good_codes[k][2] ? 0 : 4, 0);
   end
 
   // Status 5: early EOP, words complete before it without verify
   foreach (good_codes[k]) begin
+    /* verilator unroll_disable */
     if (!good_codes[k][3]) continue;
     for (int cut = 0; cut <= 16; cut += (cut == 8) ? 1 : ((cut == 9) ? 7 : 4)) begin
+      /* verilator unroll_disable */
       c = command(good_codes[k], 32'h20, 16, 0);
       bytes = encode_header(c);
       data  = random_bytes(16);
       for (int i = 0; i < cut; i++) bytes.push_back(data[i]);
-      run_packet($sformatf("EOP after %0d data bytes, code %04b", cut, good_codes[k]), bytes,
+      add_packet($sformatf("EOP after %0d data bytes, code %04b", cut, good_codes[k]), bytes,
                  SpwCharEop, {St5}, 0, 0, good_codes[k][2] ? 0 : cut / 4, 0);
     end
   end
 
   // Status 6: a data character where the EOP must come
   foreach (good_codes[k]) begin
+    /* verilator unroll_disable */
     c = command(good_codes[k], 32'h30, 12, 8);
     bytes = encode(c, random_bytes(12));
     bytes = {bytes, random_bytes(1 + rnd(5))};
-    run_packet($sformatf("too much data, code %04b", good_codes[k]), bytes, SpwCharEop, {St6}, 0,
+    add_packet($sformatf("too much data, code %04b", good_codes[k]), bytes, SpwCharEop, {St6}, 0,
                0, (good_codes[k][3] && !good_codes[k][2]) ? 3 : 0, 0);
   end
 
   // Status 7: EEP after the header CRC
   foreach (good_codes[k]) begin
+    /* verilator unroll_disable */
     c = command(good_codes[k], 32'h40, 12, 0);
     data = random_bytes(12);
     bytes = encode(c, data);
-    run_packet($sformatf("EEP after the data CRC, code %04b", good_codes[k]), bytes, SpwCharEep,
+    add_packet($sformatf("EEP after the data CRC, code %04b", good_codes[k]), bytes, SpwCharEep,
                {St7}, 0, 0, (good_codes[k][3] && !good_codes[k][2]) ? 3 : 0, 0);
     if (good_codes[k][3]) begin
       bytes = encode_header(c);
       for (int i = 0; i < 6; i++) bytes.push_back(data[i]);
-      run_packet($sformatf("EEP after 6 data bytes, code %04b", good_codes[k]), bytes, SpwCharEep,
+      add_packet($sformatf("EEP after 6 data bytes, code %04b", good_codes[k]), bytes, SpwCharEep,
                  {St7}, 0, 0, good_codes[k][2] ? 0 : 1, 0);
       bytes = encode_header(c);
       for (int i = 0; i < 12; i++) bytes.push_back(data[i]);
-      run_packet($sformatf("EEP in place of the data CRC, code %04b", good_codes[k]), bytes,
+      add_packet($sformatf("EEP in place of the data CRC, code %04b", good_codes[k]), bytes,
                  SpwCharEep, {St7}, 0, 0, good_codes[k][2] ? 0 : 3, 0);
     end
   end
@@ -350,25 +359,27 @@ task automatic test_errors();
   bytes = encode(c, random_bytes(8));
   bytes[bytes.size()-1] ^= 8'h80;
   bytes = {bytes, random_bytes(3)};
-  run_packet("data CRC then more data and EEP", bytes, SpwCharEep, {St4}, 0, 0, 2, 0);
+  add_packet("data CRC then more data and EEP", bytes, SpwCharEep, {St4}, 0, 0, 2, 0);
   c = command(CodeReadInc, 32'h50, 8, 4);
   bytes = {encode(c, no_bytes), 8'h00};
-  run_packet("read with data then EEP", bytes, SpwCharEep, {St6}, 0, 0, 0, 0);
+  add_packet("read with data then EEP", bytes, SpwCharEep, {St6}, 0, 0, 0, 0);
   c = command(CodeVerifyReplyInc, 32'h10, 300, 0);
-  run_packet("header error then a long packet", {encode_header(c), random_bytes(300)}, SpwCharEop,
+  add_packet("header error then a long packet", {encode_header(c), random_bytes(300)}, SpwCharEop,
              {St10}, 0, 0, 0, 0);
 
   // Header CRC errors: discarded without reply, the rest of the packet read silently
   foreach (good_codes[k]) begin
+    /* verilator unroll_disable */
     c = command(good_codes[k], 32'h60, 8, 4);
     bytes = encode(c, random_bytes(8));
     bytes[header_length(c)-1] ^= 8'h20;
-    run_packet($sformatf("header CRC, code %04b", good_codes[k]), bytes, SpwCharEop, no_results, 1, 0, 0, 0);
+    add_packet($sformatf("header CRC, code %04b", good_codes[k]), bytes, SpwCharEop, no_results, 1, 0, 0, 0);
   end
   c = command(CodeWriteReplyInc, 32'h60, 8, 4);
   bytes = encode(c, random_bytes(8));
   bytes[5] ^= 8'h01;
-  run_packet("header byte changed", bytes, SpwCharEep, no_results, 1, 0, 0, 0);
+  add_packet("header byte changed", bytes, SpwCharEep, no_results, 1, 0, 0, 0);
+  run_cases();
 endtask
 
 // A command cut at every header byte and after its header CRC
@@ -381,14 +392,17 @@ task automatic test_cuts();
   spw_kind_e endings[2] = '{SpwCharEop, SpwCharEep};
   set_defaults();
   foreach (codes[k]) begin
+    /* verilator unroll_disable */
     c = command(codes[k], 32'h100, 8, reply_lengths[k]);
     full = encode(c, random_bytes(8));
     foreach (endings[e]) begin
+      /* verilator unroll_disable */
       for (int n = 0; n <= int'(header_length(c)); n++) begin
         string name;
         int_q results;
         int headers;
         int discards;
+        /* verilator unroll_disable */
         bytes = {};
         for (int i = 0; i < n; i++) bytes.push_back(full[i]);
         name = $sformatf("code %04b cut by %s after %0d bytes", codes[k],
@@ -401,11 +415,12 @@ task automatic test_cuts();
         else if (endings[e] == SpwCharEep) results = {St7};
         else if (codes[k][3]) results = {St5};
         else results = {St0};
-        run_packet(name, bytes, endings[e], results, headers, discards, 0,
+        add_packet(name, bytes, endings[e], results, headers, discards, 0,
                    (results.size() != 0 && results[0] == St0) ? 2 : 0);
       end
     end
   end
+  run_cases();
   note("cuts at every header byte");
 
   // A cut header followed at once by a good command
@@ -431,56 +446,65 @@ task automatic test_limits();
   logic [7:0] exts[4] = '{8'h01, 8'h80, 8'hFF, 8'h10};
   set_defaults();
   foreach (codes[k]) begin
+    /* verilator unroll_disable */
     foreach (good_lengths[i]) begin
+      /* verilator unroll_disable */
       c = command(codes[k], codes[k][0] ? 32'h7FFC - 32'(good_lengths[i]) + 4 : 32'h7FFC,
                   good_lengths[i], 4);
-      run_command($sformatf("code %04b length %0d to the last word", codes[k], good_lengths[i]), c,
+      add_command($sformatf("code %04b length %0d to the last word", codes[k], good_lengths[i]), c,
                   St0, writes_of(c), reads_of(c));
     end
     foreach (bad_lengths[i]) begin
+      /* verilator unroll_disable */
       c = command(codes[k], 32'h0, bad_lengths[i], 0);
-      run_command($sformatf("code %04b length %0d", codes[k], bad_lengths[i]), c, St10, 0, 0);
+      add_command($sformatf("code %04b length %0d", codes[k], bad_lengths[i]), c, St10, 0, 0);
     end
     c = command(codes[k], 32'h0, 4, 0);
     c.length = 24'h010004;
-    run_command($sformatf("code %04b length 10004", codes[k]), c, St10, 0, 0);
+    add_command($sformatf("code %04b length 10004", codes[k]), c, St10, 0, 0);
     c.length = 24'hFFFFFC;
-    run_command($sformatf("code %04b length FFFFFC", codes[k]), c, St10, 0, 0);
+    add_command($sformatf("code %04b length FFFFFC", codes[k]), c, St10, 0, 0);
     foreach (exts[i]) begin
+      /* verilator unroll_disable */
       c = command(codes[k], 32'h0, 4, 0);
       c.ext = exts[i];
-      run_command($sformatf("code %04b extended address %02h", codes[k], exts[i]), c, St10, 0, 0);
+      add_command($sformatf("code %04b extended address %02h", codes[k], exts[i]), c, St10, 0, 0);
     end
     for (int a = 1; a < 4; a++) begin
+      /* verilator unroll_disable */
       c = command(codes[k], 32'h100 + 32'(a), 4, 0);
-      run_command($sformatf("code %04b address %0d off the word", codes[k], a), c, St10, 0, 0);
+      add_command($sformatf("code %04b address %0d off the word", codes[k], a), c, St10, 0, 0);
     end
   end
 
   // Address range: an incrementing command by its last word, a single one by its address
   foreach (good_inc[i]) begin
+    /* verilator unroll_disable */
     c = command(CodeReadInc, good_inc[i], 32'h7FFC - good_inc[i] + 4 > 256 ? 256 :
                 32'h7FFC - good_inc[i] + 4, 0);
-    run_command($sformatf("incrementing read ending at or below 7FFC from %04h", good_inc[i]), c,
+    add_command($sformatf("incrementing read ending at or below 7FFC from %04h", good_inc[i]), c,
                 St0, 0, word_count(c));
   end
   c = command(CodeReadInc, 32'h7FFC, 8, 0);
-  run_command("incrementing read past 7FFC by a word", c, St10, 0, 0);
+  add_command("incrementing read past 7FFC by a word", c, St10, 0, 0);
   c = command(CodeVerifyReplyInc, 32'h7F04, 256, 0);
-  run_command("verified write of 256 bytes past 7FFC", c, St10, 0, 0);
+  add_command("verified write of 256 bytes past 7FFC", c, St10, 0, 0);
   c = command(CodeWriteReplyInc, 32'h7F04, 256, 0);
-  run_command("write of 256 bytes past 7FFC", c, St10, 0, 0);
+  add_command("write of 256 bytes past 7FFC", c, St10, 0, 0);
   c = command(CodeWriteReply, 32'h7FFC, 256, 0);
-  run_command("single write of 64 words at 7FFC", c, St0, 64, 0);
+  add_command("single write of 64 words at 7FFC", c, St0, 64, 0);
   c = command(CodeVerifyReplyInc, 32'h7F00, 256, 0);
-  run_command("verified write of 256 bytes to 7FFC", c, St0, 64, 0);
+  add_command("verified write of 256 bytes to 7FFC", c, St0, 64, 0);
   foreach (codes[k]) begin
     logic [31:0] bad[5] = '{32'h8000, 32'h1_0000, 32'h8000_0000, 32'hFFFF_FFFC, 32'h0001_7FFC};
+    /* verilator unroll_disable */
     foreach (bad[i]) begin
+      /* verilator unroll_disable */
       c = command(codes[k], bad[i], 8, 0);
-      run_command($sformatf("code %04b address %08h", codes[k], bad[i]), c, St10, 0, 0);
+      add_command($sformatf("code %04b address %08h", codes[k], bad[i]), c, St10, 0, 0);
     end
   end
+  run_cases();
 endtask
 
 // A refused word in the middle, first and last of writes and reads
@@ -493,13 +517,16 @@ task automatic test_refused();
   int unsigned positions[3] = '{0, 2, 3};
   set_defaults();
   for (int waits = 0; waits <= 3; waits += 3) begin
+    /* verilator unroll_disable */
     wait_min = waits;
     wait_max = waits;
     foreach (codes[k]) begin
+      /* verilator unroll_disable */
       foreach (positions[p]) begin
         logic [31:0] base;
         logic [15:0] bad;
         int unsigned words_before;
+        /* verilator unroll_disable */
         base = 32'h1000 + 32'(64 * p);
         c = command(codes[k], base, 16, 4);
         bad = 16'(c.instr[2] ? base + 32'(4 * positions[p]) : base);
@@ -508,7 +535,7 @@ task automatic test_refused();
         refuse_read.delete();
         if (codes[k][3]) refuse_write[bad] = 1'b1;
         else refuse_read[bad] = 1'b1;
-        run_command($sformatf("code %04b word %0d refused, %0d wait states", codes[k], positions[p],
+        add_command($sformatf("code %04b word %0d refused, %0d wait states", codes[k], positions[p],
                               waits), c, St10, codes[k][3] ? int'(words_before) : 0,
                     codes[k][3] ? 0 : int'(words_before));
       end
@@ -521,14 +548,15 @@ task automatic test_refused();
   c = command(CodeWriteReplyInc, 32'h2000, 12, 0);
   bytes = encode(c, random_bytes(12));
   bytes[bytes.size()-1] ^= 8'h10;
-  run_packet("refused word then data CRC", bytes, SpwCharEop, {St10}, 0, 0, 1, 0);
+  add_packet("refused word then data CRC", bytes, SpwCharEop, {St10}, 0, 0, 1, 0);
   c = command(CodeWriteReplyInc, 32'h2000, 12, 0);
   bytes = encode(c, random_bytes(12));
-  run_packet("refused word then EEP", bytes, SpwCharEep, {St10}, 0, 0, 1, 0);
+  add_packet("refused word then EEP", bytes, SpwCharEep, {St10}, 0, 0, 1, 0);
 
   // Reads refuse nothing that a write refuses
   c = command(CodeReadInc, 32'h2000, 12, 0);
-  run_command("read over a word refused for writes", c, St0, 0, 3);
+  add_command("read over a word refused for writes", c, St0, 0, 3);
+  run_cases();
   refuse_write.delete();
   set_defaults();
 endtask
@@ -551,41 +579,47 @@ task automatic test_timing();
 
   // Wait states of the register block
   for (int waits = 0; waits <= 5; waits++) begin
+    /* verilator unroll_disable */
     wait_min = waits;
     wait_max = waits;
     foreach (codes[k]) begin
+      /* verilator unroll_disable */
       c = command(codes[k], free_addr(16), 16, 4);
-      run_command($sformatf("code %04b with %0d wait states", codes[k], waits), c, St0,
+      add_command($sformatf("code %04b with %0d wait states", codes[k], waits), c, St0,
                   writes_of(c), reads_of(c));
     end
   end
   wait_min = 0;
   wait_max = 7;
   foreach (codes[k]) begin
+    /* verilator unroll_disable */
     c = command(codes[k], free_addr(64), 64, 0);
-    run_command($sformatf("code %04b with 0 to 7 wait states", codes[k]), c, St0, writes_of(c),
+    add_command($sformatf("code %04b with 0 to 7 wait states", codes[k]), c, St0, writes_of(c),
                 reads_of(c));
   end
   wait_max = 0;
 
   // Characters arriving apart
   foreach (gaps[g]) begin
+    /* verilator unroll_disable */
     foreach (codes[k]) begin
+      /* verilator unroll_disable */
       c = command(codes[k], free_addr(12), 12, 0);
-      case_start($sformatf("code %04b with a character every %0d ticks", codes[k], gaps[g]));
-      send(encode(c, random_bytes(12)), SpwCharEop, gaps[g]);
-      case_end({St0}, 0, 0, writes_of(c), reads_of(c));
+      add_command($sformatf("code %04b with a character every %0d ticks", codes[k], gaps[g]), c,
+                  St0, writes_of(c), reads_of(c), gaps[g]);
     end
   end
 
   // Reply pace and confirmation delay
   for (int pace = 10; pace <= 100; pace += 45) begin
+    /* verilator unroll_disable */
     take_percent = pace;
     sent_min = 1;
     sent_max = 200;
     foreach (codes[k]) begin
+      /* verilator unroll_disable */
       c = command(codes[k], free_addr(20), 20, 8);
-      run_command($sformatf("code %04b, reply taken at %0d percent", codes[k], pace), c, St0,
+      add_command($sformatf("code %04b, reply taken at %0d percent", codes[k], pace), c, St0,
                   writes_of(c), reads_of(c));
     end
   end
@@ -594,28 +628,33 @@ task automatic test_timing();
   sent_max = 1;
 
   // Replies dropped before their first character, inside, on the EOP and before they count
+  expect_replies = 1;
   for (int after = 0; after < 6; after++) begin
+    /* verilator unroll_disable */
     drop_mode  = DropAfterShown;
     drop_after = after * 3;
     take_percent = 50;
     foreach (codes[k]) begin
+      /* verilator unroll_disable */
       if (!codes[k][1] && codes[k][3]) continue;
       c = command(codes[k], free_addr(8), 8, 4);
-      run_command($sformatf("code %04b, reply dropped %0d ticks after shown", codes[k],
+      add_command($sformatf("code %04b, reply dropped %0d ticks after shown", codes[k],
                             drop_after), c, St0, writes_of(c), reads_of(c));
-      if (case_dropped + case_sent != 1)
-        fail($sformatf("%0d replies sent and %0d dropped", case_sent, case_dropped));
     end
   end
+  expect_dropped = 1;
   for (int after = 0; after < 4; after++) begin
+    /* verilator unroll_disable */
     drop_mode = DropAfterEop;
     drop_after = after;
     sent_min = 10;
     sent_max = 10;
     c = command(CodeReadInc, free_addr(8), 8, 0);
-    run_command($sformatf("reply dropped %0d ticks after its EOP is taken", after), c, St0, 0, 2);
-    if (case_dropped != 1) fail("reply not dropped");
+    add_command($sformatf("reply dropped %0d ticks after its EOP is taken", after), c, St0, 0, 2);
   end
+  expect_replies = -1;
+  expect_dropped = -1;
+  run_cases();
   set_defaults();
 
   // Commands waiting while a reply is out, and errors in a row
@@ -625,6 +664,7 @@ task automatic test_timing();
   begin
     int_q expected;
     for (int i = 0; i < 6; i++) begin
+      /* verilator unroll_disable */
       c = command(codes[i], free_addr(8), 8, 0);
       if (i == 3) c.key = 8'h12;
       send(encode(c, random_bytes(8)));
@@ -643,11 +683,12 @@ task automatic test_random();
   int unsigned batches;
   logic [3:0] codes[16];
   for (int i = 0; i < 16; i++) codes[i] = 4'(i);
-  batches = 250;
+  batches = 1500;
   void'($value$plusargs("BATCHES=%d", batches));
   set_defaults();
   for (int unsigned b = 0; b < batches; b++) begin
     int unsigned count;
+    /* verilator unroll_disable */
     wait_min = rnd(3);
     wait_max = wait_min + rnd(4);
     take_percent = 10 + rnd(91);
@@ -658,6 +699,7 @@ task automatic test_random();
     refuse_read.delete();
     repeat (rnd(4)) begin
       logic [15:0] bad;
+      /* verilator unroll_disable */
       bad = 16'(4 * rnd(64));
       if (rnd(2) == 0) refuse_write[bad] = 1'b1;
       else refuse_read[bad] = 1'b1;
@@ -674,6 +716,7 @@ task automatic test_random();
       int unsigned kind;
       int unsigned index;
       spw_kind_e ending;
+      /* verilator unroll_disable */
       length = (rnd(4) == 0) ? 4 * rnd_range(1, 64) : 4 * rnd_range(1, 6);
       c = command((rnd(3) == 0) ? codes[rnd(16)] : ((rnd(2) == 0) ? 4'b0011 : 4'(8 + rnd(8))),
                   32'(4 * rnd(80)), length, 4 * rnd(4));

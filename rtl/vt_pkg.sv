@@ -832,14 +832,14 @@ package vt_pkg;
   localparam logic [7:0] PidUserLast = 8'hFE;
 
   typedef enum logic [RmapStatusWidth-1:0] {
-    RmapOk           = 8'd0,
-    RmapBadCommand   = 8'd2,
-    RmapBadKey       = 8'd3,
-    RmapBadDataCrc   = 8'd4,
-    RmapEarlyEop     = 8'd5,
-    RmapTooMuchData  = 8'd6,
-    RmapEep          = 8'd7,
-    RmapNotPossible  = 8'd10
+    RmapOk          = 8'd0,
+    RmapBadCommand  = 8'd2,
+    RmapBadKey      = 8'd3,
+    RmapBadDataCrc  = 8'd4,
+    RmapEarlyEop    = 8'd5,
+    RmapTooMuchData = 8'd6,
+    RmapEep         = 8'd7,
+    RmapNotPossible = 8'd10
   } rmap_status_e;
 
   // Target settings, read when a packet's first byte is read

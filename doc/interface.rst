@@ -581,7 +581,7 @@ Replies
 
 A reply starts with the command's reply address, with its leading zero bytes removed (a reply address of only zeros leaves none), followed by the initiator logical address, protocol identifier 0x01, the command's instruction with packet type 00, the status, the target logical address, the transaction identifier and the header CRC, which covers the bytes from the initiator logical address on. A write reply ends there with EOP. A read reply goes on with a reserved byte 0x00 and the data length before its header CRC, then the data read, the data CRC and EOP. A read reply with a non-zero status carries data length 0, no data and the data CRC 0x00. The write bit of the command's instruction chooses between the two layouts, also for a command answered with status 2.
 
-A reply is ready on the tick after the command's last access is answered, or after the target reads the packet's last character when that comes later. The port's packetizer sends it at the next packet boundary. When a reply and a message both wait at a boundary they take turns, the source that did not send the last packet going first, so neither can hold the other off for more than one packet, and a message packet is never split by a reply. A reply takes credit like any packet and has no address byte from ``SPW_CTRL``, no guard time and no resend. It counts as sent on the first tick on which the pins carry the second bit of the character after its EOP, because that character's parity and flag bits complete the check of the EOP at the peer. A reply that waits or is being sent is dropped on the first tick before it counts as sent on which the link is not in Run or the link enable is clear, and the initiator recovers by its own timeout. A link error still rewinds the messages only.
+A reply is ready on the tick after the command's last access is answered, or after the target reads the packet's last character when that comes later. The port's packetizer sends it at the next packet boundary. When a reply and a message both wait at a boundary they take turns, the source that did not send the last packet going first (the message after reset), so neither can hold the other off for more than one packet, and a message packet is never split by a reply. A reply takes credit like any packet and has no address byte from ``SPW_CTRL``, no guard time and no resend. It counts as sent on the first tick on which the pins carry the second bit of the character after its EOP, because that character's parity and flag bits complete the check of the EOP at the peer. A reply that waits or is being sent is dropped on the first tick before it counts as sent on which the link is not in Run or the link enable is clear, and the initiator recovers by its own timeout. A link error still rewinds the messages only.
 
 The command ends on the tick its reply counts as sent or is dropped, or, without a reply, on the tick after its last access is answered or its packet's last character is read, whichever comes later. The target reads the queue again from the tick on which the command ends. ``RMAP_STATUS`` shows its status and transaction identifier from the tick after it ends, the counts show it within 4 ticks, and a non-zero status sets the RMAP interrupt (bit 14) two ticks after the end. A header error sets it two ticks after the tick on which the header CRC byte, or the character that cut the header, is read.
 
@@ -597,7 +597,24 @@ Each master has its own latch for the pairs ``TIME_LO`` and ``TIME_HI``, and ``S
 Timing bounds
 ~~~~~~~~~~~~~
 
-TIMING_BOUNDS_TEXT
+The figures below hold with no APB access meeting the command, every earlier command ended, the link in Run with no packet and no time code waiting, transmit credit available and ``P_run`` unchanged. Let ``k`` be the tick on which the first synchronizer flop first holds the last bit of the command's EOP, so the target reads that EOP on tick ``k + 3``.
+
+A read or a verified write of ``N`` words issues its first access on tick ``k + 4``, and each access takes ``2 + w`` ticks from its setup tick to the next one, where ``w`` is the number of wait states of the APB access of the same word. The reply is ready on tick ``r``, which is ``k + 4`` plus the sum of ``2 + w`` over the words, and a write without verify has its reply ready on ``k + 4``.
+
+==========================================  ============  =============
+Command                                     1 word        64 words
+==========================================  ============  =============
+read or verified write of local registers    ``k + 6``     ``k + 132``
+read of image window words                   ``k + 10``    ``k + 388``
+verified write of staging words              ``k + 7``     ``k + 196``
+read of monitor window words                 ``k + 11``    ``k + 452``
+==========================================  ============  =============
+
+An injection that runs when the command starts delays its first image window access by up to 8 ticks, or 16 when a switch restarts it, and a command cannot start an injection that delays its own later words. The reply is therefore ready no later than ``k + 26`` for one word and ``k + 452`` for 64 words.
+
+A reply that is ready on tick ``r`` starts at once. Its first character leaves when the unit on the wire ends, behind any FCTs that are due, and because the target reads nothing while its reply is out, at most 7 FCTs can stand before or inside it. Its first bit therefore shows on the pins no later than tick ``r + 1 + 36 P_run``, which is ``k + 27 + 36 P_run`` for one word and ``k + 453 + 36 P_run`` for 64 words, or ``k + 79`` and ``k + 205`` for local registers at ``P_run`` = 2. A message that waits with the turn goes first and adds its own packet of ``10 d + 4`` bits for ``d`` data characters. A reply of ``n`` characters, EOP included, counts as sent no later than tick ``r + 1 + (10 n + 31) P_run``, and each time code on the wire adds ``14 P_run``.
+
+The target stops reading from the tick after a command's last character while the command has accesses to run or a reply to send, and reads again on the tick the command ends. A write without verify also stops for ``2 + w`` ticks at each word. The longest stretch without a read is a read of 64 words and its reply, at most ``64 (2 + w) + 3121 P_run`` ticks with a 12-byte reply address, one message packet ahead of the reply and one time code in it: 6,370 ticks at ``P_run`` = 2 and 749,168 ticks (1.56 ms) at ``P_run`` = 240 for local registers. This holds while the peer grants the credit that the reply needs. A peer that withholds credit holds the reply, and with it the receive queue, for as long as it does so.
 
 Time and snapshots
 ------------------
@@ -967,7 +984,7 @@ Offset   Name             Access  Reset         Fields
 0x134    SPW_ERRORS1      RO      0             [15:0] escape errors, [31:16] credit errors
 0x138    SPW_ERRORS2      RO      0             [15:0] character sequence errors, [31:16] start timeouts
 0x13C    SPW_RESENT       RO      0             [15:0] packets sent again, [31:16] messages abandoned
-0x140    SPW_PACKETS      RO      0             [15:0] packets received, [31:16] packets sent (EOP sent)
+0x140    SPW_PACKETS      RO      0             [15:0] packets received, [31:16] packets sent (EOP sent), messages and replies
 0x144    SPW_TC_CTRL      RW      0             [0] time master enable, see Time codes
 0x148    SPW_TC_TX        RW      0             [5:0] transmit counter, stepped by each strobe while the master is enabled
 0x14C    SPW_TC_RX        RO      0             [5:0] receive counter, [15:8] last code taken

@@ -160,7 +160,12 @@ class vt_rmap;
       if (!c.exact) env.err($sformatf("node character with its last bit on a clock edge, tick %0d", c.k));
       if (longint'(c.k) + 3 <= env.tick) env.err($sformatf("node character of tick %0d told late", c.k));
       vt_model_rmap_char(int'(c.kind), int'(c.data), longint'(c.k));
-      if (c.kind != vt_tb_spw_pkg::SpwNcharData) last_end_k = longint'(c.k);
+
+      // the port counts every packet it takes, on the tick it takes the packet's end
+      if (c.kind != vt_tb_spw_pkg::SpwNcharData) begin
+        last_end_k = longint'(c.k);
+        vt_model_spw_event(env.c("SPW_RECEIVED"), longint'(c.k) + 1, longint'(c.k) + 3);
+      end
       chars++;
     end
 
@@ -259,6 +264,8 @@ class vt_rmap;
     t.reply_first = longint'(p.start_tick);
     replies++;
     await_eop.push_back(longint'(p.eop_tick));
+    vt_model_spw_event(env.c("SPW_SENT"), longint'(p.eop_tick) - 3 * env.spw.run_period() - SpwPinLag - 1,
+                       longint'(p.eop_tick) + env.spw.run_period() + SpwPinLag);
     e = model_reply(t);
     if (e == null) begin
       env.err($sformatf("reply to tid %04h that the model does not have ready", t.cmd.tid));
@@ -717,6 +724,7 @@ class vt_rmap_test extends vt_spw_test;
       vt_tb_spw_pkg::spw_inject_e kind = env.rng.chance(0.5) ? vt_tb_spw_pkg::SpwInjParity :
           vt_tb_spw_pkg::SpwInjDisconnect;
       longint ends = ended();
+      longint chars = rmap.chars;
       longint delay;
       t.cmd.reply = 1;
       rmap.send(t);
@@ -730,7 +738,7 @@ class vt_rmap_test extends vt_spw_test;
       vt_model_spw_event(env.c(kind == vt_tb_spw_pkg::SpwInjParity ? "SPW_PARITY" : "SPW_DISCONNECT"),
                          env.spw.stop_lo - SpwPinLag, env.spw.stop_hi);
       wait_run();
-      settle_after_error(t, ends);
+      settle_after_error(t, ends, chars);
       rmap.read(ThresholdReg, 4, values, status);
       if (status != 0) env.err($sformatf("read after a link error answered status %0d", status));
     end
@@ -745,11 +753,12 @@ class vt_rmap_test extends vt_spw_test;
   endfunction
 
   // After a link error, wait for the model to end the command, then for its reply if one is on
-  // its way. A reply dropped by the link never comes.
-  task settle_after_error(vt_rmap_txn t, longint ends);
+  // its way. A reply dropped by the link never comes, and a command of which the port took no
+  // character never ends.
+  task settle_after_error(vt_rmap_txn t, longint ends, longint chars);
     longint start = env.tick;
-    while (ended() == ends && env.tick - start < RmapReplyLimit) env.wait_ticks(8);
-    if (ended() == ends) env.err("the model never ended a command cut by a link error");
+    while (ended() == ends && env.tick - start < 40_000) env.wait_ticks(8);
+    if (ended() == ends && rmap.chars != chars) env.err("the model never ended a command cut by a link error");
     start = env.tick;
     while (!t.done && env.tick - start < 2000) env.wait_ticks(8);
     if (!t.done) begin
@@ -771,7 +780,7 @@ class vt_rmap_test extends vt_spw_test;
       longint start;
       rmap_link(4);
       t = rmap.make(1, env.c("SPW_CTRL"), 3, 1, verify);
-      rmap.set_data(t, '{env.spw.ctrl & ~env.c("SPW_ENABLE"), 32'(3 + round), 32'(24_000 + round)});
+      rmap.set_data(t, '{env.spw.ctrl & ~env.c("SPW_ENABLE"), 32'(env.spw.rate), 32'(24_000 + round)});
       rmap.send(t);
       rmap.wait_done(t);
       if (t.status != 0) env.err($sformatf("link-clearing write answered status %0d", t.status));
@@ -779,7 +788,6 @@ class vt_rmap_test extends vt_spw_test;
       while (env.spw.sending && env.tick - start < 3000) env.wait_ticks(4);
       if (env.spw.sending) env.err("port still sending after an RMAP write cleared its enable");
       if (rmap.link_clears != round + 1) env.err($sformatf("%0d link clears from the model", rmap.link_clears));
-      env.spw.rate = 3 + round;
       env.spw.peer_enable = 0;
       env.spw.apply();
       env.wait_ticks(500);
@@ -1038,7 +1046,7 @@ class vt_rmap_test extends vt_spw_test;
         for (int write = 0; write < 2; write++) begin
           vt_rmap_txn t;
           if (write && kinds[i] != 'h018) continue;
-          t = rmap.make(write, kinds[i], n, kinds[i] != 'h018, 1);
+          t = rmap.make(write, kinds[i], n, kinds[i] != 'h018, write);
           if (write) begin
             bit [31:0] values[$];
             for (int w = 0; w < n; w++) values.push_back(32'(w));

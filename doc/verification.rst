@@ -259,11 +259,39 @@ The SpaceWire credit proof needs three more facts to close, each proved with it:
 Link model
 ----------
 
-``make model`` checks the link rules of the SpaceWire port with Rumur, outside CI, and fails on any error, on a run that does not finish within 5 minutes, or when a tool is missing. You need the Debian package ``rumur``. ``formal/spw_link.m`` holds both ends of a link at the exchange and packet levels. One end is the port, with two messages of a data character and an EOP each, the link pointer that moves on at the EOP, the guard time and the rewind. The other is a standard peer that takes a character once the next one shows good parity, grants one character per FCT up to 2 and ends a cut packet with EEP. Each wire holds two characters, and up to two parity errors, escape errors or silent transmitters are injected at any step. Each end detects its own errors, and an end sees the other's error only as a disconnection.
+``make model`` checks the link rules of the SpaceWire port with Rumur, outside CI, and fails on any error, on a run that does not finish within 5 minutes, or when a tool is missing. You need the Debian package ``rumur``. ``formal/spw_link.m`` holds both ends of a link at the exchange and packet levels, with the port's RMAP replies and receive queue.
 
-The guard time is a rule of the model: the port finishes its oldest message only while both ends are in Run and the peer has taken its EOP. The timers are steps in any order, with two timing rules that the specification gives: an end leaves ErrorReset only after the other end has seen its silence and the wire is empty, and ErrorWait ends only once a NULL has been received while the peer is sending. Without the second rule the model found a peer that missed every NULL, and without the first a stale FCT that started the next Run. Both are stated in the specification. The model leaves out the link enable and abandons, routes, the release rule and the Fifo test, the address byte and the message bytes, time codes, counters and the interrupt, and packets sent by the peer. These are checked by the tests.
+One end is the port. It has two messages of a data character and an EOP each, the link pointer that moves on at the EOP, the guard time and the rewind. Commands from the peer pass through the receive queue to the RMAP target, which reads one character per step while no command executes and no reply waits or leaves. A command's EOP starts its execution, and its reply (a data character and an EOP) then waits for the packetizer if the link is in Run and is dropped if it is not. A command cut by EEP is answered in some runs and discarded in others, as after and before a good header CRC. At each packet boundary the packetizer sends a waiting reply or message, and when both wait it takes the one that did not start the last packet. A link exit rewinds the messages, drops a waiting or cut reply, and ends a command cut in the queue with EEP.
 
-All 11,645 reachable states are checked in about a second: the peer delivers whole messages in order apart from the repeats that follow an error, no character is sent beyond the credit granted, neither end takes a character that its state does not expect, no state is a deadlock, and from every state both messages can still be delivered and finished. Larger sizes (up to four messages, credit 4, a buffer of 5, wires of 4 and four errors, 514,519 states in 43 s) also passed when run once by hand. Deliberate faults in the model (finishing at the EOP, no rewind, no credit check) each failed. The model found no counterexample against the specification's rules, so it added no test.
+The other end is an initiator. It sends two commands of two data characters and an EOP each, takes messages and replies, and gives up a command that the link cuts. It takes a character once the next one shows good parity and ends a cut packet with EEP. Each wire holds two characters, and up to two parity errors, escape errors or silent transmitters are injected at any step. Each end detects its own errors, and an end sees the other's error only as a disconnection.
+
+The sizes are scaled so that the FCT rule keeps its arithmetic. An FCT grants 2 characters, the credit cap is 4 and the queue holds 6, so the queue holds the cap and one FCT more, as 64 = 56 + 8 does in the port. The port sends an FCT only while its receive credit is at most 2 and the queue has room for that credit, one more FCT and an EEP. The character that waits for its parity check counts as taking room. The port sends no data character or EOP before its first FCT since it last entered Connecting. The initiator grants credit up to the cap. An FCT that would take either end's transmit credit above 4 is a credit error in the end that receives it, and the model fails on it.
+
+The guard time is a rule of the model: the port finishes its oldest message only while both ends are in Run and the peer has taken its EOP. The timers are steps in any order, with two timing rules that the specification gives: an end leaves ErrorReset only after the other end has seen its silence and the wire is empty, and ErrorWait ends only once a NULL has been received while the peer is sending. Without the second rule the model found a peer that missed every NULL, and without the first a stale FCT that started the next Run. Both are stated in the specification.
+
+The model fails unless every reachable state meets these checks:
+
+* The initiator gets whole messages in order, apart from the repeats that follow an error, and every finished message has arrived.
+* No packet holds characters of two packets, so a reply never splits a message and a message never splits a reply.
+* No reply arrives twice, ahead of a later command's reply or for a command never sent, and a waiting reply lets at most one message start ahead of it.
+* The queue never overflows, and while the port has credit granted the queue has room for all of it and an EEP.
+* Neither end sends beyond the credit granted, receives an FCT beyond the cap, or takes a character that its state does not expect.
+* A reply waits or leaves only in Run.
+* No state is a deadlock, and from every state the port can finish both messages, the initiator can send both commands and the target can empty the queue and go idle, with every command answered if no error has struck.
+
+The model leaves out the link enable and abandons, routes, the release rule and the Fifo test, the address byte, protocol identifier and message bytes, the RMAP header, CRCs and statuses, commands without a reply, the initiator's timeouts and retries, time codes, counters and the interrupt. It counts no ticks, so a command's execution, a reply's wait and a full queue that holds the peer's credit at zero last any number of steps, and the longest of each is left to the tests.
+
+``make model`` checked all 2,669,598 reachable states in 186 s on two threads (213 s in all) on a shared machine with a load average of about 15. The run takes about 115 s of CPU time, of which about 50 s is the liveness check that runs on one thread after the search, so a machine loaded much more heavily can push it past the limit (a run of about the same size took 390 s at a load average of about 23). Keeping a reply that waits across a link exit, and dropping only a reply that has started, also passed (2,715,471 states). Deliberate faults in the model each failed: messages always ahead of a waiting reply, no EEP at a link exit, a target that reads while its reply waits, no rewind, and an initiator that grants one FCT beyond the cap.
+
+Three switches in the model, all false in the passing model, restore rules that the model rejected. Each gives a counterexample when you set it in a copy of the model and run that copy as ``formal/spw_model`` runs the model.
+
+===================  ===============================================================  ======================================================================================================================================================================================================================================================================================================================================
+Switch               Rule restored                                                    Counterexample
+===================  ===============================================================  ======================================================================================================================================================================================================================================================================================================================================
+``FCT_ROOM_ONLY``    the first FCT rule of the design review, room without the cap    The port has granted 4. The initiator sends one character, and the target reads it. With credit 3 and an empty queue (0 + 3 + 2 + 1 = 6) the port sends an FCT, which takes the initiator's credit to 5, a credit error. In the port's sizes this is credit 55 and an FCT to 63.
+``HELD_UNCOUNTED``   room that leaves out the character waiting for its parity check  With one character in the queue, one held and credit 2, the port sends an FCT (1 + 2 + 2 + 1 = 6) and has promised 7 places in a queue of 6. In the port's sizes 8 in the queue, 1 held and credit 47 promise 65. The model's two short commands cannot fill the queue that far, so it fails on the room check and not on an overflow.
+``DATA_BEFORE_FCT``  data characters and EOPs in Run before the port's first FCT      A link exit leaves 5 characters in the queue, so the port cannot send an FCT in Connecting. The initiator's FCT takes it to Run, and its message's first data character reaches the initiator in Connecting, a character sequence error.
+===================  ===============================================================  ======================================================================================================================================================================================================================================================================================================================================
 
 Simulator run
 -------------

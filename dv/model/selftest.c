@@ -1196,7 +1196,7 @@ static void test_filter_image(void)
 
         scenario(small);
         advance(2);
-        check(reg(0x008) == 0x00000106u, small ? "small build: VERSION reads release 1.6" : "VERSION reads release 1.6");
+        check(reg(0x008) == 0x00000107u, small ? "small build: VERSION reads release 1.7" : "VERSION reads release 1.7");
         for (unsigned window = 0x1000; window <= 0x2000; window += 0x800) {
             defaults_ok &= reg(window + 4 * 0x004) == 0;
             for (int k = 0; k < classes; k++)

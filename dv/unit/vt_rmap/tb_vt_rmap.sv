@@ -30,21 +30,21 @@ module tb_vt_rmap;
   typedef spw_nchar_t nchar_q[$];
   typedef int int_q[$];
 
-  int_q no_results;
+  int_q  no_results;
   byte_q no_bytes;
 
   // Command header fields as the initiator sets them
   typedef struct packed {
-    logic [7:0]        target;
-    logic [7:0]        protocol;
-    logic [7:0]        instr;
-    logic [7:0]        key;
-    logic [11:0][7:0]  reply_addr;
-    logic [7:0]        initiator;
-    logic [15:0]       tid;
-    logic [7:0]        ext;
-    logic [31:0]       addr;
-    logic [23:0]       length;
+    logic [7:0]       target;
+    logic [7:0]       protocol;
+    logic [7:0]       instr;
+    logic [7:0]       key;
+    logic [11:0][7:0] reply_addr;
+    logic [7:0]       initiator;
+    logic [15:0]      tid;
+    logic [7:0]       ext;
+    logic [31:0]      addr;
+    logic [23:0]      length;
   } cmd_t;
 
   // Clock and reset
@@ -111,6 +111,8 @@ module tb_vt_rmap;
   bit case_bad = 1'b0;
   int unsigned cases_run = 0;
   int unsigned cases_failed = 0;
+  int unsigned resets_in_traffic = 0;
+  longint ticks_total = 0;
 
   function automatic void note(string text);
     $display("[tick %0d] %s", tick, text);
@@ -122,7 +124,9 @@ module tb_vt_rmap;
     if (errors >= MaxErrors) $fatal(1, "TEST FAILED: too many errors");
   endfunction
 
-  // CRC-8 of the RMAP standard, one data bit at a time, least significant bit first
+  // CRC-8 of the RMAP standard, one data bit at a time, least significant bit first. The
+  // encoder's functions touch no state and stay out of line, because Verilator's compile time
+  // grows with every call that it inlines.
   function automatic logic [7:0] crc_step(logic [7:0] crc, logic [7:0] data);
     /* verilator no_inline_task */
     logic [7:0] value;
@@ -145,8 +149,15 @@ module tb_vt_rmap;
 
   // Check the first entries of the standard's table and the package's step
   task automatic crc_setup();
-    if (crc_step(8'h00, 8'h00) != 8'h00 || crc_step(8'h00, 8'h01) != 8'h91 ||
-        crc_step(8'h00, 8'h02) != 8'hE3 || crc_step(8'h00, 8'h03) != 8'h72)
+    if (crc_step(
+            8'h00, 8'h00
+        ) != 8'h00 || crc_step(
+            8'h00, 8'h01
+        ) != 8'h91 || crc_step(
+            8'h00, 8'h02
+        ) != 8'hE3 || crc_step(
+            8'h00, 8'h03
+        ) != 8'h72)
       fail("CRC table does not start 00 91 E3 72");
     for (int c = 0; c < 256; c++) begin
       for (int d = 0; d < 256; d++) begin
@@ -402,16 +413,19 @@ module tb_vt_rmap;
       if (!leading) head.push_back(m_header[4+i]);
     end
     reply_instr = {2'b00, m_instr[5:0]};
-    body = {m_header[4+n], ProtocolRmap, reply_instr, 8'(m_status), m_header[0], m_tid[15:8],
-            m_tid[7:0]};
+    body = {
+      m_header[4+n], ProtocolRmap, reply_instr, 8'(m_status), m_header[0], m_tid[15:8], m_tid[7:0]
+    };
     if (!m_instr[5]) begin
       body.push_back(8'h00);
-      for (int i = 2; i >= 0; i--) body.push_back((m_status == 0) ? 8'(m_length >> (8 * i)) : 8'h00);
+      for (int i = 2; i >= 0; i--)
+      body.push_back((m_status == 0) ? 8'(m_length >> (8 * i)) : 8'h00);
     end
     body.push_back(crc_of(body));
     if (!m_instr[5]) begin
       if (m_status == 0)
-        foreach (m_read_words[w]) for (int i = 3; i >= 0; i--) data.push_back(m_read_words[w][8*i+:8]);
+        foreach (m_read_words[w])
+        for (int i = 3; i >= 0; i--) data.push_back(m_read_words[w][8*i+:8]);
       body = {body, data};
       body.push_back((m_status == 0) ? crc_of(data) : 8'h00);
     end
@@ -510,7 +524,7 @@ module tb_vt_rmap;
           m_pos++;
         end else if (c.data != m_crc) begin
           ev.header = 1'b1;
-          m_parse = PktSilent;
+          m_parse   = PktSilent;
         end else begin
           m_judge();
         end
@@ -552,7 +566,7 @@ module tb_vt_rmap;
           m_complete();
         end
       end
-      default: ;
+      default:   ;
     endcase
   endtask
 
@@ -571,15 +585,30 @@ module tb_vt_rmap;
   endfunction
 
   function automatic string event_text(rmap_events_t e);
-    return $sformatf("done %0d error %0d header %0d discarded %0d reply_sent %0d reply_dropped %0d",
-                     e.done, e.error, e.header, e.discarded, e.reply_sent, e.reply_dropped);
+    return $sformatf(
+        "done %0d error %0d header %0d discarded %0d reply_sent %0d reply_dropped %0d",
+        e.done,
+        e.error,
+        e.header,
+        e.discarded,
+        e.reply_sent,
+        e.reply_dropped
+    );
   endfunction
 
   task automatic mismatch(string what, string expected, string seen);
     if (case_bad) return;
-    fail($sformatf("%s: expected %s, seen %s (model: parse %s, access %0d, execute %0d, reply %0d, queue %0d)",
-                   what, expected, seen, m_parse.name(), m_access, m_execute, m_reply_out,
-                   rx_queue.size()));
+    fail($sformatf(
+         "%s: expected %s, seen %s (model: parse %s, access %0d, execute %0d, reply %0d, queue %0d)",
+         what,
+         expected,
+         seen,
+         m_parse.name(),
+         m_access,
+         m_execute,
+         m_reply_out,
+         rx_queue.size()
+         ));
     case_bad = 1'b1;
   endtask
 
@@ -596,13 +625,13 @@ module tb_vt_rmap;
     exp_pop = (m_reading() || (m_reply_out && (reply_sent || reply_drop))) && rx_valid;
     exp_req = '0;
     if (m_access) begin
-      exp_req.req = 1'b1;
+      exp_req.req   = 1'b1;
       exp_req.write = m_access_write;
-      exp_req.addr = m_access_addr;
+      exp_req.addr  = m_access_addr;
       exp_req.wdata = m_access_wdata;
     end
-    exp_valid = m_reply_out && !m_eop_taken;
-    exp_char = exp_valid ? m_reply[m_reply_index] : '0;
+    exp_valid  = m_reply_out && !m_eop_taken;
+    exp_char   = exp_valid ? m_reply[m_reply_index] : '0;
     exp_result = '0;
     exp_events = '0;
 
@@ -660,7 +689,8 @@ module tb_vt_rmap;
     if (exp_pop) m_read(rx_char, exp_events);
 
     // Compare
-    if (rx_pop !== exp_pop) mismatch("rx_pop_o", $sformatf("%0d", exp_pop), $sformatf("%0d", rx_pop));
+    if (rx_pop !== exp_pop)
+      mismatch("rx_pop_o", $sformatf("%0d", exp_pop), $sformatf("%0d", rx_pop));
     if (exp_req.req ? (reg_req.req !== 1'b1 || reg_req.write !== exp_req.write ||
                        reg_req.addr !== exp_req.addr ||
                        (exp_req.write && reg_req.wdata !== exp_req.wdata)) : (reg_req.req !== 1'b0))
@@ -668,10 +698,11 @@ module tb_vt_rmap;
     if (reply_valid !== exp_valid)
       mismatch("reply_valid_o", $sformatf("%0d", exp_valid), $sformatf("%0d", reply_valid));
     else if (exp_valid && reply_char !== exp_char)
-      mismatch($sformatf("reply character %0d", m_reply_index), char_text(exp_char),
-               char_text(reply_char));
+      mismatch($sformatf("reply character %0d", m_reply_index), char_text(exp_char), char_text(
+               reply_char));
     if (result.valid !== exp_result.valid)
-      mismatch("result_o.valid", $sformatf("%0d", exp_result.valid), $sformatf("%0d", result.valid));
+      mismatch("result_o.valid", $sformatf("%0d", exp_result.valid), $sformatf("%0d", result.valid
+               ));
     else if (exp_result.valid && (result.status !== exp_result.status || result.tid !== exp_result.tid))
       mismatch("result_o", $sformatf("status %0d tid %04h", exp_result.status, exp_result.tid),
                $sformatf("status %0d tid %04h", result.status, result.tid));
@@ -747,8 +778,8 @@ module tb_vt_rmap;
         if (reg_current.write) memory[reg_current.addr] = reg_current.wdata;
         else reg_current.rdata = mem_read(reg_current.addr);
       end
-      next_ans.ack = 1'b1;
-      next_ans.err = reg_current.err;
+      next_ans.ack   = 1'b1;
+      next_ans.err   = reg_current.err;
       next_ans.rdata = reg_current.rdata;
     end
   endtask
@@ -775,7 +806,7 @@ module tb_vt_rmap;
         plan  = (rnd(100) < drop_percent) ? drop_e'(1 + rnd(2)) : DropNever;
         after = rnd(40);
       end
-      sink_plan = plan;
+      sink_plan  = plan;
       sink_after = after;
       if (plan == DropAfterShown) sink_drop_tick = t + 1 + longint'(after);
     end
@@ -812,6 +843,7 @@ module tb_vt_rmap;
         continue;
       end
       tick++;
+      ticks_total++;
       model_step();
       queue_step(tick);
       register_step(tick);
@@ -883,9 +915,14 @@ module tb_vt_rmap;
       else quiet = 0;
     end
     if (quiet < 3) begin
-      mismatch("idle", $sformatf("idle within %0d ticks", limit),
-               $sformatf("feed %0d, queue %0d, parse %0d, access %0d, reply %0d",
-                         feed.size(), rx_queue.size(), m_parse, m_access, m_reply_out));
+      mismatch("idle", $sformatf("idle within %0d ticks", limit), $sformatf(
+               "feed %0d, queue %0d, parse %0d, access %0d, reply %0d",
+               feed.size(),
+               rx_queue.size(),
+               m_parse,
+               m_access,
+               m_reply_out
+               ));
       case_bad = 1'b1;
     end
   endtask
@@ -932,9 +969,17 @@ module tb_vt_rmap;
       cases_failed++;
       note($sformatf("case %s failed, access log:", case_name));
       foreach (access_log[i])
-        if (i < 24) $display("  setup %0d answer %0d %s %04h wdata %08h rdata %08h err %0d", access_log[i].setup,
-                 access_log[i].answer, access_log[i].write ? "write" : "read", access_log[i].addr,
-                 access_log[i].wdata, access_log[i].rdata, access_log[i].err);
+      if (i < 24)
+        $display(
+            "  setup %0d answer %0d %s %04h wdata %08h rdata %08h err %0d",
+            access_log[i].setup,
+            access_log[i].answer,
+            access_log[i].write ? "write" : "read",
+            access_log[i].addr,
+            access_log[i].wdata,
+            access_log[i].rdata,
+            access_log[i].err
+        );
       reset_target();
       case_bad = 1'b0;
     end
@@ -944,8 +989,8 @@ module tb_vt_rmap;
   logic [15:0] next_tid = 16'h1000;
 
   function automatic cmd_t make_command(logic [3:0] code, logic [31:0] addr, int unsigned length,
-                                        int unsigned reply_len, logic [7:0] target,
-                                        logic [7:0] key, logic [15:0] tid);
+                                        int unsigned reply_len, logic [7:0] target, logic [7:0] key,
+                                        logic [15:0] tid);
     /* verilator no_inline_task */
     cmd_t c;
     c.target = target;
@@ -953,7 +998,8 @@ module tb_vt_rmap;
     c.instr = {2'b01, code, 2'(reply_len / 4)};
     c.key = key;
     c.reply_addr = '0;
-    for (int i = 0; i < int'(reply_len); i++) c.reply_addr[i] = 8'(8'h31 * (i + 1) + tid[7:0]) | 8'h01;
+    for (int i = 0; i < int'(reply_len); i++)
+    c.reply_addr[i] = 8'(8'h31 * (i + 1) + tid[7:0]) | 8'h01;
     c.initiator = 8'h67;
     c.tid = tid;
     c.ext = 8'h00;
@@ -1055,13 +1101,19 @@ module tb_vt_rmap;
       refuse_read = k.refuse_read;
       case_start(k.name);
       if (k.has_command)
-        k.bytes = encode(k.command, random_bytes((k.command.length > 300) ? 300 :
-                                                 int'(k.command.length)));
+        k.bytes = encode(
+            k.command, random_bytes((k.command.length > 300) ? 300 : int'(k.command.length))
+        );
       send(k.bytes, k.ending, k.gap);
       case_end(k.results, k.headers, k.discards, k.writes, k.reads);
       if (k.replies >= 0 && int'(case_sent + case_dropped) != k.replies)
-        fail($sformatf("%s: %0d replies sent and %0d dropped, expected %0d in all", k.name,
-                       case_sent, case_dropped, k.replies));
+        fail($sformatf(
+             "%s: %0d replies sent and %0d dropped, expected %0d in all",
+             k.name,
+             case_sent,
+             case_dropped,
+             k.replies
+             ));
       if (k.dropped >= 0 && int'(case_dropped) != k.dropped)
         fail($sformatf("%s: %0d replies dropped, expected %0d", k.name, case_dropped, k.dropped));
     end
@@ -1114,9 +1166,10 @@ module tb_vt_rmap;
     endcase
 
     ticks(20);
-    $display("%s: %0d ticks, %0d cases (%0d failed), %0d commands, %0d header errors, %0d discarded, %0d accesses (%0d refused), %0d replies sent, %0d dropped, queue peak %0d",
-             test_name, tick, cases_run, cases_failed, total_commands, total_headers,
-             total_discards, total_accesses, total_refused, total_sent, total_dropped, queue_peak);
+    $display(
+        "%s: %0d ticks, %0d cases (%0d failed), %0d commands, %0d header errors, %0d discarded, %0d accesses (%0d refused), %0d replies sent, %0d dropped, queue peak %0d",
+        test_name, ticks_total, cases_run, cases_failed, total_commands, total_headers,
+        total_discards, total_accesses, total_refused, total_sent, total_dropped, queue_peak);
     foreach (status_seen[s]) $display("status %0d: %0d commands", s, status_seen[s]);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");

@@ -63,9 +63,7 @@ task automatic test_commands();
 
   // Each code with each reply address length
   foreach (codes[k]) begin
-    /* verilator unroll_disable */
     for (int r = 0; r < 4; r++) begin
-      /* verilator unroll_disable */
       c = command(codes[k], free_addr(lengths[r]), lengths[r], 4 * r);
       add_command($sformatf("code %04b reply %0d length %0d", codes[k], 4 * r, lengths[r]), c, St0,
                   writes_of(c), reads_of(c));
@@ -112,8 +110,8 @@ task automatic test_commands();
   add_packet("other protocol", encode(c, no_bytes), SpwCharEop, no_results, 0, 1, 0, 0);
   c = command(CodeWriteReplyInc, 32'h0, 8, 0);
   c.protocol = 8'hF0;
-  add_packet("message protocol identifier", encode(c, random_bytes(8)), SpwCharEep, no_results, 0, 1, 0,
-             0);
+  add_packet("message protocol identifier", encode(c, random_bytes(8)), SpwCharEep, no_results, 0,
+             1, 0, 0);
   bytes = {};
   bytes.push_back(cfg.addr);
   add_packet("one byte, EOP", bytes, SpwCharEop, no_results, 0, 1, 0, 0);
@@ -133,13 +131,13 @@ task automatic test_commands();
 
   // Other logical address and key
   cfg.addr = 8'h42;
-  cfg.key  = 8'h99;
+  cfg.key = 8'h99;
   c = command(CodeWriteReplyInc, 32'h40, 8, 0);
   add_command("logical address 42 key 99", c, St0, 2, 0);
   c.target = CtrlAddrReset;
   c.tid++;
-  add_packet("reset address after a change", encode(c, random_bytes(8)), SpwCharEop, no_results, 0, 1, 0,
-             0);
+  add_packet("reset address after a change", encode(c, random_bytes(8)), SpwCharEop, no_results, 0,
+             1, 0, 0);
   c = command(CodeReadInc, 32'h40, 8, 0);
   c.key = 8'h00;
   add_command("old key after a change", c, St3, 0, 0);
@@ -149,7 +147,6 @@ task automatic test_commands();
   // Settings are read on the tick the first byte is read, which is the tick after it is
   // written while the target is idle
   for (int shift = -2; shift <= 2; shift++) begin
-    /* verilator unroll_disable */
     c = command(CodeWriteReplyInc, 32'h80, 4, 0);
     c.target = 8'h33;
     c.key = 8'h44;
@@ -165,7 +162,6 @@ task automatic test_commands();
     cfg.key  = 8'h99;
   end
   for (int shift = -1; shift <= 1; shift++) begin
-    /* verilator unroll_disable */
     c = command(CodeWriteReplyInc, 32'h80, 4, 0);
     first = tick + 20;
     case_start($sformatf("key change %0d ticks from the first byte", shift));
@@ -177,7 +173,6 @@ task automatic test_commands();
     cfg.key = 8'h99;
   end
   for (int shift = -1; shift <= 1; shift++) begin
-    /* verilator unroll_disable */
     c = command(CodeWriteInc, 32'h80, 4, 0);
     first = tick + 20;
     case_start($sformatf("enable cleared %0d ticks from the first byte", shift));
@@ -207,17 +202,15 @@ task automatic test_commands();
     reads  = 0;
     for (int i = 0; i < 16; i++) begin
       logic [3:0] code;
-      /* verilator unroll_disable */
       code = codes[rnd(12)];
       c = command(code, free_addr(64), 4 * rnd_range(1, 16), 4 * rnd(4));
       send(encode(c, random_bytes(int'(c.length))));
       expected.push_back(St0);
       writes += writes_of(c);
-      reads  += reads_of(c);
+      reads += reads_of(c);
     end
     // Commands without reply end on the tick the next packet's first byte can be read
     for (int i = 0; i < 8; i++) begin
-      /* verilator unroll_disable */
       c = command(i[0] ? CodeWriteInc : CodeVerifyInc, free_addr(8), 8, 0);
       send(encode(c, random_bytes(8)));
       expected.push_back(St0);
@@ -238,22 +231,24 @@ task automatic test_errors();
   logic [1:0] types[3] = '{2'b00, 2'b10, 2'b11};
   logic [3:0] bad_codes[5] = '{4'b0000, 4'b0001, 4'b0100, 4'b0101, 4'b0110};
   logic [3:0] good_codes[6] = '{
-      CodeReadInc, CodeWriteReplyInc, CodeVerifyReplyInc, CodeRead, CodeWrite, CodeVerify
+      CodeReadInc,
+      CodeWriteReplyInc,
+      CodeVerifyReplyInc,
+      CodeRead,
+      CodeWrite,
+      CodeVerify
   };
   set_defaults();
 
   // Status 2: packet type or command code
   foreach (types[i]) begin
-    /* verilator unroll_disable */
     foreach (good_codes[k]) begin
-      /* verilator unroll_disable */
       c = command(good_codes[k], 32'h10, 8, 4);
       c.instr[7:6] = types[i];
       add_command($sformatf("packet type %02b code %04b", types[i], good_codes[k]), c, St2, 0, 0);
     end
   end
   foreach (bad_codes[k]) begin
-    /* verilator unroll_disable */
     c = command(bad_codes[k], 32'h10, 8, 8);
     add_command($sformatf("command code %04b", bad_codes[k]), c, St2, 0, 0);
   end
@@ -273,7 +268,6 @@ task automatic test_errors();
 
   // Status 3 for every kind
   foreach (good_codes[k]) begin
-    /* verilator unroll_disable */
     c = command(good_codes[k], 32'h10, 8, 4);
     c.key = 8'h01;
     add_command($sformatf("key of code %04b", good_codes[k]), c, St3, 0, 0);
@@ -285,7 +279,6 @@ task automatic test_errors();
   c = command(CodeRmw, 32'h10, 4, 4);
   add_command("read-modify-write with reply address", c, St10, 0, 0);
   foreach (good_codes[k]) begin
-    /* verilator unroll_disable */
     c = command(good_codes[k], 32'h10, 8, 0);
     c.ext = 8'h01;
     add_command($sformatf("extended address, code %04b", good_codes[k]), c, St10, 0, 0);
@@ -299,7 +292,6 @@ task automatic test_errors();
 
   // Status 4: data CRC, words written only without verify
   foreach (good_codes[k]) begin
-    /* verilator unroll_disable */
     if (!good_codes[k][3]) continue;
     c = command(good_codes[k], 32'h20, 16, 4);
     data = random_bytes(16);
@@ -311,13 +303,11 @@ task automatic test_errors();
 
   // Status 5: early EOP, words complete before it without verify
   foreach (good_codes[k]) begin
-    /* verilator unroll_disable */
     if (!good_codes[k][3]) continue;
     for (int cut = 0; cut <= 16; cut += (cut == 8) ? 1 : ((cut == 9) ? 7 : 4)) begin
-      /* verilator unroll_disable */
       c = command(good_codes[k], 32'h20, 16, 0);
       bytes = encode_header(c);
-      data  = random_bytes(16);
+      data = random_bytes(16);
       for (int i = 0; i < cut; i++) bytes.push_back(data[i]);
       add_packet($sformatf("EOP after %0d data bytes, code %04b", cut, good_codes[k]), bytes,
                  SpwCharEop, {St5}, 0, 0, good_codes[k][2] ? 0 : cut / 4, 0);
@@ -326,27 +316,25 @@ task automatic test_errors();
 
   // Status 6: a data character where the EOP must come
   foreach (good_codes[k]) begin
-    /* verilator unroll_disable */
     c = command(good_codes[k], 32'h30, 12, 8);
     bytes = encode(c, random_bytes(12));
     bytes = {bytes, random_bytes(1 + rnd(5))};
-    add_packet($sformatf("too much data, code %04b", good_codes[k]), bytes, SpwCharEop, {St6}, 0,
-               0, (good_codes[k][3] && !good_codes[k][2]) ? 3 : 0, 0);
+    add_packet($sformatf("too much data, code %04b", good_codes[k]), bytes, SpwCharEop, {St6}, 0, 0,
+               (good_codes[k][3] && !good_codes[k][2]) ? 3 : 0, 0);
   end
 
   // Status 7: EEP after the header CRC
   foreach (good_codes[k]) begin
-    /* verilator unroll_disable */
     c = command(good_codes[k], 32'h40, 12, 0);
     data = random_bytes(12);
     bytes = encode(c, data);
-    add_packet($sformatf("EEP after the data CRC, code %04b", good_codes[k]), bytes, SpwCharEep,
-               {St7}, 0, 0, (good_codes[k][3] && !good_codes[k][2]) ? 3 : 0, 0);
+    add_packet($sformatf("EEP after the data CRC, code %04b", good_codes[k]), bytes, SpwCharEep, {
+               St7}, 0, 0, (good_codes[k][3] && !good_codes[k][2]) ? 3 : 0, 0);
     if (good_codes[k][3]) begin
       bytes = encode_header(c);
       for (int i = 0; i < 6; i++) bytes.push_back(data[i]);
-      add_packet($sformatf("EEP after 6 data bytes, code %04b", good_codes[k]), bytes, SpwCharEep,
-                 {St7}, 0, 0, good_codes[k][2] ? 0 : 1, 0);
+      add_packet($sformatf("EEP after 6 data bytes, code %04b", good_codes[k]), bytes, SpwCharEep, {
+                 St7}, 0, 0, good_codes[k][2] ? 0 : 1, 0);
       bytes = encode_header(c);
       for (int i = 0; i < 12; i++) bytes.push_back(data[i]);
       add_packet($sformatf("EEP in place of the data CRC, code %04b", good_codes[k]), bytes,
@@ -364,16 +352,16 @@ task automatic test_errors();
   bytes = {encode(c, no_bytes), 8'h00};
   add_packet("read with data then EEP", bytes, SpwCharEep, {St6}, 0, 0, 0, 0);
   c = command(CodeVerifyReplyInc, 32'h10, 300, 0);
-  add_packet("header error then a long packet", {encode_header(c), random_bytes(300)}, SpwCharEop,
-             {St10}, 0, 0, 0, 0);
+  add_packet("header error then a long packet", {encode_header(c), random_bytes(300)}, SpwCharEop, {
+             St10}, 0, 0, 0, 0);
 
   // Header CRC errors: discarded without reply, the rest of the packet read silently
   foreach (good_codes[k]) begin
-    /* verilator unroll_disable */
     c = command(good_codes[k], 32'h60, 8, 4);
     bytes = encode(c, random_bytes(8));
     bytes[header_length(c)-1] ^= 8'h20;
-    add_packet($sformatf("header CRC, code %04b", good_codes[k]), bytes, SpwCharEop, no_results, 1, 0, 0, 0);
+    add_packet($sformatf("header CRC, code %04b", good_codes[k]), bytes, SpwCharEop, no_results, 1,
+               0, 0, 0);
   end
   c = command(CodeWriteReplyInc, 32'h60, 8, 4);
   bytes = encode(c, random_bytes(8));
@@ -392,24 +380,25 @@ task automatic test_cuts();
   spw_kind_e endings[2] = '{SpwCharEop, SpwCharEep};
   set_defaults();
   foreach (codes[k]) begin
-    /* verilator unroll_disable */
     c = command(codes[k], 32'h100, 8, reply_lengths[k]);
     full = encode(c, random_bytes(8));
     foreach (endings[e]) begin
-      /* verilator unroll_disable */
       for (int n = 0; n <= int'(header_length(c)); n++) begin
         string name;
         int_q results;
         int headers;
         int discards;
-        /* verilator unroll_disable */
         bytes = {};
         for (int i = 0; i < n; i++) bytes.push_back(full[i]);
-        name = $sformatf("code %04b cut by %s after %0d bytes", codes[k],
-                         (endings[e] == SpwCharEop) ? "EOP" : "EEP", n);
-        headers  = 0;
+        name = $sformatf(
+            "code %04b cut by %s after %0d bytes",
+            codes[k],
+            (endings[e] == SpwCharEop) ? "EOP" : "EEP",
+            n
+        );
+        headers = 0;
         discards = 0;
-        results  = {};
+        results = {};
         if (n < 2) discards = 1;
         else if (n < int'(header_length(c))) headers = 1;
         else if (endings[e] == SpwCharEep) results = {St7};
@@ -438,7 +427,12 @@ endtask
 task automatic test_limits();
   cmd_t c;
   logic [3:0] codes[6] = '{
-      CodeReadInc, CodeWriteReplyInc, CodeVerifyReplyInc, CodeRead, CodeWriteReply, CodeVerifyReply
+      CodeReadInc,
+      CodeWriteReplyInc,
+      CodeVerifyReplyInc,
+      CodeRead,
+      CodeWriteReply,
+      CodeVerifyReply
   };
   int unsigned good_lengths[5] = '{4, 8, 252, 256, 128};
   int unsigned bad_lengths[8] = '{0, 260, 1, 2, 3, 6, 258, 255};
@@ -446,16 +440,13 @@ task automatic test_limits();
   logic [7:0] exts[4] = '{8'h01, 8'h80, 8'hFF, 8'h10};
   set_defaults();
   foreach (codes[k]) begin
-    /* verilator unroll_disable */
     foreach (good_lengths[i]) begin
-      /* verilator unroll_disable */
       c = command(codes[k], codes[k][0] ? 32'h7FFC - 32'(good_lengths[i]) + 4 : 32'h7FFC,
                   good_lengths[i], 4);
       add_command($sformatf("code %04b length %0d to the last word", codes[k], good_lengths[i]), c,
                   St0, writes_of(c), reads_of(c));
     end
     foreach (bad_lengths[i]) begin
-      /* verilator unroll_disable */
       c = command(codes[k], 32'h0, bad_lengths[i], 0);
       add_command($sformatf("code %04b length %0d", codes[k], bad_lengths[i]), c, St10, 0, 0);
     end
@@ -465,13 +456,11 @@ task automatic test_limits();
     c.length = 24'hFFFFFC;
     add_command($sformatf("code %04b length FFFFFC", codes[k]), c, St10, 0, 0);
     foreach (exts[i]) begin
-      /* verilator unroll_disable */
       c = command(codes[k], 32'h0, 4, 0);
       c.ext = exts[i];
       add_command($sformatf("code %04b extended address %02h", codes[k], exts[i]), c, St10, 0, 0);
     end
     for (int a = 1; a < 4; a++) begin
-      /* verilator unroll_disable */
       c = command(codes[k], 32'h100 + 32'(a), 4, 0);
       add_command($sformatf("code %04b address %0d off the word", codes[k], a), c, St10, 0, 0);
     end
@@ -479,9 +468,12 @@ task automatic test_limits();
 
   // Address range: an incrementing command by its last word, a single one by its address
   foreach (good_inc[i]) begin
-    /* verilator unroll_disable */
-    c = command(CodeReadInc, good_inc[i], 32'h7FFC - good_inc[i] + 4 > 256 ? 256 :
-                32'h7FFC - good_inc[i] + 4, 0);
+    c = command(
+        CodeReadInc,
+        good_inc[i],
+        32'h7FFC - good_inc[i] + 4 > 256 ? 256 : 32'h7FFC - good_inc[i] + 4,
+        0
+    );
     add_command($sformatf("incrementing read ending at or below 7FFC from %04h", good_inc[i]), c,
                 St0, 0, word_count(c));
   end
@@ -497,9 +489,7 @@ task automatic test_limits();
   add_command("verified write of 256 bytes to 7FFC", c, St0, 64, 0);
   foreach (codes[k]) begin
     logic [31:0] bad[5] = '{32'h8000, 32'h1_0000, 32'h8000_0000, 32'hFFFF_FFFC, 32'h0001_7FFC};
-    /* verilator unroll_disable */
     foreach (bad[i]) begin
-      /* verilator unroll_disable */
       c = command(codes[k], bad[i], 8, 0);
       add_command($sformatf("code %04b address %08h", codes[k], bad[i]), c, St10, 0, 0);
     end
@@ -512,21 +502,23 @@ task automatic test_refused();
   cmd_t c;
   byte_q bytes;
   logic [3:0] codes[6] = '{
-      CodeWriteReplyInc, CodeWriteInc, CodeVerifyReplyInc, CodeVerifyInc, CodeReadInc, CodeRead
+      CodeWriteReplyInc,
+      CodeWriteInc,
+      CodeVerifyReplyInc,
+      CodeVerifyInc,
+      CodeReadInc,
+      CodeRead
   };
   int unsigned positions[3] = '{0, 2, 3};
   set_defaults();
   for (int waits = 0; waits <= 3; waits += 3) begin
-    /* verilator unroll_disable */
     wait_min = waits;
     wait_max = waits;
     foreach (codes[k]) begin
-      /* verilator unroll_disable */
       foreach (positions[p]) begin
         logic [31:0] base;
         logic [15:0] bad;
         int unsigned words_before;
-        /* verilator unroll_disable */
         base = 32'h1000 + 32'(64 * p);
         c = command(codes[k], base, 16, 4);
         bad = 16'(c.instr[2] ? base + 32'(4 * positions[p]) : base);
@@ -535,9 +527,9 @@ task automatic test_refused();
         refuse_read.delete();
         if (codes[k][3]) refuse_write[bad] = 1'b1;
         else refuse_read[bad] = 1'b1;
-        add_command($sformatf("code %04b word %0d refused, %0d wait states", codes[k], positions[p],
-                              waits), c, St10, codes[k][3] ? int'(words_before) : 0,
-                    codes[k][3] ? 0 : int'(words_before));
+        add_command(
+            $sformatf("code %04b word %0d refused, %0d wait states", codes[k], positions[p], waits),
+            c, St10, codes[k][3] ? int'(words_before) : 0, codes[k][3] ? 0 : int'(words_before));
       end
     end
   end
@@ -579,20 +571,17 @@ task automatic test_timing();
 
   // Wait states of the register block
   for (int waits = 0; waits <= 5; waits++) begin
-    /* verilator unroll_disable */
     wait_min = waits;
     wait_max = waits;
     foreach (codes[k]) begin
-      /* verilator unroll_disable */
       c = command(codes[k], free_addr(16), 16, 4);
-      add_command($sformatf("code %04b with %0d wait states", codes[k], waits), c, St0,
-                  writes_of(c), reads_of(c));
+      add_command($sformatf("code %04b with %0d wait states", codes[k], waits), c, St0, writes_of(c
+                  ), reads_of(c));
     end
   end
   wait_min = 0;
   wait_max = 7;
   foreach (codes[k]) begin
-    /* verilator unroll_disable */
     c = command(codes[k], free_addr(64), 64, 0);
     add_command($sformatf("code %04b with 0 to 7 wait states", codes[k]), c, St0, writes_of(c),
                 reads_of(c));
@@ -601,9 +590,7 @@ task automatic test_timing();
 
   // Characters arriving apart
   foreach (gaps[g]) begin
-    /* verilator unroll_disable */
     foreach (codes[k]) begin
-      /* verilator unroll_disable */
       c = command(codes[k], free_addr(12), 12, 0);
       add_command($sformatf("code %04b with a character every %0d ticks", codes[k], gaps[g]), c,
                   St0, writes_of(c), reads_of(c), gaps[g]);
@@ -612,12 +599,10 @@ task automatic test_timing();
 
   // Reply pace and confirmation delay
   for (int pace = 10; pace <= 100; pace += 45) begin
-    /* verilator unroll_disable */
     take_percent = pace;
     sent_min = 1;
     sent_max = 200;
     foreach (codes[k]) begin
-      /* verilator unroll_disable */
       c = command(codes[k], free_addr(20), 20, 8);
       add_command($sformatf("code %04b, reply taken at %0d percent", codes[k], pace), c, St0,
                   writes_of(c), reads_of(c));
@@ -630,21 +615,18 @@ task automatic test_timing();
   // Replies dropped before their first character, inside, on the EOP and before they count
   expect_replies = 1;
   for (int after = 0; after < 6; after++) begin
-    /* verilator unroll_disable */
-    drop_mode  = DropAfterShown;
+    drop_mode = DropAfterShown;
     drop_after = after * 3;
     take_percent = 50;
     foreach (codes[k]) begin
-      /* verilator unroll_disable */
       if (!codes[k][1] && codes[k][3]) continue;
       c = command(codes[k], free_addr(8), 8, 4);
-      add_command($sformatf("code %04b, reply dropped %0d ticks after shown", codes[k],
-                            drop_after), c, St0, writes_of(c), reads_of(c));
+      add_command($sformatf("code %04b, reply dropped %0d ticks after shown", codes[k], drop_after),
+                  c, St0, writes_of(c), reads_of(c));
     end
   end
   expect_dropped = 1;
   for (int after = 0; after < 4; after++) begin
-    /* verilator unroll_disable */
     drop_mode = DropAfterEop;
     drop_after = after;
     sent_min = 10;
@@ -664,7 +646,6 @@ task automatic test_timing();
   begin
     int_q expected;
     for (int i = 0; i < 6; i++) begin
-      /* verilator unroll_disable */
       c = command(codes[i], free_addr(8), 8, 0);
       if (i == 3) c.key = 8'h12;
       send(encode(c, random_bytes(8)));
@@ -688,7 +669,6 @@ task automatic test_random();
   set_defaults();
   for (int unsigned b = 0; b < batches; b++) begin
     int unsigned count;
-    /* verilator unroll_disable */
     wait_min = rnd(3);
     wait_max = wait_min + rnd(4);
     take_percent = 10 + rnd(91);
@@ -697,9 +677,10 @@ task automatic test_random();
     drop_percent = rnd(3) == 0 ? 30 : 0;
     refuse_write.delete();
     refuse_read.delete();
-    repeat (rnd(4)) begin
+    repeat (rnd(
+        4
+    )) begin
       logic [15:0] bad;
-      /* verilator unroll_disable */
       bad = 16'(4 * rnd(64));
       if (rnd(2) == 0) refuse_write[bad] = 1'b1;
       else refuse_read[bad] = 1'b1;
@@ -715,11 +696,25 @@ task automatic test_random();
       int unsigned length;
       int unsigned kind;
       int unsigned index;
-      spw_kind_e ending;
-      /* verilator unroll_disable */
+      spw_kind_e   ending;
       length = (rnd(4) == 0) ? 4 * rnd_range(1, 64) : 4 * rnd_range(1, 6);
-      c = command((rnd(3) == 0) ? codes[rnd(16)] : ((rnd(2) == 0) ? 4'b0011 : 4'(8 + rnd(8))),
-                  32'(4 * rnd(80)), length, 4 * rnd(4));
+      c = command(
+          (rnd(
+              3
+          ) == 0) ? codes[rnd(
+              16
+          )] : ((rnd(
+              2
+          ) == 0) ? 4'b0011 : 4'(8 + rnd(
+              8
+          ))),
+          32'(4 * rnd(
+              80
+          )),
+          length,
+          4 * rnd(
+              4)
+      );
       if (rnd(10) == 0) c.instr[7:6] = 2'(rnd(4));
       if (rnd(12) == 0) c.key ^= 8'(1 << rnd(8));
       if (rnd(15) == 0) c.ext = 8'(rnd(256));
@@ -727,11 +722,11 @@ task automatic test_random();
       if (rnd(15) == 0) c.length = 24'(rnd(300));
       if (rnd(20) == 0) c.target ^= 8'(1 << rnd(8));
       if (rnd(20) == 0) c.protocol = 8'(rnd(256));
-      data = random_bytes(int'(c.length) > 300 ? 300 : int'(c.length));
-      bytes = encode(c, data);
+      data   = random_bytes(int'(c.length) > 300 ? 300 : int'(c.length));
+      bytes  = encode(c, data);
       ending = SpwCharEop;
-      kind = rnd(20);
-      index = rnd(bytes.size());
+      kind   = rnd(20);
+      index  = rnd(bytes.size());
       if (kind == 0) repeat (bytes.size() - index - 1) void'(bytes.pop_back());
       else if (kind == 1) bytes[index] ^= 8'(1 << rnd(8));
       else if (kind == 2) bytes = {bytes, random_bytes(1 + rnd(4))};
@@ -739,11 +734,18 @@ task automatic test_random();
       if (kind == 3) bytes = {};
       send(bytes, ending, (rnd(4) == 0) ? 1 + rnd(6) : 1);
     end
+    // Now and then reset the target in mid-traffic, then check it from reset on
+    if (rnd(25) == 0) begin
+      ticks(rnd(400));
+      reset_target();
+      resets_in_traffic++;
+    end
     case_end(no_results, 0, 0, -1, -1, 1'b0);
-    if (rnd(25) == 0) reset_target();
   end
   cfg.enable = 1'b1;
   cfg.addr = CtrlAddrReset;
   cfg.key = CtrlKeyReset;
   set_defaults();
+  note($sformatf("%0d resets in traffic", resets_in_traffic));
+  if (resets_in_traffic == 0) fail("no reset in traffic");
 endtask

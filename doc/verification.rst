@@ -281,7 +281,7 @@ The model fails unless every reachable state meets these checks:
 
 The model leaves out the link enable and abandons, routes, the release rule and the Fifo test, the address byte, protocol identifier and message bytes, the RMAP header, CRCs and statuses, commands without a reply, the initiator's timeouts and retries, time codes, counters and the interrupt. It counts no ticks, so a command's execution, a reply's wait and a full queue that holds the peer's credit at zero last any number of steps, and the longest of each is left to the tests.
 
-``make model`` checked all 2,669,598 reachable states in 186 s on two threads (213 s in all) on a shared machine with a load average of about 15. The run takes about 115 s of CPU time, of which about 50 s is the liveness check that runs on one thread after the search, so a machine loaded much more heavily can push it past the limit (a run of about the same size took 390 s at a load average of about 23). Keeping a reply that waits across a link exit, and dropping only a reply that has started, also passed (2,715,471 states). Deliberate faults in the model each failed: messages always ahead of a waiting reply, no EEP at a link exit, a target that reads while its reply waits, no rewind, and an initiator that grants one FCT beyond the cap.
+Two runs of ``make model`` checked all 2,669,598 reachable states in 186 s and 245 s on two threads (213 s and 267 s in all), on a shared machine with load averages of about 15 and 23. A run takes about 115 s of CPU time, of which about 50 s is the liveness check that runs on one thread after the search, so a more heavily loaded machine can push it past the limit. Keeping a reply that waits across a link exit, and dropping only a reply that has started, also passed (2,715,471 states). Deliberate faults in the model each failed: messages always ahead of a waiting reply, no EEP at a link exit, a target that reads while its reply waits, no rewind, and an initiator that grants one FCT beyond the cap.
 
 Three switches in the model, all false in the passing model, restore rules that the model rejected. Each gives a counterexample when you set it in a copy of the model and run that copy as ``formal/spw_model`` runs the model.
 

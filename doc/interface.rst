@@ -426,7 +426,7 @@ character sequence          an FCT received in ErrorWait, Ready or Started, a da
 
 The receiver looks for the first NULL after it is enabled and decodes characters from there. Parity, escape, credit and character sequence errors are detected only after that NULL. A parity error is found on the flag of the character that carries the bad parity bit, so the character before it has already been taken. Every timed state is left on its last tick, and Started and Connecting each have a timer of their own. When causes meet on one tick, an error wins over a cleared enable, which wins over the next state, which wins over a start timeout. Of errors on one tick, one is counted, the first in the order of the table, and a start timeout that meets an error or a cleared enable is not counted.
 
-The transmit credit counts the characters that the peer has room for. Each FCT received in Connecting or Run adds 8, up to 56, and each data character or EOP sent takes one. An FCT is a credit error when the credit before that tick's character is above 48. The transmitter sends a data character or EOP only with credit, and it reads and lowers the credit on the same tick, so no character can leave on a credit that was already used. The receive credit counts the characters that this end has granted: each FCT sent adds 8 and each data character, EOP or EEP received takes one. The port sends an FCT in Connecting and Run only while the receive credit is 48 or less and the receive queue (see RMAP target) has room for that credit, eight more characters and one EEP, that is while ``L + C <= 55``, where ``L`` is the number of characters in the queue and ``C`` the receive credit. The first condition keeps the peer's credit at or below 56, and the second keeps room for every character granted and for the EEP that ends a cut packet. Among the characters it may send, the transmitter picks an FCT first, then a character of a packet, then a NULL.
+The transmit credit counts the characters that the peer has room for. Each FCT received in Connecting or Run adds 8, up to 56, and each data character or EOP sent takes one. An FCT is a credit error when the credit before that tick's character is above 48. The transmitter sends a data character or EOP only with credit, and it reads and lowers the credit on the same tick, so no character can leave on a credit that was already used. The receive credit counts the characters that this end has granted: each FCT sent adds 8 and each data character, EOP or EEP received takes one. The port sends an FCT in Connecting and Run only while the receive credit is 48 or less and the receive queue (see RMAP target) has room for that credit, eight more characters and one EEP, that is while ``L + C <= 55``, where ``L`` is the number of characters in the queue and ``C`` the receive credit. The first condition keeps the peer's credit at or below 56, and the second keeps room for every character granted and for the EEP that ends a cut packet. A received character leaves ``C`` and enters ``L`` on the tick the link takes it, so no character is ever counted in neither. Because characters enter the queue only in Run, and the target empties it within a few hundred ticks once the link has left Run (a reply is then dropped), the queue is empty long before the 9,216 ticks of ErrorReset and ErrorWait have passed, so every start finds room for its first FCT and sends it before any N-character. Among the characters it may send, the transmitter picks an FCT first, then a character of a packet, then a NULL.
 
 Every data character, EOP and EEP received in Run that raises no credit error goes into the receive queue of the RMAP target, which reads each packet and discards those that are not its commands. The port counts the packets ended by EOP or EEP in Run, but not an EOP or EEP that raises a credit error. Time codes are described in Time codes below.
 

@@ -63,13 +63,18 @@ module tb_vt_rmap;
   logic take_enable = 1'b0;
   logic reply_take;
   logic reply_sent = 1'b0;
-  logic reply_drop = 1'b0;
+  logic reply_drop;
+  logic drop_q = 1'b0;
+  logic drop_arm_q = 1'b0;
+  logic sink_idle_q = 1'b1;
   reg_access_t reg_req;
   reg_answer_t reg_ans = '0;
   rmap_result_t result;
   rmap_events_t events;
 
-  assign reply_take = take_enable & reply_valid;
+  // Drop a reply on its first shown tick when armed, as a link leaving Run on that tick would
+  assign reply_drop = drop_q | (drop_arm_q & sink_idle_q & reply_valid);
+  assign reply_take = take_enable & reply_valid & ~reply_drop;
 
   vt_rmap dut (
       .clk_i        (clk),
@@ -289,7 +294,8 @@ module tb_vt_rmap;
   typedef enum int unsigned {
     DropNever,
     DropAfterShown,
-    DropAfterEop
+    DropAfterEop,
+    DropOnShown
   } drop_e;
 
   int unsigned take_percent = 100;
@@ -741,6 +747,7 @@ module tb_vt_rmap;
   logic next_take;
   logic next_sent;
   logic next_drop;
+  logic next_arm;
 
   task automatic queue_step(longint t);
     if (rx_pop && rx_queue.size() != 0 && rx_queue[0].shown <= t) void'(rx_queue.pop_front());
@@ -748,11 +755,13 @@ module tb_vt_rmap;
       rx_queue.push_back('{feed.pop_front().c, t + 2});
     if (rx_queue.size() > queue_peak) queue_peak = rx_queue.size();
     next_rx_valid = rx_queue.size() != 0 && rx_queue[0].shown <= t + 1;
-    next_rx_char  = next_rx_valid ? rx_queue[0].c : '0;
+    next_rx_char  = next_rx_valid ? rx_queue[0].c : spw_nchar_t'(rnd(1024));
   endtask
 
   task automatic register_step(longint t);
-    next_ans = '0;
+    next_ans.ack   = 1'b0;
+    next_ans.err   = 1'(rnd(2));
+    next_ans.rdata = 32'(rnd(32'hFFFF_FFFF));
     if (reg_req.req && (reg_req.addr[1:0] != 2'b00 || reg_req.addr >= 16'h8000))
       mismatch("register address", "aligned and below 8000", $sformatf("%04h", reg_req.addr));
     if (reg_busy && reg_answer_tick == t) begin
@@ -829,6 +838,11 @@ module tb_vt_rmap;
       else if (sink_sent_tick == t + 1) next_sent = 1'b1;
     end
 
+    // Arm a drop on the next reply's first shown tick
+    next_arm = 1'b0;
+    if (!sink_active)
+      next_arm = drop_mode == DropOnShown || (drop_percent != 0 && rnd(100) < drop_percent / 4);
+
     // Take at the chosen pace, never on a drop tick or the tick after one
     next_take = rnd(100) < take_percent;
     if (reply_drop || next_drop) next_take = 1'b0;
@@ -858,14 +872,18 @@ module tb_vt_rmap;
       reg_ans <= '0;
       take_enable <= 1'b0;
       reply_sent <= 1'b0;
-      reply_drop <= 1'b0;
+      drop_q <= 1'b0;
+      drop_arm_q <= 1'b0;
+      sink_idle_q <= 1'b1;
     end else if (tick >= 0) begin
       rx_valid <= next_rx_valid;
       rx_char <= next_rx_char;
       reg_ans <= next_ans;
       take_enable <= next_take;
       reply_sent <= next_sent;
-      reply_drop <= next_drop;
+      drop_q <= next_drop;
+      drop_arm_q <= next_arm;
+      sink_idle_q <= !sink_active;
     end
   end
 
@@ -889,6 +907,7 @@ module tb_vt_rmap;
     next_take = 1'b0;
     next_sent = 1'b0;
     next_drop = 1'b0;
+    next_arm = 1'b0;
   endtask
 
   task automatic reset_target();

@@ -626,6 +626,13 @@ task automatic test_timing();
     end
   end
   expect_dropped = 1;
+  drop_mode = DropOnShown;
+  foreach (codes[k]) begin
+    if (!codes[k][1] && codes[k][3]) continue;
+    c = command(codes[k], free_addr(8), 8, 4 * (k % 4));
+    add_command($sformatf("code %04b, reply dropped on its first shown tick", codes[k]), c, St0,
+                writes_of(c), reads_of(c));
+  end
   for (int after = 0; after < 4; after++) begin
     drop_mode = DropAfterEop;
     drop_after = after;

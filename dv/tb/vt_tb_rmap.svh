@@ -770,7 +770,6 @@ class vt_rmap_test extends vt_spw_test;
   // An RMAP write of several words that clears the link enable, with reply: the command is
   // written whole and answered first, and the link leaves Run when it ends
   task link_clear();
-    string names[3] = '{"SPW_STATUS", "SPW_RATE", "SPW_CREDIT_TO"};
     bit [31:0] v;
     bit [31:0] values[$];
     int status;
@@ -791,7 +790,9 @@ class vt_rmap_test extends vt_spw_test;
       env.spw.peer_enable = 0;
       env.spw.apply();
       env.wait_ticks(500);
-      foreach (names[i]) env.reg_rd(names[i], v);
+      env.reg_rd("SPW_STATUS", v);
+      env.reg_rd("SPW_RATE", v);
+      env.reg_rd("SPW_CREDIT_TO", v);
     end
     rmap_link(4);
 

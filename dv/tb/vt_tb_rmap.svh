@@ -485,7 +485,7 @@ class vt_rmap_test extends vt_spw_test;
       addr = env.rng.chance(0.5) ? 'h000 : 'h018;
       words = env.rng.range(1, addr == 0 ? 4 : 6);
     end
-    t = rmap.make(write, addr, words, 1, env.rng.chance(0.5), env.rng.chance(0.8));
+    t = rmap.make(write, addr, words, 1, write && env.rng.chance(0.5), env.rng.chance(0.8));
     if (words == 1 && env.rng.chance(0.3)) begin
       t.cmd.increment = 0;
       words = env.rng.range(1, 3);

@@ -960,7 +960,7 @@ package vt_tb_pkg;
                           "NUM_ECC_WORDS"};
       longint values[$] = '{'h020, 'h030, 'h040, 'h080, 'h100, 'h180, 'h600, 'h1F_F000, 'hE_0000, 'h10_0000,
                             8, 12, 16, 20, 24, 28, 32, 36, 40, 'h004, 'h006, 'hF_0000, 'hF00, 'h1E0_0000,
-                            'h106, 'h000, 'h005, 'hFFFF, 'hF_0000, 20, 'hFFF0_0000, 'h000F_03C0, 0,
+                            'h107, 'h000, 'h005, 'hFFFF, 'hF_0000, 20, 'hFFF0_0000, 'h000F_03C0, 0,
                             25, 'h600_0000, ScopeEnabled, ScopeSet, ScopeNeighbours, ScopeNone, MsgBeats, 0, 'hFFFF,
                             16, 'hFFFF_0000, 32, 'h3_0000_0000, 'h4_0000_0000,
                             // the C side does not see the Verilog defines, so these follow its own BUILD_SMALL

@@ -534,7 +534,12 @@ module tb;
       .spw_abandon_i(1'b0),
       .spw_tc_cfg_o(),
       .spw_tc_status_i('0),
-      .spw_tc_events_i('0)
+      .spw_tc_events_i('0),
+      .rmap_req_i('0),
+      .rmap_ans_o(),
+      .rmap_cfg_o(),
+      .rmap_result_i('0),
+      .rmap_events_i('0)
   );
 
   vt_cfg u_cfg (

@@ -29,7 +29,7 @@ task automatic case_reset_values();
   expect_reg("VT_REG_ID", '1, hdr("VT_ID_VALUE"));
   expect_reg("VT_REG_BUILD", '1, hdr("VT_BUILD_VALUE"));
   expect_reg("VT_REG_VERSION", '1, hdr("VT_VERSION_VALUE"));
-  expect_reg("VT_REG_VERSION", '1, 32'h0000_0106);
+  expect_reg("VT_REG_VERSION", '1, 32'h0000_0107);
   check(hdr("VT_NUM_DEFINED_WORDS") == SpecImageWords, $sformatf(
         "header image size %0d words", hdr("VT_NUM_DEFINED_WORDS")));
   expect_reg("VT_REG_CFG_STATUS", '1, hdr("VT_CFG_STATUS_RESET"));

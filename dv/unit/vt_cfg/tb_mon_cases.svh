@@ -108,7 +108,7 @@ task automatic case_monitor_registers();
   logic [31:0] data;
   bit err;
   logic [31:0] value;
-  logic [15:0] holes[8] = '{16'h0108, 16'h010C, 16'h0168, 16'h01FC, 16'h0200, 16'h3FFC, 16'h8000,
+  logic [15:0] holes[8] = '{16'h0108, 16'h010C, 16'h017C, 16'h01FC, 16'h0200, 16'h3FFC, 16'h8000,
                             16'hFFFC};
   $display("[%0d] monitor registers", tick);
   do_reset();

@@ -585,7 +585,7 @@ A reply is ready on the tick after the command's last access is answered, or aft
 
 The command ends on the tick its reply counts as sent or is dropped, or, without a reply, on the tick after its last access is answered or its packet's last character is read, whichever comes later. The target reads the queue again from the tick on which the command ends. ``RMAP_STATUS`` shows its status and transaction identifier from the tick after it ends, the counts show it within 4 ticks, and a non-zero status sets the RMAP interrupt (bit 14) two ticks after the end. A header error sets it two ticks after the tick on which the header CRC byte, or the character that cut the header, is read.
 
-A write over RMAP that clears the link enable in ``SPW_CTRL`` takes effect when its command ends, so the command is written whole, answered and counted as done first. Every other field of that write takes effect at once, and a later write of ``SPW_CTRL`` by either master before the command ends cancels the pending clear.
+A write over RMAP that clears the link enable in ``SPW_CTRL`` takes effect when its command ends, so the command is written whole, answered and counted as done first. Every other field of that write takes effect at once, and a later write of ``SPW_CTRL`` by either master whose access tick comes before the command ends, or is its end tick, cancels the pending clear.
 
 Register access by two masters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -939,7 +939,7 @@ Every engine word, the class limits, the tower enables and the pre-window are re
 Registers
 ---------
 
-The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. A monitor window read takes 5 wait states. An image window read takes 4 wait states and a staging write 1. While an injection runs, an image window access waits for it to end, which adds up to 8 wait states, or up to 16 when a switch restarts the injection. Window accesses refused for their address, strobe or direction answer without a wait state, while a staging write refused because staging is locked takes the 1 wait state of any staging write. A local register read returns the value the register holds on the setup tick (the tick before the access tick), and a local write takes effect on the tick after the access tick. An image window access is issued on its access tick, or, while an injection runs, on the first tick on which none runs. A read returns the word as the image holds it on the tick after it is issued. A staging write is refused or taken by the lock state on the tick it is issued, and the word holds the written value from the tick after the one on which ``pready_o`` is high. The block ignores a setup phase that falls on a tick before tick 0, so an access phase that follows it on tick 0 is answered one tick late, with the value of tick 0. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored. A write of ``SPW_CTRL`` that sets bit 2 with bits 31:24 outside 0xF0 to 0xFE is refused the same way. The RMAP target is a second master of the same registers (see RMAP target), and an APB access that meets one of its accesses waits for it, which adds up to APB_WAIT_TEXT wait states to the figures above.
+The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. A monitor window read takes 5 wait states. An image window read takes 4 wait states and a staging write 1. While an injection runs, an image window access waits for it to end, which adds up to 8 wait states, or up to 16 when a switch restarts the injection. Window accesses refused for their address, strobe or direction answer without a wait state, while a staging write refused because staging is locked takes the 1 wait state of any staging write. A local register read returns the value the register holds on the setup tick (the tick before the access tick), and a local write takes effect on the tick after the access tick. An image window access is issued on its access tick, or, while an injection runs, on the first tick on which none runs. A read returns the word as the image holds it on the tick after it is issued. A staging write is refused or taken by the lock state on the tick it is issued, and the word holds the written value from the tick after the one on which ``pready_o`` is high. The block ignores a setup phase that falls on a tick before tick 0, so an access phase that follows it on tick 0 is answered one tick late, with the value of tick 0. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored. A write of ``SPW_CTRL`` that sets bit 2 with bits 31:24 outside 0xF0 to 0xFE is refused the same way. The RMAP target is a second master of the same registers (see RMAP target). An APB access that meets one of its accesses waits for it, which adds at most 2 wait states more than that RMAP access takes by the figures above: 2 behind a local register access or a window access refused without a wait state, 3 behind a staging write, 6 behind an image window read and 7 behind a monitor window read. An RMAP image window access that waits for an injection passes that wait on too, up to 8 more, or 16 when a switch restarts the injection.
 
 =======  ===============  ======  ============  =========================================================================
 Offset   Name             Access  Reset         Fields

@@ -770,13 +770,14 @@ class vt_rmap_test extends vt_spw_test;
   // An RMAP write of several words that clears the link enable, with reply: the command is
   // written whole and answered first, and the link leaves Run when it ends
   task link_clear();
+    longint start;
+    int tx;
     bit [31:0] v;
     bit [31:0] values[$];
     int status;
     vt_rmap_txn t;
     for (int round = 0; round < 2; round++) begin
       bit verify = round == 1;
-      longint start;
       rmap_link(4);
       t = rmap.make(1, env.c("SPW_CTRL"), 3, 1, verify);
       rmap.set_data(t, '{env.spw.ctrl & ~env.c("SPW_ENABLE"), 32'(env.spw.rate), 32'(24_000 + round)});
@@ -794,22 +795,31 @@ class vt_rmap_test extends vt_spw_test;
       env.reg_rd("SPW_RATE", v);
       env.reg_rd("SPW_CREDIT_TO", v);
     end
-    rmap_link(4);
-
-    // a later APB write of SPW_CTRL cancels the clear: the node holds the reply back by its credit
+    // A later APB write of SPW_CTRL cancels the clear. Messages use up the port's credit while
+    // the node holds its own back, so the reply of the clearing write waits behind them.
+    env.configure(link_image(64));
+    rmap_link(4, 2);
     env.spw.withhold_credit = 1;
     env.spw.apply();
-    env.wait_ticks(200);
+    void'(requests(4, 100, 200));
+    start = env.tick;
+    do begin
+      env.wait_ticks(200);
+      read_status(8'h20, tx);
+    end while (tx != 0 && env.tick - start < 20_000);
+    if (tx != 0) env.err("messages did not use up the port's credit");
     t = rmap.make(1, env.c("SPW_CTRL"), 1, 1, 1);
     rmap.set_data(t, '{env.spw.ctrl & ~env.c("SPW_ENABLE")});
     rmap.send(t);
-    env.wait_ticks(3000);
+    env.wait_ticks(2500);
+    if (t.done) env.err("the reply of the clearing write did not wait for credit");
     env.reg_wr("SPW_CTRL", env.spw.ctrl);
     env.spw.withhold_credit = 0;
     env.spw.apply();
     rmap.wait_done(t);
     env.wait_ticks(500);
     if (!env.spw.sending || rmap.link_clears != 2) env.err("a later APB write did not cancel the RMAP clear");
+    env.drain();
     rmap.read(ThresholdReg, 2, values, status);
     stop_link();
   endtask

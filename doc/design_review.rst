@@ -287,3 +287,43 @@ The plan of the time codes was reviewed by one reviewer who had no part in it an
      - low
      - The counter, the tick and the capture wait until the next character's parity has been checked (tick ``m = f + 3``), while the capture keeps the tick count of the code's last bit.
      - ``tb_spw_tc6_parity_large``, ``tb_spw_tc6_parity_small``, ``spw_unit_tc_receive_*`` (a parity error in the character after a code)
+
+RMAP target
+-----------
+
+The plan of the RMAP target was reviewed before its RTL was written, against the requirements, the whole plan and the specification of release 1.6. All five findings below changed the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RM1
+     - The FCT rule "room for the credit granted, 8 more and an EEP" let this end grant credit again after one character was read: at credit 55 with the queue empty (64 >= 55 + 9) it sent an FCT and the peer's credit passed 56, a credit error at the peer on every command.
+     - critical
+     - An FCT only while the receive credit is at most 48 and the queue has room for it, 8 more and an EEP. The link model caps credit at 56 at both ends, with a credit error in the receiver that sees more.
+     - ``make model`` (the rejected rule gives this counterexample), ``spw_unit_queue_full`` (every FCT checked against the rule, the peer's credit never above 56), ``tb_rmap_queue_full_large``, ``tb_rmap_queue_full_small``, formal ``vt_spw_credit`` (receive side: the queue never overflows)
+   * - RM2
+     - Messages and RMAP replies reach one node, which tells packets apart by their second byte. A message with the address byte on whose first byte is 0x01 looked like an RMAP packet, so the node dropped a message that this end had already released.
+     - high
+     - ``SPW_CTRL`` gains a message protocol identifier from the user range (0xF0 to 0xFE) with an enable, off at reset, so the packets of release 1.5 are unchanged. When it is on, every message carries it after the address byte, 26 data characters in all.
+     - ``tb_rmap_pid_large``, ``tb_rmap_pid_small`` (messages and replies to one node, dispatched by the identifier), ``tb_rmap_throughput_large``, ``tb_rmap_throughput_small`` (throughput with the identifier on), ``spw_unit_pid``
+   * - RM3
+     - A command cut by EOP or EEP inside its header got a status 5 or 7 reply built from an unchecked reply address and transaction identifier.
+     - medium
+     - A packet that ends before its header CRC byte is discarded like a header CRC error: counted, interrupt, no reply. Statuses 5, 6 and 7 apply only after the header CRC has passed.
+     - ``rmap_unit_cuts`` (EOP and EEP after every header byte and after the header CRC), ``tb_rmap_cuts_large``, ``tb_rmap_cuts_small``
+   * - RM4
+     - Two RMAP transactions interleaved reads of ``TIME_LO`` and ``TIME_HI`` and shared the RMAP latch, so one got the other's high word.
+     - medium
+     - A latched pair is coherent over RMAP within one command, one incrementing read from the low word, and the specification and the register header say so. Each master has its own latch.
+     - ``tb_rmap_meet_large``, ``tb_rmap_meet_small`` (interleaved 8-byte reads of ``TIME_LO`` and 12-byte reads of ``SPW_TC_TIME_LO`` beside APB reads of both pairs). A wrap of the low word needs 2^32 ticks and is not simulated, as the README's known issues say.
+   * - RM5
+     - An unverified write that cleared the link enable in ``SPW_CTRL`` cut its own command: the later words were not written, status 7 was counted and the interrupt raised, and the reply was dropped.
+     - low
+     - A link-enable clear written over RMAP takes effect when its command ends, after its reply has counted as sent.
+     - ``tb_rmap_link_clear_large``, ``tb_rmap_link_clear_small`` (a write of several words with reply that clears the enable, and a later APB write that cancels the clear)

@@ -653,6 +653,7 @@ package vt_tb_pkg;
     longint tick;
     bit check;  // compare against the model
     bit setup_in_reset;
+    longint setup_tick;
   endclass
 
   typedef class vt_env;
@@ -1063,6 +1064,7 @@ package vt_tb_pkg;
       if (apb_q.size() != 0) begin
         apb_cur = apb_q.pop_front();
         apb_cur.setup_in_reset = in_reset;
+        apb_cur.setup_tick = in_reset ? -1 : tick;
         vif.psel = 1;
         vif.penable = 0;
         vif.pwrite = apb_cur.write;
@@ -1395,13 +1397,19 @@ package vt_tb_pkg;
     function void check_waits(bit refused);
       int a = apb_cur.addr & 'hFFFC;
       int want;
-      if (a < c("IMG_STAGING")) want = apb_cur.setup_in_reset ? 1 : 0;
+      // An access that met an RMAP access waits for it. Only the RMAP tests tell the model of each
+      // setup, and elsewhere the model gives no start tick, so nothing is added.
+      longint start = vt_model_apb_start();
+      int behind = (apb_cur.setup_tick >= 0 && start >= apb_cur.setup_tick) ?
+                   int'(start - apb_cur.setup_tick) : 0;
+      if (a < c("IMG_STAGING")) want = apb_cur.setup_in_reset ? 1 : behind;
       else if (a >= c("IMG_LASTGOOD") + 4 * 512) return;
       else if (refused) want = (apb_cur.write && vt_model_lock_refusal(a, int'(apb_cur.strb)) != 0) ? 1 : 0;
       else if (injecting) begin
         if (apb_cur.waits > 8) err($sformatf("image access 0x%04h took %0d wait states", a, apb_cur.waits));
         return;
       end else want = apb_cur.write ? 1 : 4;
+      if (!(a < c("IMG_STAGING"))) want += behind;
       if (apb_cur.waits != want)
         err($sformatf("APB %s 0x%04h took %0d wait states, expected %0d", apb_cur.write ? "write" : "read", a,
                       apb_cur.waits, want));

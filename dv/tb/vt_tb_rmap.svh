@@ -46,10 +46,13 @@ int rmap_node_send_waiting;
 class vt_rmap_pins extends vt_spw_chars;
   longint after_eop = -1;
   longint sent_tick[longint];
+  bit log_edges;
+  longint edges[$];
 
   function bit take(longint t, bit d, bit s);
     bit ended;
     if ((d ^ s) != x) begin
+      if (log_edges) edges.push_back(t);
       if (last_bit < 0 || t - last_bit > SpwMaxPeriod + 10) after_eop = -1;
       else if (bits == 1 && after_eop >= 0) begin
         sent_tick[after_eop] = t;
@@ -81,6 +84,9 @@ class vt_rmap_txn;
   longint eop_k = -1;
   longint reply_eop = -1;
   longint reply_first = -1;
+  longint reply_sent = -1;
+  longint ready = -1;
+  int reply_chars;
 
   function new();
     cmd = new();
@@ -99,6 +105,7 @@ class vt_rmap;
   vt_rmap_expected expected[$];
   bit [15:0] next_tid;
   longint await_eop[$];
+  vt_rmap_txn await_txn[$];
   longint last_end_k = -1;
 
   // target settings as the node believes them
@@ -189,11 +196,16 @@ class vt_rmap;
     // each whole reply counts as sent when the next character's second bit shows
     while (await_eop.size() != 0 && pins.sent_tick.exists(await_eop[0])) begin
       vt_model_rmap_reply_sent(pins.sent_tick[await_eop[0]]);
+      await_txn[0].reply_sent = pins.sent_tick[await_eop[0]];
       pins.sent_tick.delete(await_eop[0]);
       void'(await_eop.pop_front());
+      void'(await_txn.pop_front());
       sent_told++;
     end
-    if (await_eop.size() != 0 && !env.spw.sending) await_eop.delete();
+    if (await_eop.size() != 0 && !env.spw.sending) begin
+      await_eop.delete();
+      await_txn.delete();
+    end
 
     // a link enable cleared by RMAP leaves Run from the tick given
     clear = vt_model_rmap_link_clear();
@@ -264,6 +276,7 @@ class vt_rmap;
     t.reply_first = longint'(p.start_tick);
     replies++;
     await_eop.push_back(longint'(p.eop_tick));
+    await_txn.push_back(t);
     vt_model_spw_event(env.c("SPW_SENT"), longint'(p.eop_tick) - 3 * env.spw.run_period() - SpwPinLag - 1,
                        longint'(p.eop_tick) + env.spw.run_period() + SpwPinLag);
     e = model_reply(t);
@@ -271,6 +284,8 @@ class vt_rmap;
       env.err($sformatf("reply to tid %04h that the model does not have ready", t.cmd.tid));
       return;
     end
+    t.ready = e.ready;
+    t.reply_chars = e.bytes.size() + 1;
     if (e.bytes != p.bytes) begin
       env.err($sformatf("reply to tid %04h: %0d bytes %p, model %0d bytes %p", t.cmd.tid, p.bytes.size(), p.bytes,
                         e.bytes.size(), e.bytes));
@@ -658,6 +673,10 @@ class vt_rmap_test extends vt_spw_test;
     if (status == 0 && values.size() == 1 && values[0] != 32'h0042_3301)
       env.err($sformatf("RMAP_CTRL read %h over RMAP", values[0]));
 
+    // new bit periods written over RMAP, without and with verify; the later commands run at the last
+    rate_over_rmap(3, 0);
+    rate_over_rmap(SpwMinPeriod, 1);
+
     // random good commands with reply addresses of every length, several in flight
     repeat (arg("+COMMANDS", 40)) begin
       t = random_good(env.rng.chance(0.5));
@@ -668,6 +687,55 @@ class vt_rmap_test extends vt_spw_test;
     rmap.wait_idle();
     irq_clear();
     stop_link();
+  endtask
+
+  // An RMAP write of SPW_RATE takes effect as from APB, so its reply already leaves at the new
+  // period: every bit from the reply's first to its EOP is timed on the pins. The node checks the
+  // period of every bit again from the end of the reply.
+  task rate_over_rmap(int period, bit verify);
+    bit [31:0] values[$];
+    int status;
+    longint start;
+    longint ends = rmap.last_end_k;
+    longint from = -1;
+    longint last = -1;
+    int wrong = 0;
+    longint edges[$];
+    vt_rmap_txn t = rmap.make(1, env.c("SPW_RATE"), 1, 1, verify);
+    rmap.set_data(t, '{32'(period)});
+    env.spw.expect_run_ticks = 0;
+    env.spw.apply();
+    rmap.pins.edges.delete();
+    rmap.pins.log_edges = 1;
+    rmap.send(t);
+
+    // tell the link side of the new period once the word is written, on k + 6 at the latest
+    start = env.tick;
+    while (rmap.last_end_k == ends && env.tick - start < RmapReplyLimit) env.wait_ticks(1);
+    env.wait_tick(rmap.last_end_k + 6);
+    env.spw.note_write(env.c("SPW_RATE"), 32'(period));
+    rmap.wait_done(t);
+    rmap.pins.log_edges = 0;
+    if (t.status != 0) env.err($sformatf("write of SPW_RATE answered status %0d", t.status));
+
+    // time the reply's bits
+    edges = rmap.pins.edges;
+    foreach (edges[i]) begin
+      longint e = edges[i];
+      if (e < t.reply_first || e > t.reply_eop) continue;
+      if (from < 0) from = e;
+      else if (e - last != period) wrong++;
+      last = e;
+    end
+    env.note($sformatf("SPW_RATE %0d written over RMAP%s: reply bits from tick %0d to %0d, %0d of them not %0d ticks long",
+                       period, verify ? " with verify" : "", from, last, wrong, period));
+    if (from != t.reply_first || last != t.reply_eop) env.err("reply's first or last bit not seen on the pins");
+    if (wrong != 0) env.err($sformatf("%0d bits of the reply to the SPW_RATE write not at the new period", wrong));
+    env.spw.expect_run_ticks = period;
+    env.spw.apply();
+    rmap.read(env.c("SPW_RATE"), 1, values, status);
+    if (status != 0 || values.size() != 1 || values[0] != 32'(period))
+      env.err($sformatf("SPW_RATE read over RMAP: status %0d, %p", status, values));
   endtask
 
   // Commands cut at every header byte, with EOP and with EEP, and just after the header CRC.
@@ -1046,34 +1114,63 @@ class vt_rmap_test extends vt_spw_test;
     stop_link();
   endtask
 
-  // Reply delay of reads and verified writes of 1 and 64 words, from the tick the port takes the
-  // command's last character to the tick the reply's first and last bits reach the node
+  // Reply delay of reads and verified writes of 1 and 64 words in local registers, the staging
+  // window and the monitor window, each against the specification's timing bounds
   task delay();
-    int kinds[3];
-    kinds = '{'h018, 'h1000, 'h4000};
-    rmap_link(arg("+RATE", 2));
-    foreach (kinds[i]) begin
-      for (int n = 1; n <= 64; n += 63) begin
-        for (int write = 0; write < 2; write++) begin
-          vt_rmap_txn t;
-          if (write && kinds[i] != 'h018) continue;
-          t = rmap.make(write, kinds[i], n, kinds[i] != 'h018, write);
-          if (write) begin
-            bit [31:0] values[$];
-            for (int w = 0; w < n; w++) values.push_back(32'(w));
-            rmap.set_data(t, values);
-          end
-          rmap.send(t);
-          rmap.wait_done(t);
-          if (t.eop_k < 0) env.err("command's last character never told");
-          else
-            env.note($sformatf("%s of %0d words at 0x%04h: reply from %0d to %0d ticks after the command's EOP (k)",
-                               write ? "verified write" : "read", n, kinds[i], t.reply_first - t.eop_k,
-                               t.reply_eop - t.eop_k));
-        end
-      end
-    end
+    int period = arg("+RATE", 2);
+    rmap_link(period);
+    for (int area = 0; area < 3; area++)
+      for (int words = 1; words <= 64; words += 63)
+        for (int write = 0; write < 2; write++) if (!(write && area == 2)) delay_one(area, words, write, period);
     stop_link();
+  endtask
+
+  task delay_one(int area, int words, bit write, int period);
+    string names[3] = '{"local", "staging", "monitor"};
+    int addresses[3] = '{'h018, 'h1400, 'h4000};
+    int waits = area == 0 ? 0 : (area == 2 ? 5 : (write ? 1 : 4));
+    longint codes = env.spw.tc_port_codes;
+    longint setups = rmap.setups;
+    longint start;
+    longint k;
+    longint ready;
+    longint first_bound;
+    longint sent_bound;
+    string what;
+    bit [31:0] values[$];
+    vt_rmap_txn t = rmap.make(write, addresses[area], words, area != 0, write);
+    if (write) begin
+      for (int w = 0; w < words; w++) values.push_back(32'(w) * 32'h0101_0101);
+      rmap.set_data(t, values);
+    end
+    rmap.send(t);
+    rmap.wait_done(t);
+    start = env.tick;
+    while (!t.cut && t.reply_sent < 0 && env.tick - start < 4 * SpwMaxPeriod) env.wait_ticks(1);
+    what = $sformatf("%s %0d word%s %s", write ? "verified write of" : "read", words, words == 1 ? "" : "s",
+                     names[area]);
+    if (t.cut || t.eop_k < 0 || t.reply_sent < 0 || t.ready < 0) begin
+      env.err($sformatf("%s: reply not timed (command EOP %0d, ready %0d, sent %0d)", what, t.eop_k, t.ready,
+                        t.reply_sent));
+      return;
+    end
+    if (write && area == 1 && t.status == 0) for (int w = 0; w < words; w++) env.staged.word['h100+w] = values[w];
+
+    // ready on k + 4 plus 2 + w ticks a word, then the bounds of the first bit and of the sending
+    k = t.eop_k;
+    codes = env.spw.tc_port_codes - codes;
+    ready = k + 4 + longint'(words) * (2 + waits);
+    first_bound = ready + 1 + (36 + 14 * codes) * period;
+    sent_bound = ready + 1 + (10 * t.reply_chars + 31 + 14 * codes) * period;
+    env.note($sformatf("%s: ready k+%0d (model k+%0d), first bit k+%0d, bound k+%0d, sent k+%0d, bound k+%0d, %0d characters, %0d time codes, %0d APB setups",
+                       what, ready - k, t.ready - k, t.reply_first - k, first_bound - k, t.reply_sent - k,
+                       sent_bound - k, t.reply_chars, codes, rmap.setups - setups));
+    if (t.ready != ready) env.err($sformatf("%s: the model has the reply ready on k+%0d, the specification on k+%0d", what,
+                                            t.ready - k, ready - k));
+    if (t.reply_first > first_bound)
+      env.err($sformatf("%s: first bit on k+%0d, after the bound k+%0d", what, t.reply_first - k, first_bound - k));
+    if (t.reply_sent > sent_bound)
+      env.err($sformatf("%s: sent on k+%0d, after the bound k+%0d", what, t.reply_sent - k, sent_bound - k));
   endtask
 endclass
 

@@ -291,6 +291,10 @@ class vt_reset_test extends vt_base_test;
     // Read the release number
     t = env.post(0, env.c("VERSION"), 0);
     while (!t.done) @(env.tick_ev);
+
+    // Read the interrupt status, which only this test's strobe may have set
+    t = env.post(0, env.c("IRQ_STATUS"), 0);
+    while (!t.done) @(env.tick_ev);
   endtask
 
   task run();

@@ -14,6 +14,8 @@ The model also holds the SpaceWire port's side of the message queue. It latches 
 
 The model also follows the time codes of ``doc/interface.rst`` section Time codes. For every code that the node model sends, the testbench hands it the tick ``k`` on which the last bit of its data character first reaches the first synchronizer flop, the tick ``f`` of the next character's flag and whether that flag carries a parity error, and the model predicts the receive counter, the last code, each tick with its capture on ``m = f + 3``, the three receive counts and interrupt bit 13. It steps the transmit counter on every snapshot strobe but a late PPS, takes APB writes of ``SPW_TC_TX``, and follows every queued code until it is sent, replaced or dropped. It fails a code that leaves later than the bound ``s + 3 + max(24 P_run, 48 + 11 P_run)``. Every read of a time-code count is judged against the model's counts on its own read tick. A code counts as sent from the tick its first bit starts, up to 3 ticks before the pins show it, and a count shows its event within 4 ticks, so the model allows either value only inside those bounds. A read on a tick on which a queued code may already have left, or may already have been dropped, is kept until that code is decided and then judged. The code is decided once the testbench has decoded it on the pins, or has told the model of its replacement or of the link exit that dropped it, which the testbench hears of up to 51 ticks late. The counts can therefore be read while codes are on the wire and while the link leaves Run. A range remains only across a link exit that the testbench cannot place, where the pins fall inside an ESC that may begin a waiting code. Exactly one of that code's sent and lost counts steps, and the first later read of either count that shows which one settles it, after which both are exact again. No count may fall between two reads. While a calorimeter capture is uncertain (see the calorimeter window below), the model keeps one state for each outcome, up to 16, and drops every state that a later read or ``irq_o`` contradicts. It stops with an error, rather than pick one, when the states disagree on an output that the testbench compares.
 
+The model also runs the RMAP target of ``doc/interface.rst`` section RMAP target. The testbench hands it every data character, EOP and EEP that the port takes from the node, with the tick ``k`` on which its last bit first reaches the first synchronizer flop (``vt_model_rmap_char``), and every APB setup before that tick's step (``vt_model_apb_setup``). From these the model reads the queue from ``k + 3``, decodes the header with its own CRC-8, applies the checks in the specification's order, and runs every word access through its own register block on its setup tick, with the two masters taking turns, every side effect of the APB access, a pair latch per master and the window wait states. It predicts every reply byte for byte (``vt_model_rmap_reply``), the status and transaction identifier, the six counts, interrupt bit 14, the deferred link-enable clear, ``RMAP_CTRL`` from the next packet, the message protocol identifier of ``SPW_CTRL`` with its refusal, the head bytes of every message packet and the wait states of an APB access that met an RMAP access. A reply is dropped or sent by the link's exit spans and the enable. A sent tick inside an exit span stays open until a read of ``RMAP_COUNT2`` settles it. The model refuses to judge an RMAP read of a field that is bounded on its tick, of a time-code count, or of an image window during an injection, and the testbench counts each refusal as an error.
+
 ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the tick of an injection and an injection restarted by a switch) and the track-direction filter (distance classes of chosen tower pairs in both builds, the class of hand-made tower sets and settle spans, the sample sequence for sample values of 0 to 3 and its restart at a switch, and the new image words with the CRC of the default image). It also covers the vote of the three copies, the ticks of the upset flags, count and interrupt, masks 0 to 7 on an active word, the count's saturation after 65,537 one-copy injections, the proposal rule T4, and the read tick of several fields of the active image for injections with requests in flight. For the calorimeter sum it checks hand-worked cases of ``K`` from 1 to 4 with saturation, ``W`` of 8, 256 and 0, thresholds of 0 and equal to the sum, ``S`` of 16, 4, 0 and 127, the four sources, the delay's restart at a switch, an injected ``d`` that gives one sample twice, the energy with ``X`` of 0, 7 and 63 and peaks on ``A + X`` and ``A + X + 1``, monitor strobes on ``a + 9`` and ``a + 10``, and the saturation of ``CAL_ERRORS``. The CRC of the default image is 0x9B6C79AC in the large build and 0x0B0B2183 in the small one, as zlib computes it. The saturation of the link-loss count and a link loss during a running sum stretch are not among the cases. The model shows a command in ``CFG_STATUS`` from the tick after its command tick, and the command tests read the status on the command tick and on the tick after, both against the model. For time codes the self-test has hand-worked cases of the receive counter, the capture and its latch, the late-PPS rule, replacement and drop, reads of the counts judged once their codes are decided (a read before a replacement's count can show, and reads before and after an exit that the model hears of late), and a code cut by an exit settled by a read of either count. ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
 
 Where the specification gives a bound instead of a tick, the model keeps its own pick inside the bound, and for every register field that the event changes it keeps a span of ticks. Before the span the field must hold its old value, from the end of the span its new value, and inside the span either. A read inside a span must return one of the values that the open spans allow, and ``irq_o`` must lie between the level of the bits that are certainly set and the level of those that may be set. A read or an ``irq_o`` level that shows on which side of its span an event is pins the span, so a field that goes back to its old value, or reaches its new value after its bound, fails. The spans, and the readings that the testbench takes where the specification's words are loose, are listed below. ``w`` is the access tick of the injection and ``E`` the number of ECC words.
@@ -46,6 +48,8 @@ Unless a calorimeter test or ``+CAL_MHZ`` starts it, the calorimeter clock is st
 A digitizer model gives every generated event an energy: a shower for a gamma-like track, a minimum-ionizing deposit for a proton, a large deposit for a heavy ion or backsplash, and none for a noisy channel. It shapes each energy into a pulse of several samples after the digitizer's latency. It draws from a random generator of its own, so the trigger stimulus of the earlier tests is unchanged. ``+CAL_BAD_PER_MILLE`` sets the rate of parity errors. The testbench's cover points include each source select with a request formed through it, a bad sample, a link loss, each reset alone with traffic, and a record whose peak falls on the last aligned tick of its span with ``X`` above 0.
 
 The SpaceWire node model (``dv/tb/vt_tb_spw_node.sv``) was written from the standard and the specification and plays the peer on the port's pins. It runs in continuous time with a bit period of its own and a settable skew between data and strobe, decodes the port's pins edge by edge, times every bit of the port (48 ticks before Run, ``P_run`` in Run), keeps its own link state machine and both credits, ends a cut packet with EEP, and records every packet with the tick of its EOP. On command it injects a disconnection, a parity error, an escape error (ESC followed by EOP, ESC or EEP), a time code, an EEP, too many FCTs or data without credit at a chosen character, withholds credit, falls silent or sends packets to the port. It sends time codes of any value at the next character boundary, with the first bit on a chosen tick, inside a packet or followed by a character with a wrong parity bit, in Started, Connecting and Run. It logs every code that the port sends with the ticks of its first and last bit, and checks that nothing stands between its ESC and its data character, that no code comes before the port's first FCT and that another character comes between two codes. The link scoreboard checks every packet against the model's message of its sequence number, and that every message routed to the link arrives whole at least once and in order apart from the repeats that follow a link error.
+
+The node model also holds an RMAP initiator written from ECSS-E-ST-50-52C, with a CRC-8 of its own (a division of the byte stream, least significant bit first), checked against the standard's table and against the model's over thousands of random strings. It builds every command kind, read-modify-write, reserved codes and other packet types, with reply addresses of 0 to 12 bytes and transaction identifiers, and injects a bad header or data CRC, a cut at any byte by EOP or EEP, an early EOP, extra data and an EEP after the header. It checks every reply's header and data CRC and fields against its command, and dispatches every received packet by its leading bytes: 0x01 to the reply checker and the message protocol identifier to the message checks, which see the packet without it.
 
 =========================  =====  ==================================================================================
 Test                       Build  What it shows
@@ -139,6 +143,16 @@ spw_tc6_parity             both   A parity error in the character after a code: 
 spw_tc_random              both   Codes from the node at random ticks, inside packets, valid, out of step, with reserved flags and followed by parity errors, while the port is time master and APB writes the transmit counter. The node also sends codes with the port in Ready, ErrorWait, Started and Connecting, each a character sequence error after which the port restarts, and one as its first character, before the port has seen a NULL, which changes nothing. The link state is read before each of these codes, with interrupt bit 12 enabled. The sent and lost counts are read on every other tick after strobes and while the link leaves Run after a parity error, each against the model's counts of its tick. Only a code whose ESC the exit cuts on the pins is allowed as sent or lost, until a read shows which
 spw_tc_throughput          both   The link throughput run with the port as time master, at ``P_run`` = 2 (large) and 5 (small)
 spw_tc_sweep               both   The link sweep with the port as time master on strobes that the test places, so that every error point is taken once with the port's code waiting in the port when the link leaves Run and once with the code in flight on the pins. The node sends a code just ahead of each erroneous character, so the port takes it before an escape error and never before a parity error or a disconnection. Every check of ``spw_sweep``, the model's outcome of each code of the port against what the pins showed, one more strobe while the link starts again, and the time-code registers after every error. The CI rows take one position drawn by seed, and the small build also one guard point
+rmap_commands              both   Every command kind and every status over the link, each reply compared with the model byte for byte and checked by the node
+rmap_cuts                  both   Commands cut by EOP and by EEP after every header byte, with reply addresses of 0 and 4 bytes, and just after the header CRC: header errors counted with no reply, statuses 5 and 7 after the header (RM3)
+rmap_link_errors           both   Commands and replies cut by link errors at random points. Cut commands end with the queue's EEP, and cut replies are dropped and counted
+rmap_link_clear            both   An RMAP write of several words with reply that clears the link enable: every word written, the reply sent and counted as done before the link leaves Run, and a later APB write of ``SPW_CTRL`` that cancels the clear (RM5)
+rmap_pid                   both   Messages and replies to one node with the message protocol identifier on, every packet dispatched by its second byte (RM2)
+rmap_queue_full            both   Commands sent faster than they are answered, so the receive queue fills: the node's credit never passes 56, no character is lost and every command is answered (RM1)
+rmap_meet                  both   APB and RMAP accesses meeting on one register on one tick, with the APB wait states checked, and interleaved RMAP transactions of 8-byte reads of ``TIME_LO`` and 12-byte reads of ``SPW_TC_TIME_LO`` beside APB reads of both pairs (RM4, without a wrap of the low word)
+rmap_image                 both   A whole staging image uploaded over RMAP, ``CFG_CRC`` set, armed and committed over RMAP under trigger traffic, with every record judged by the image its epoch names
+rmap_throughput            both   The link throughput run with the identifier on at ``P_run`` = 2 (large) and 5 (small), while the node reads 16 words over RMAP every 100 us: every message whole and in order, no record lost, every reply correct, and 40 ticks on every accept
+rmap_delay                 both   The delay from a command's EOP to the first bit and to the EOP of its reply, for reads and verified writes of 1 and 64 words in local registers, the staging window and the monitor window, against the specification's bounds
 =========================  =====  ==================================================================================
 
 Unit testbenches
@@ -154,6 +168,8 @@ Testbench                    What it shows
 ``dv/unit/vt_l2``            The filter class and the tower set on every tick against the testbench's own model, with random tower vectors and first pairs, settle spans of 0 to 15, random limits (minimum above, at and below maximum, at 0 and 15) for every distance class, read-back of all three images, and resets in traffic (L2)
 ``dv/unit/vt_cal``           Every output of vt_cal on every tick, its read data and its upset flags against the testbench's own model of the sum rules, written from the specification with each field read on its own tick. Calorimeter clocks of 125, 111, 50 and 10 MHz, and one phase above the limit (a 1500-unit period) in which the bench's model takes its samples from the queue's output, so that marked samples are checked. Parity errors, long gaps, frequent commits and restores, injections into every field, copy-mask writes, each reset alone, and a final section that saturates both counts. Each of ``vt_cal`` and ``vt_cal_small`` runs about 322,000 ticks, and together they reach every line of ``vt_cal.sv`` and ``vt_cal_port.sv``
 ``dv/unit/vt_spw``           vt_spw against the node model, with the testbench's own model of the queue's link pointer: the start at 10 Mb/s and every ``P_run`` from 0 to 255 timed bit by bit (S5), a restart at 10 Mb/s after an error at ``P_run`` = 2 (S4), every error kind in every state where it can arise with one count per trip to ErrorReset, the timers of every state, receive periods down to 4 ticks with a tick of skew, received packets discarded and counted, packets with and without the address byte, every guard finish exactly ``G`` after its EOP, rewinds, and the credit and start timeouts. For time codes (``spw_unit_tc_*`` at ``P_run`` of 2, 5 and 240) the bench drives the strobe, flywheel and period inputs as vt_time would and compares the port on every tick with its own reading of the specification: the receive side exact to the tick (``m = f + 3``, Run on every tick from ``k + 2`` to ``m``, capture of ``k + 2``), every reserved flag value, a parity error after a code, codes in every state, and on the send side each code's value and wait, the late-PPS rule from one tick after a flywheel strobe to past half the period, replacement, drop, writes of the counter, strobes closer than a code takes and the start race of TC1. The longest measured wait was 50, 121 and 5,759 ticks against bounds of 73, 123 and 5,763. ``spw_unit_tc_exit_*`` (``P_run`` of 2, 5 and 240, node bits of 4 to 7 ticks) clears the link enable so that the link first shows another state than Run on each tick from ``k - 2`` to ``m + 1`` around a received code, puts a parity error on the flag after a code (out of Run on ``m``) and makes the node fall silent after a code (out of Run 411 ticks after ``k``, with no flag). Each case is judged by the rule on the states seen from ``k + 2`` to ``m``, with the tick pulse, counter, last code and capture. Only the exit on ``m + 1`` lets the code through, and in no case was the link in Run from ``k + 2`` but not from ``k``. The node stops sending when the fall of the port's pins makes it find an error, so a case whose code or flag never came is tried again. ``spw_unit_rate_change`` changes ``P_run`` while a packet is sent and times every bit, and ``spw_unit_error_meet`` makes an escape error meet a credit error in Run and a character sequence error in Started and Connecting on one character, so the one-cause rule chooses the escape error. A disconnection cannot meet a parity or escape error, because both of those need a bit inside the silent 408 ticks
+``dv/unit/vt_spw``           For the RMAP target the bench adds a queue reader that can stall and a reply source that drives the port as the target does. ``spw_unit_queue_full`` holds the queue at 56 characters with both credits at 0 and checks every FCT against the rule, with the peer's credit never above 56 and every character read in order (RM1). ``spw_unit_queue_cut`` checks the EEP of a packet cut by an enable clear, a disconnection and a parity error, none between packets, and the EEP as the 64th character. ``spw_unit_reply_turns`` makes replies and messages meet at packet boundaries and times replies on an idle link against the bound, ``spw_unit_reply_drop`` drops replies while waiting, while sent and around their sending point, and ``spw_unit_pid`` sends messages of 25 and 26 characters, changes the identifier in a packet and resends with replies in between
+``dv/unit/vt_rmap``          vt_rmap against the testbench's own model of the target, compared on every tick: every command code with reply addresses of 0 to 12 bytes, every status with the words written, cuts by EOP and EEP after every header byte and after the header CRC, length, address and extended-address limits, refused words in writes and reads, discarded packets, ``RMAP_CTRL`` changed around a first byte, a queue held full, wait states of 0 to 7, replies paced, confirmed or dropped at every point, and 1,500 random batches with resets in traffic in each build. Its CRC-8 is checked against the standard's table and against the package's function for all 65,536 inputs
 ===========================  ==============================================================================================
 
 The image bank test (``wrap_img_bank``) runs six benches of ``vt_img_bank`` side by side, each against its own model of the staging, active and last-good images. They cover the held and the look-ahead active view, the registered and the same-tick read, 32-bit words with undefined bits, 39-bit words as the shield map holds them, a single word at address 0, and five words that end at the last image address. Every bench drives seeded random writes and reads of all three images, commits, restores, addresses outside the bank and random read data from the unit's other words on every tick that reads no word of the bank, and compares ``active_o`` and ``cfg_rdata_o`` with the model on every tick. Directed steps put a commit or a restore right after a write to each image, read a word right after a write to active and right after every switch, and reset the bank in mid-traffic with an access on the first tick out of reset. The benches take the simulator's seed unless you give one with ``+seed=N``.
@@ -242,7 +258,7 @@ Formal proofs
      - k-induction
      - unbounded
    * - vt_spw_credit prove
-     - With every input of the port free, no data character or EOP is taken without transmit credit or outside Run, and both credits stay within 0 to 56
+     - With every input of the port free, the queue's pop and the reply inputs included, no data character or EOP is taken without transmit credit or outside Run, both credits stay within 0 to 56, the receive queue never overflows and holds at most 64 characters, and its level, the receive credit and an open packet's EEP together never exceed 64 (RM1)
      - PDR
      - unbounded
 
@@ -467,7 +483,7 @@ commits1000_long_small   937,572     182       92       1,000    83 s
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 104 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 58 of them in control logic and 46 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Release 1.3 added M50 to M56: two from the new unit vt_tmr (the copy and the cell, against ``wrap_tmr_cell``), two from vt_img (the image bank and word, against ``wrap_img_bank``), two from vt_cfg and one from vt_regs (against ``vt_cfg_small``), the units whose files the store changed most. The draw asked for three rows from vt_tmr and found only one line of control logic there, so it gave two. Rows whose lines moved in release 1.3 were moved with them. In the CI runs of release 1.3 (commits ``3d25767`` and ``2ae63b7``) 51 rows were killed and the 2 waived rows survived as their reasons say.
+``dv/mutants/mutants.tsv`` holds 133 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 74 of them in control logic and 59 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Release 1.3 added M50 to M56: two from the new unit vt_tmr (the copy and the cell, against ``wrap_tmr_cell``), two from vt_img (the image bank and word, against ``wrap_img_bank``), two from vt_cfg and one from vt_regs (against ``vt_cfg_small``), the units whose files the store changed most. The draw asked for three rows from vt_tmr and found only one line of control logic there, so it gave two. Rows whose lines moved in release 1.3 were moved with them. In the CI runs of release 1.3 (commits ``3d25767`` and ``2ae63b7``) 51 rows were killed and the 2 waived rows survived as their reasons say.
 
 Release 1.4 added M57 to M70: four from the queue (unit vt_cdc, against ``wrap_cdc_fifo_drift``), six from vt_cal (against ``vt_cal_small``), and four from the lines that the calorimeter input changed in vt_menu, vt_pu, vt_mon_engine and vt_regs (unit vt_calsum). The last four were drawn with the script's ``--since`` option, which draws only from lines changed since a given revision, and each runs against the small calorimeter test that exercises its line (``tb_cal_latency_small``, ``tb_cal_sweep_small``, ``tb_cal_monitor_small`` or ``tb_cal_link_small``). Rows whose lines moved in release 1.4 were moved with them (M07 to M10, M12 to M15, M22, M29, M30, M49 and M54 to M56).
 
@@ -475,7 +491,9 @@ Release 1.5 added M71 to M90. M71 to M82 were drawn from the SpaceWire port (uni
 
 Release 1.6 added M91 to M108, drawn with ``--since`` from the lines that release 1.6 changed. M91 to M104 come from the port's time master, transmitter, link and receiver (unit vt_tc) and run against ``spw_unit_tc_send_5`` or ``spw_unit_tc_receive_5``, and M105 to M108 from the register module of the port (unit vt_tcregs) against ``tb_spw_tc_receive_small``. All 18 were killed at their first run. The single clear of the receiver and transmitter, the shared credit update of the link, the split of the register block and the shared stream output register moved or rewrote the lines of 25 older rows (M14, M15, M23, M48, M56, M63, M71 to M79 and M81 to M90), which were moved with them. Where the statement was rewritten or realigned (M48, M72, M75 to M77, M79, M81, M88, M89) the row keeps its fault on the new text. M80, the receiver's escape error flag set in reset, left the table, because the single clear removed its line. In the eight-core CI run of commit ``937bed9`` 102 rows were killed and the 2 waived rows survived as their reasons say.
 
-The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Each row is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. The copy of a killed or waived row is removed once the row is judged, and the copy of any other row is kept to be looked at, because the copies of all 104 rows took about 24 GB. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models, so ccache reuses every object file that the fault leaves unchanged.
+Release 1.7 added M111 to M137. M111 to M122 come from the new unit vt_rmap and run against ``rmap_unit_random``. M123 to M130 were drawn with ``--since`` from the lines of the port that the receive queue and the reply source changed (unit vt_rmapq) and run against the port's unit tests of the queue and the replies, and M131 to M137 from the changed lines of the register block and its new RMAP registers (unit vt_rmapregs) against ``tb_rmap_meet_small``, ``tb_rmap_link_clear_small`` or ``tb_rmap_commands_small``. At their first run 22 were killed and 5 survived. M123 (the open-packet flag cleared on every tick) and M127 (a reply never dropped) had been drawn against a test of the same unit that never cuts a packet or drops a reply, and each was killed by the test that does (``spw_unit_queue_cut`` and ``spw_unit_reply_drop``). M137 (the RMAP interrupt event set in reset) was killed by ``tb_reset_small`` once the reset test read ``IRQ_STATUS`` after each reset. M121 and M129 set in reset a write enable of the buffer and a drop flag whose effect on the first tick after reset can never show, and are waived with that reason. The RMAP changes moved the lines of 26 older rows, which were moved with them, and M56 and M71 keep their fault on the rewritten text.
+
+The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Each row is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. The copy of a killed or waived row is removed once the row is judged, and the copy of any other row is kept to be looked at, because the copies of all 104 rows took about 24 GB. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models. The test runner keeps each unit of ``vt_top`` in a C++ class of its own and sorts the data members and module includes of the generated headers before the C++ build, because Verilator changes their order for faults far from them and every object file includes every header. A mutant's model then shares every object file with the test model except those of its fault's unit, unless the fault changes which signals that unit keeps, and ccache serves the rest. Rows of top-level tests start first.
 
 Coverage
 --------

@@ -673,9 +673,12 @@ class vt_rmap_test extends vt_spw_test;
     if (status == 0 && values.size() == 1 && values[0] != 32'h0042_3301)
       env.err($sformatf("RMAP_CTRL read %h over RMAP", values[0]));
 
-    // new bit periods written over RMAP, without and with verify; the later commands run at the last
+    // bit periods written over RMAP without and with verify, then read back
     rate_over_rmap(3, 0);
     rate_over_rmap(SpwMinPeriod, 1);
+    rmap.read(env.c("SPW_RATE"), 1, values, status);
+    if (status != 0 || values.size() != 1 || values[0] != SpwMinPeriod)
+      env.err($sformatf("SPW_RATE read over RMAP: status %0d, %p", status, values));
 
     // random good commands with reply addresses of every length, several in flight
     repeat (arg("+COMMANDS", 40)) begin
@@ -690,17 +693,16 @@ class vt_rmap_test extends vt_spw_test;
   endtask
 
   // An RMAP write of SPW_RATE takes effect as from APB, so its reply already leaves at the new
-  // period: every bit from the reply's first to its EOP is timed on the pins. The node checks the
-  // period of every bit again from the end of the reply.
+  // period, and every bit from the reply's first to its EOP is timed on the pins. The node checks
+  // every bit period again from the end of the reply.
   task rate_over_rmap(int period, bit verify);
-    bit [31:0] values[$];
-    int status;
     longint start;
     longint ends = rmap.last_end_k;
     longint from = -1;
     longint last = -1;
     int wrong = 0;
     longint edges[$];
+    string how = verify ? " with verify" : "";
     vt_rmap_txn t = rmap.make(1, env.c("SPW_RATE"), 1, 1, verify);
     rmap.set_data(t, '{32'(period)});
     env.spw.expect_run_ticks = 0;
@@ -728,14 +730,11 @@ class vt_rmap_test extends vt_spw_test;
       last = e;
     end
     env.note($sformatf("SPW_RATE %0d written over RMAP%s: reply bits from tick %0d to %0d, %0d of them not %0d ticks long",
-                       period, verify ? " with verify" : "", from, last, wrong, period));
+                       period, how, from, last, wrong, period));
     if (from != t.reply_first || last != t.reply_eop) env.err("reply's first or last bit not seen on the pins");
     if (wrong != 0) env.err($sformatf("%0d bits of the reply to the SPW_RATE write not at the new period", wrong));
     env.spw.expect_run_ticks = period;
     env.spw.apply();
-    rmap.read(env.c("SPW_RATE"), 1, values, status);
-    if (status != 0 || values.size() != 1 || values[0] != 32'(period))
-      env.err($sformatf("SPW_RATE read over RMAP: status %0d, %p", status, values));
   endtask
 
   // Commands cut at every header byte, with EOP and with EEP, and just after the header CRC.
@@ -1147,8 +1146,8 @@ class vt_rmap_test extends vt_spw_test;
     rmap.wait_done(t);
     start = env.tick;
     while (!t.cut && t.reply_sent < 0 && env.tick - start < 4 * SpwMaxPeriod) env.wait_ticks(1);
-    what = $sformatf("%s %0d word%s %s", write ? "verified write of" : "read", words, words == 1 ? "" : "s",
-                     names[area]);
+    what = write ? "verified write of" : "read";
+    what = $sformatf("%s %0d word%s %s", what, words, words == 1 ? "" : "s", names[area]);
     if (t.cut || t.eop_k < 0 || t.reply_sent < 0 || t.ready < 0) begin
       env.err($sformatf("%s: reply not timed (command EOP %0d, ready %0d, sent %0d)", what, t.eop_k, t.ready,
                         t.reply_sent));

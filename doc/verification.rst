@@ -143,7 +143,7 @@ spw_tc6_parity             both   A parity error in the character after a code: 
 spw_tc_random              both   Codes from the node at random ticks, inside packets, valid, out of step, with reserved flags and followed by parity errors, while the port is time master and APB writes the transmit counter. The node also sends codes with the port in Ready, ErrorWait, Started and Connecting, each a character sequence error after which the port restarts, and one as its first character, before the port has seen a NULL, which changes nothing. The link state is read before each of these codes, with interrupt bit 12 enabled. The sent and lost counts are read on every other tick after strobes and while the link leaves Run after a parity error, each against the model's counts of its tick. Only a code whose ESC the exit cuts on the pins is allowed as sent or lost, until a read shows which
 spw_tc_throughput          both   The link throughput run with the port as time master, at ``P_run`` = 2 (large) and 5 (small)
 spw_tc_sweep               both   The link sweep with the port as time master on strobes that the test places, so that every error point is taken once with the port's code waiting in the port when the link leaves Run and once with the code in flight on the pins. The node sends a code just ahead of each erroneous character, so the port takes it before an escape error and never before a parity error or a disconnection. Every check of ``spw_sweep``, the model's outcome of each code of the port against what the pins showed, one more strobe while the link starts again, and the time-code registers after every error. The CI rows take one position drawn by seed, and the small build also one guard point
-rmap_commands              both   Every command kind and every status over the link, each reply compared with the model byte for byte and checked by the node
+rmap_commands              both   Every command kind and every status over the link, each reply compared with the model byte for byte and checked by the node, and two RMAP writes of ``SPW_RATE``, without and with verify, whose replies leave at the new bit period with every bit timed, followed by the later commands at that period
 rmap_cuts                  both   Commands cut by EOP and by EEP after every header byte, with reply addresses of 0 and 4 bytes, and just after the header CRC: header errors counted with no reply, statuses 5 and 7 after the header (RM3)
 rmap_link_errors           both   Commands and replies cut by link errors at random points. Cut commands end with the queue's EEP, and cut replies are dropped and counted
 rmap_link_clear            both   An RMAP write of several words with reply that clears the link enable: every word written, the reply sent and counted as done before the link leaves Run, and a later APB write of ``SPW_CTRL`` that cancels the clear (RM5)

@@ -55,6 +55,7 @@ rtl/vt_cfg_ctrl.sv
 rtl/vt_cfg.sv
 rtl/vt_rmap_reply.sv
 rtl/vt_rmap.sv
+rtl/vt_count_bank.sv
 rtl/vt_regs_spw.sv
 rtl/vt_regs_rmap.sv
 rtl/vt_regs.sv

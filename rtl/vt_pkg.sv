@@ -881,6 +881,14 @@ package vt_pkg;
     logic [DataWidth-1:0] rdata;
   } reg_answer_t;
 
+  // Masters of the register block, each with its own latched pairs
+  localparam int unsigned NumMasters = 2;
+
+  typedef enum logic {
+    MasterApb  = 1'b0,
+    MasterRmap = 1'b1
+  } master_e;
+
   // Step the RMAP CRC-8 by one byte: x^8 + x^2 + x + 1, least significant bit first
   function automatic logic [7:0] rmap_crc8(logic [7:0] crc, logic [7:0] data);
     logic [7:0] value;

@@ -59,7 +59,7 @@ module vt_regs_rmap
   rmap_cfg_t ctrl_q;
   rmap_status_e status_q;
   logic [RmapTidWidth-1:0] tid_q;
-  count_t [NumCounts-1:0] count_q;
+  count_t [NumCounts-1:0] count;
 
   // Decode the read
   always_comb begin
@@ -68,7 +68,7 @@ module vt_regs_rmap
     rdata_o = '0;
     if (word_i >= CountBase && word_i < CountBase + CountWords) begin
       read_only_o = 1'b1;
-      rdata_o = count_word(count_q, CountWordWidth'(word_i - CountBase));
+      rdata_o = count_word(count, CountWordWidth'(word_i - CountBase));
     end else begin
       unique case (word_i)
         RegRmapCtrl: begin
@@ -111,27 +111,34 @@ module vt_regs_rmap
   // Count the target's events
   // The events are registered first, so a count shows two ticks after its event and the
   // interrupt is set two ticks after a command error or a header error.
-  logic [NumCounts-1:0] count_event_q;
+  logic [NumCounts-1:0] count_event, count_event_delayed;
   logic irq_event_q;
+
+  always_comb begin
+    count_event[CountDone] = events_i.done;
+    count_event[CountError] = events_i.error;
+    count_event[CountHeader] = events_i.header;
+    count_event[CountDiscarded] = events_i.discarded;
+    count_event[CountReplySent] = events_i.reply_sent;
+    count_event[CountReplyDropped] = events_i.reply_dropped;
+  end
+
+  vt_count_bank #(
+      .NumCounts (NumCounts),
+      .CountWidth(SpwCountWidth)
+  ) u_counts (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(count_event),
+      .event_o(count_event_delayed),
+      .count_o(count)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_event_q <= '0;
-      irq_event_q   <= 1'b0;
-      count_q       <= '0;
+      irq_event_q <= 1'b0;
     end else begin
-      count_event_q[CountDone] <= events_i.done;
-      count_event_q[CountError] <= events_i.error;
-      count_event_q[CountHeader] <= events_i.header;
-      count_event_q[CountDiscarded] <= events_i.discarded;
-      count_event_q[CountReplySent] <= events_i.reply_sent;
-      count_event_q[CountReplyDropped] <= events_i.reply_dropped;
       irq_event_q <= events_i.error || events_i.header;
-      for (int unsigned count = 0; count < NumCounts; count++) begin
-        if (count_event_q[count] && count_q[count] != '1) begin
-          count_q[count] <= count_q[count] + 1'b1;
-        end
-      end
     end
   end
 
@@ -144,21 +151,15 @@ module vt_regs_rmap
 
   assign unused_wdata = ^{wdata_i[DataWidth-1:24], wdata_i[7:1]};
 
-  // Results and counts
+  // The delayed events are not needed here
+  logic unused_count_event;
+
+  assign unused_count_event = ^count_event_delayed;
+
+  // Results and interrupt
   `VT_ASSUME(DoneIsStatusZero, events_i.done == (result_i.valid && result_i.status == RmapOk))
   `VT_ASSUME(ErrorIsStatusOther, events_i.error == (result_i.valid && result_i.status != RmapOk))
   `VT_ASSUME(HeaderErrorEndsNoCommand, !(events_i.header && result_i.valid))
-  for (genvar count = 0; count < NumCounts; count++) begin : gen_count_check
-    `VT_ASSERT(CountNeverFalls, count_q[count] >= $past(count_q[count]))
-    `VT_ASSERT(CountStepsOnEvent,
-               count_q[count] != $past(
-                   count_q[count]
-               ) |-> $past(
-                   count_event_q[count]
-               ) && count_q[count] == $past(
-                   count_q[count]
-               ) + 1'b1)
-  end
   `VT_ASSERT(IrqEventAfterError, (events_i.error || events_i.header) |=> irq_o)
   `VT_ASSERT(StatusOnlyAtEnd, !$stable({status_q, tid_q}) |-> $past(result_i.valid))
 

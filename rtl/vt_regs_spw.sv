@@ -12,14 +12,14 @@ module vt_regs_spw
     // Register access
     input  logic           [WordWidth-1:0] word_i,
     input  logic                           read_i,
-    input  logic                           read_rmap_i,
+    input  master_e                        read_master_i,
     input  logic           [DataWidth-1:0] setup_wdata_i,
     output logic                           known_o,
     output logic                           read_only_o,
     output logic                           refused_o,
     output logic           [DataWidth-1:0] rdata_o,
     input  logic                           write_i,
-    input  logic                           write_rmap_i,
+    input  master_e                        write_master_i,
     input  logic           [WordWidth-1:0] write_word_i,
     input  logic           [DataWidth-1:0] wdata_i,
     input  logic                           command_end_i,
@@ -94,24 +94,13 @@ module vt_regs_spw
     return {counts[2*index+1], counts[2*index]};
   endfunction
 
-  // Latches of the capture, one for each master
-  localparam int unsigned NumMasters = 2;
-
-  typedef enum logic {
-    MasterApb  = 1'b0,
-    MasterRmap = 1'b1
-  } master_e;
-
   spw_cfg_t spw_cfg_q;
   logic clear_pending_q;
-  spw_count_t [NumSpwCounts-1:0] spw_count_q;
+  spw_count_t [NumSpwCounts-1:0] spw_count;
   logic tc_master_q;
   logic [NumMasters-1:0][DataWidth-1:0] tc_time_hi_q;
   spw_code_t [NumMasters-1:0] tc_code_q;
-  master_e read_master;
-
-  assign read_master = read_rmap_i ? MasterRmap : MasterApb;
-  spw_count_t [NumTcCounts-1:0] tc_count_q;
+  spw_count_t [NumTcCounts-1:0] tc_count;
 
   // Decode the read
   always_comb begin
@@ -120,7 +109,7 @@ module vt_regs_spw
     rdata_o = '0;
     if (word_i >= SpwCountBase && word_i < SpwCountBase + SpwCountWords) begin
       read_only_o = 1'b1;
-      rdata_o = spw_count_word(spw_count_q, SpwWordWidth'(word_i - SpwCountBase));
+      rdata_o = spw_count_word(spw_count, SpwWordWidth'(word_i - SpwCountBase));
     end else begin
       unique case (word_i)
         RegSpwCtrl: begin
@@ -160,23 +149,23 @@ module vt_regs_spw
         end
         RegTcTimeHi: begin
           read_only_o = 1'b1;
-          rdata_o = tc_time_hi_q[read_master];
+          rdata_o = tc_time_hi_q[read_master_i];
         end
         RegTcCode: begin
           read_only_o  = 1'b1;
-          rdata_o[7:0] = tc_code_q[read_master];
+          rdata_o[7:0] = tc_code_q[read_master_i];
         end
         RegTcCount0: begin
           read_only_o = 1'b1;
-          rdata_o = {tc_count_q[TcCountOutOfStep], tc_count_q[TcCountTick]};
+          rdata_o = {tc_count[TcCountOutOfStep], tc_count[TcCountTick]};
         end
         RegTcCount1: begin
           read_only_o = 1'b1;
-          rdata_o = {tc_count_q[TcCountSent], tc_count_q[TcCountReserved]};
+          rdata_o = {tc_count[TcCountSent], tc_count[TcCountReserved]};
         end
         RegTcCount2: begin
           read_only_o = 1'b1;
-          rdata_o[SpwCountWidth-1:0] = tc_count_q[TcCountLost];
+          rdata_o[SpwCountWidth-1:0] = tc_count[TcCountLost];
         end
         default: known_o = 1'b0;
       endcase
@@ -196,7 +185,7 @@ module vt_regs_spw
   logic ctrl_write, clear_deferred;
 
   assign ctrl_write = write_i && write_word_i == RegSpwCtrl;
-  assign clear_deferred = write_rmap_i && !wdata_i[0] && spw_cfg_q.enable;
+  assign clear_deferred = write_master_i == MasterRmap && !wdata_i[0] && spw_cfg_q.enable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,32 +236,39 @@ module vt_regs_spw
   // Count the SpaceWire events
   // The events are registered at the port's edge, so a count shows two ticks after its event,
   // and the interrupt is set on the same tick as the other sources would set theirs.
-  logic [NumSpwCounts-1:0] spw_count_event_q;
+  logic [NumSpwCounts-1:0] spw_count_event, spw_count_event_delayed;
   logic spw_irq_event_q;
+
+  always_comb begin
+    spw_count_event[SpwCountDisconnect] = spw_events_i.disconnect;
+    spw_count_event[SpwCountParity] = spw_events_i.parity;
+    spw_count_event[SpwCountEscape] = spw_events_i.escape;
+    spw_count_event[SpwCountCredit] = spw_events_i.credit;
+    spw_count_event[SpwCountSequence] = spw_events_i.char_sequence;
+    spw_count_event[SpwCountStartTimeout] = spw_events_i.start_timeout;
+    spw_count_event[SpwCountResent] = spw_events_i.resent;
+    spw_count_event[SpwCountAbandoned] = spw_abandon_i;
+    spw_count_event[SpwCountReceived] = spw_events_i.received;
+    spw_count_event[SpwCountSent] = spw_events_i.sent;
+  end
+
+  vt_count_bank #(
+      .NumCounts (NumSpwCounts),
+      .CountWidth(SpwCountWidth)
+  ) u_spw_counts (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(spw_count_event),
+      .event_o(spw_count_event_delayed),
+      .count_o(spw_count)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      spw_count_event_q <= '0;
-      spw_irq_event_q   <= 1'b0;
-      spw_count_q       <= '0;
+      spw_irq_event_q <= 1'b0;
     end else begin
-      spw_count_event_q[SpwCountDisconnect] <= spw_events_i.disconnect;
-      spw_count_event_q[SpwCountParity] <= spw_events_i.parity;
-      spw_count_event_q[SpwCountEscape] <= spw_events_i.escape;
-      spw_count_event_q[SpwCountCredit] <= spw_events_i.credit;
-      spw_count_event_q[SpwCountSequence] <= spw_events_i.char_sequence;
-      spw_count_event_q[SpwCountStartTimeout] <= spw_events_i.start_timeout;
-      spw_count_event_q[SpwCountResent] <= spw_events_i.resent;
-      spw_count_event_q[SpwCountAbandoned] <= spw_abandon_i;
-      spw_count_event_q[SpwCountReceived] <= spw_events_i.received;
-      spw_count_event_q[SpwCountSent] <= spw_events_i.sent;
       spw_irq_event_q <= spw_events_i.left_run || spw_events_i.start_timeout ||
           spw_events_i.credit_timeout || spw_abandon_i;
-      for (int unsigned count = 0; count < NumSpwCounts; count++) begin
-        if (spw_count_event_q[count] && spw_count_q[count] != '1) begin
-          spw_count_q[count] <= spw_count_q[count] + 1'b1;
-        end
-      end
     end
   end
 
@@ -287,33 +283,34 @@ module vt_regs_spw
       tc_time_hi_q <= '0;
       tc_code_q <= '0;
     end else if (tc_latch_read) begin
-      tc_time_hi_q[read_master] <= tc_status_i.capture_time[63:32];
-      tc_code_q[read_master] <= tc_status_i.capture_code;
+      tc_time_hi_q[read_master_i] <= tc_status_i.capture_time[63:32];
+      tc_code_q[read_master_i] <= tc_status_i.capture_code;
     end
   end
 
   // Count the time-code events
   // These are registered at the port's edge too. The registered tick also sets the interrupt,
   // so its status bit is set two ticks after the tick on which the port takes the code.
-  logic [NumTcCounts-1:0] tc_count_event_q;
+  logic [NumTcCounts-1:0] tc_count_event, tc_count_event_delayed;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tc_count_event_q <= '0;
-      tc_count_q       <= '0;
-    end else begin
-      tc_count_event_q[TcCountTick] <= tc_events_i.tick;
-      tc_count_event_q[TcCountOutOfStep] <= tc_events_i.out_of_step;
-      tc_count_event_q[TcCountReserved] <= tc_events_i.reserved;
-      tc_count_event_q[TcCountSent] <= tc_events_i.sent;
-      tc_count_event_q[TcCountLost] <= tc_events_i.lost;
-      for (int unsigned count = 0; count < NumTcCounts; count++) begin
-        if (tc_count_event_q[count] && tc_count_q[count] != '1) begin
-          tc_count_q[count] <= tc_count_q[count] + 1'b1;
-        end
-      end
-    end
+  always_comb begin
+    tc_count_event[TcCountTick] = tc_events_i.tick;
+    tc_count_event[TcCountOutOfStep] = tc_events_i.out_of_step;
+    tc_count_event[TcCountReserved] = tc_events_i.reserved;
+    tc_count_event[TcCountSent] = tc_events_i.sent;
+    tc_count_event[TcCountLost] = tc_events_i.lost;
   end
+
+  vt_count_bank #(
+      .NumCounts (NumTcCounts),
+      .CountWidth(SpwCountWidth)
+  ) u_tc_counts (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(tc_count_event),
+      .event_o(tc_count_event_delayed),
+      .count_o(tc_count)
+  );
 
   // Outputs
   // A write of SPW_TC_TX goes to the port on its access tick, so the port's counter holds the
@@ -323,34 +320,25 @@ module vt_regs_spw
   assign tc_cfg_o.master = tc_master_q;
   assign tc_cfg_o.tx_write = write_i && write_word_i == RegTcTx;
   assign tc_cfg_o.tx_value = wdata_i[SpwTimeWidth-1:0];
-  assign tc_irq_o = tc_count_event_q[TcCountTick];
+  assign tc_irq_o = tc_count_event_delayed[TcCountTick];
 
   // Only SPW_CTRL's identifier is judged from the setup data
   logic unused_setup_wdata;
 
   assign unused_setup_wdata = ^{setup_wdata_i[23:3], setup_wdata_i[1:0]};
 
-  // Counts and latches
-  for (genvar count = 0; count < NumSpwCounts; count++) begin : gen_spw_count_check
-    `VT_ASSERT(CountNeverFalls, spw_count_q[count] >= $past(spw_count_q[count]))
-  end
-  for (genvar count = 0; count < NumTcCounts; count++) begin : gen_tc_count_check
-    `VT_ASSERT(CountNeverFalls, tc_count_q[count] >= $past(tc_count_q[count]))
-    `VT_ASSERT(CountStepsOnEvent,
-               tc_count_q[count] != $past(
-                   tc_count_q[count]
-               ) |-> $past(
-                   tc_count_event_q[count]
-               ) && tc_count_q[count] == $past(
-                   tc_count_q[count]
-               ) + 1'b1)
-  end
+  // Only the time-code tick is taken from the delayed events
+  logic unused_count_event;
+
+  assign unused_count_event = ^{spw_count_event_delayed, tc_count_event_delayed[NumTcCounts-1:1]};
+
+  // Latches
   for (genvar master = 0; master < NumMasters; master++) begin : gen_latch_check
     `VT_ASSERT(LatchOnlyOnOwnLowRead,
                !$stable(
                    {tc_time_hi_q[master], tc_code_q[master]}
                ) |-> $past(
-                   tc_latch_read && read_master == master_e'(master)
+                   tc_latch_read && read_master_i == master_e'(master)
                ))
   end
   `VT_ASSERT(PidInUserRange,

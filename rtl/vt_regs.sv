@@ -110,14 +110,6 @@ module vt_regs
 
   typedef logic [WordWidth-1:0] word_t;
 
-  // Masters of the register block, each with its own latched pairs
-  localparam int unsigned NumMasters = 2;
-
-  typedef enum logic {
-    MasterApb  = 1'b0,
-    MasterRmap = 1'b1
-  } master_e;
-
   typedef enum logic [WordWidth-1:0] {
     RegId            = 7'h00,
     RegBuild         = 7'h01,
@@ -561,30 +553,30 @@ module vt_regs
   end
 
   vt_regs_spw u_spw (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .word_i       (word),
-      .read_i       (local_read),
-      .read_rmap_i  (req_master == MasterRmap),
-      .setup_wdata_i(req_wdata),
-      .known_o      (spw_known),
-      .read_only_o  (spw_read_only),
-      .refused_o    (spw_refused),
-      .rdata_o      (spw_read_value),
-      .write_i      (write_now),
-      .write_rmap_i (owner_q == MasterRmap),
-      .write_word_i (local_word_q),
-      .wdata_i      (write_data),
-      .command_end_i(rmap_result_i.valid),
-      .spw_cfg_o    (spw_cfg_o),
-      .spw_status_i (spw_status_i),
-      .spw_events_i (spw_events_i),
-      .spw_abandon_i(spw_abandon_i),
-      .spw_irq_o    (spw_irq),
-      .tc_cfg_o     (spw_tc_cfg_o),
-      .tc_status_i  (spw_tc_status_i),
-      .tc_events_i  (spw_tc_events_i),
-      .tc_irq_o     (tc_irq)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .word_i        (word),
+      .read_i        (local_read),
+      .read_master_i (req_master),
+      .setup_wdata_i (req_wdata),
+      .known_o       (spw_known),
+      .read_only_o   (spw_read_only),
+      .refused_o     (spw_refused),
+      .rdata_o       (spw_read_value),
+      .write_i       (write_now),
+      .write_master_i(owner_q),
+      .write_word_i  (local_word_q),
+      .wdata_i       (write_data),
+      .command_end_i (rmap_result_i.valid),
+      .spw_cfg_o     (spw_cfg_o),
+      .spw_status_i  (spw_status_i),
+      .spw_events_i  (spw_events_i),
+      .spw_abandon_i (spw_abandon_i),
+      .spw_irq_o     (spw_irq),
+      .tc_cfg_o      (spw_tc_cfg_o),
+      .tc_status_i   (spw_tc_status_i),
+      .tc_events_i   (spw_tc_events_i),
+      .tc_irq_o      (tc_irq)
   );
 
   vt_regs_rmap u_rmap (

@@ -2933,6 +2933,70 @@ static void test_rmap_read(void)
     check(reg(0x044) == 0, "the APB latch is untouched");
 }
 
+/* A tick count deposited near a carry of its low word, read by APB and RMAP and taken by captures */
+static void test_time_preset(void)
+{
+    svBitVecVal beat0[2], beat1[2], beat2[2], record[16];
+    uint8_t b[300], reply[300];
+    long long end, ready;
+    int n;
+
+    printf("Tick count preset\n");
+
+    /* count from 0x1_FFFF_FFF0 on tick 10, so the low word carries on tick 26 */
+    scenario(0);
+    advance(10);
+    vt_model_time_preset(10, 0x1FFFFFFF0ull);
+    check(reg_on(10, 0x040) == 0xFFFFFFF0u && reg_on(12, 0x044) == 1, "the preset reads on its own tick");
+    check(reg_on(25, 0x040) == 0xFFFFFFFFu, "low word 0xFFFFFFFF on tick 25");
+    check(reg_on(27, 0x044) == 1, "TIME_HI keeps the high word latched on tick 25");
+    check(reg_on(28, 0x040) == 2 && reg_on(30, 0x044) == 2, "a new read on tick 28 latches the carried high word");
+
+    /* a strobe and a message after the carry carry the preset count */
+    scenario(0);
+    advance(5);
+    vt_model_time_preset(5, 0x3FFFFFFC0ull);
+    tower_pulse(0, 20, 20);
+    pps_tick = 150;
+    advance(60);
+    check(vt_model_pop_msg(beat0, beat1, beat2) == 1 && beat1[0] == 0xFFFFFFF7u && beat1[1] == 3,
+          "message of the accept on tick 60 reads 0x3_FFFF_FFF7");
+    advance(1020);
+    check(vt_model_pop_rec(record) == 1 && record[0] == 0xFFFFFFF7u && record[1] == 3, "its record too");
+    check(reg(0x060) == 0x54 && reg(0x064) == 4, "strobe on tick 153 captures 0x4_0000_0054");
+    check(no_model_message(), "no model message");
+
+    /* captures of time codes on either side of a carry, and the latch between them */
+    scenario(0);
+    spw_write(10, IRQ_ENABLE, TC_IRQ);
+    advance(100);
+    vt_model_time_preset(100, 0x200000000ull - 404);
+    advance(400);
+    vt_model_spw_tc_received(0x01, 500, 520, 1, 1);
+    check(reg_on(526, TC_TIME_LO) == 0xFFFFFFFEu, "capture of tick 502 reads 0x1_FFFF_FFFE");
+    spw_write(560, IRQ_STATUS, TC_IRQ);
+    vt_model_spw_tc_received(0x02, 600, 620, 1, 1);
+    check(reg_on(630, TC_TIME_HI) == 1 && reg_on(631, TC_CODE) == 0x01, "HI and CODE keep the capture before the carry");
+    check(reg_on(632, TC_TIME_LO) == 0x62 && reg_on(634, TC_TIME_HI) == 2 && reg_on(636, TC_CODE) == 0x02,
+          "capture of tick 602 reads 0x2_0000_0062 with code 02");
+
+    /* an 8-byte RMAP read whose low word is read on the last tick before the carry */
+    rmap_scenario();
+    advance(50);
+    vt_model_time_preset(50, 0x1FFFFFFFFull - (420 + 4 - 50));
+    n = command(b, 0x4C, KEY, NULL, 4, 0x040, 8, NULL);
+    end = send(b, n, KIND_EOP, 100);
+    n = reply_at(end + 8, reply, &ready);
+    check(end == 420 && n == 21 && reply[12] == 0xFF && reply[13] == 0xFF && reply[14] == 0xFF && reply[15] == 0xFF &&
+              reply[16] == 0 && reply[17] == 0 && reply[18] == 0 && reply[19] == 1,
+          "RMAP pair read across the carry: 0x1_FFFF_FFFF from the latch");
+    check(reg(0x044) == 0 && reg_on(429, 0x040) == 4 && reg_on(431, 0x044) == 2,
+          "the APB latch is untouched, then a read on tick 429 takes 0x2_0000_0004");
+    check(no_model_message(), "no model message");
+    vt_model_time_preset(400, 0);
+    check(!no_model_message(), "a preset for a tick already stepped is refused");
+}
+
 /* Every command code of the table, each with and without the increment */
 static void test_rmap_kinds(void)
 {
@@ -3349,6 +3413,7 @@ int main(void)
     test_rmap_crc();
     test_rmap_write();
     test_rmap_read();
+    test_time_preset();
     test_rmap_kinds();
     test_rmap_cuts();
     test_rmap_status();

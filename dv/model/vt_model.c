@@ -499,6 +499,11 @@ static struct model {
     uint32_t held[LOCAL_WORDS];
     long long held_tick;
 
+    /* tick count deposited by a testbench: value on tick time_preset_tick, counting on from there */
+    int time_preset;
+    long long time_preset_tick;
+    uint64_t time_preset_value;
+
     /* copy disagreements by tick, gathered flags and their count */
     uint32_t upset_seen[UPSET_HISTORY];
     int upset_key[UPSET_HISTORY];
@@ -585,6 +590,14 @@ static struct branch branch[BRANCHES] = { { model_store, 0, 0 } };
 static int branches = 1;
 
 static void branch_select(int i);
+
+/* Tick count on tick t, which differs from t only after a deposit */
+static uint64_t time_of(long long t)
+{
+    if (m.time_preset && t >= m.time_preset_tick)
+        return m.time_preset_value + (uint64_t)(t - m.time_preset_tick);
+    return (uint64_t)t;
+}
 
 static unsigned window_base(int image);
 static void model_error(const char *format, ...);
@@ -2260,8 +2273,8 @@ static void strobe_capture(long long s)
     uint32_t *snap = m.snap[0];
 
     memcpy(m.snap[1], m.snap[0], sizeof m.snap[0]);
-    snap[VT_SNAP_TIME_LO / 4] = (uint32_t)s;
-    snap[VT_SNAP_TIME_HI / 4] = (uint32_t)((unsigned long long)s >> 32);
+    snap[VT_SNAP_TIME_LO / 4] = (uint32_t)time_of(s);
+    snap[VT_SNAP_TIME_HI / 4] = (uint32_t)(time_of(s) >> 32);
     for (int i = 0; i < COUNTERS; i++)
         snap[VT_SNAP_LIVE / 4 + i] = m.counter[i];
     memset(m.counter, 0, sizeof m.counter);
@@ -3536,7 +3549,7 @@ static void tc_tick(long long t)
             field = VT_SPW_TC_RESERVED;
         else if (value == ((m.tc_rx + 1) & VT_SPW_TC_TIME_MASK)) {
             field = VT_SPW_TC_TICK;
-            m.tc_time = (uint64_t)(r->k + 2);
+            m.tc_time = time_of(r->k + 2);
             m.tc_code = (uint32_t)r->code;
             raise(VT_IRQ_TIME_CODE, t);
         } else
@@ -3818,6 +3831,19 @@ static void tc_run_one(int in_run, long long first, long long last)
     }
 }
 
+void vt_model_time_preset(long long tick, unsigned long long value)
+{
+    for (int i = 0; i < branches; i++) {
+        branch_select(i);
+        if (tick < m.tick)
+            model_error("tick count preset for tick %lld told on tick %lld", tick, m.tick);
+        m.time_preset = 1;
+        m.time_preset_tick = tick;
+        m.time_preset_value = value;
+    }
+    branch_select(0);
+}
+
 void vt_model_spw_tc_received(int code, long long k, long long f, int parity_ok, int in_run)
 {
     for (int i = 0; i < branches; i++) {
@@ -3914,7 +3940,7 @@ static void event_accept(long long t, const struct request *r)
     msg = &m.msg[m.msg_tail % QUEUE_DEPTH];
     msg->beat[0] = m.seq_next | (uint64_t)(m.epoch & 0xFFFF) << 32 | (uint64_t)(r->engine & 0xF) << 48 |
                    (uint64_t)(r->mode & 0xF) << 52 | (uint64_t)r->word << 56;
-    msg->beat[1] = (uint64_t)t;
+    msg->beat[1] = time_of(t);
     msg->beat[2] = (uint64_t)towers << VT_READOUT_TOWERS_SHIFT | (uint64_t)length << VT_READOUT_WINDOW_SHIFT |
                    (uint64_t)(r->filter & 3) << VT_READOUT_CLASS_SHIFT | (r->sampled ? VT_READOUT_SAMPLE : 0) |
                    (cal_at(t - ACCEPT_LAG)->link_up ? 0 : VT_READOUT_CAL_DOWN);
@@ -3926,7 +3952,7 @@ static void event_accept(long long t, const struct request *r)
     m.window_record = (int)(m.rec_tail % QUEUE_DEPTH);
     rec = &m.rec[m.rec_tail++ % QUEUE_DEPTH];
     memset(rec, 0, sizeof *rec);
-    rec->beat[0] = (uint64_t)t;
+    rec->beat[0] = time_of(t);
     rec->beat[1] = msg->beat[0];
     rec->beat[2] = al->towers | (uint64_t)(al->multiplicity & 0x7F) << 16 | (uint64_t)(al->cno & 1) << 24 |
                    (uint64_t)(r->ecc & 1) << 25 | (uint64_t)pre << 26 | (uint64_t)(al->stale_layers & 0xFFF) << 32;
@@ -4867,7 +4893,7 @@ static int local_value(unsigned addr, uint32_t *data)
     case VT_REG_INJ_DATA: *data = m.inj_data; break;
     case VT_REG_INJ_CHECK: *data = m.inj_check; break;
     case VT_REG_INJ_CTRL: *data = m.inj_ctrl; break;
-    case VT_REG_TIME_LO: *data = (uint32_t)m.tick; break;
+    case VT_REG_TIME_LO: *data = (uint32_t)time_of(m.tick); break;
     case VT_REG_TIME_HI: *data = m.time_hi; break;
     case VT_REG_FLY_PERIOD: *data = m.fly_period; break;
     case VT_REG_TIME_STATUS: *data = (uint32_t)m.time_flywheel; break;
@@ -4985,7 +5011,7 @@ static int apb_read(int address, unsigned *data)
         if (addr == VT_REG_SPW_TC_CODE)
             *data = m.rm.tc_code;
         if (addr == VT_REG_TIME_LO)
-            m.rm.time_hi = (uint32_t)((unsigned long long)m.held_tick >> 32);
+            m.rm.time_hi = (uint32_t)(time_of(m.held_tick) >> 32);
         if (addr == VT_REG_SPW_TC_TIME_LO) {
             m.rm.tc_hi = (uint32_t)(m.tc_held_time >> 32);
             m.rm.tc_code = m.tc_held_code;
@@ -4993,7 +5019,7 @@ static int apb_read(int address, unsigned *data)
         return 0;
     }
     if (addr == VT_REG_TIME_LO)
-        m.time_hi = (uint32_t)((unsigned long long)m.held_tick >> 32);
+        m.time_hi = (uint32_t)(time_of(m.held_tick) >> 32);
     if (addr == VT_REG_SPW_TC_TIME_LO) {
         m.tc_latched_hi = (uint32_t)(m.tc_held_time >> 32);
         m.tc_latched_code = m.tc_held_code;

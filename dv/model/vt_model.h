@@ -181,6 +181,14 @@ uint8_t vt_model_rmap_crc8(const uint8_t *bytes, unsigned length);
 /* Expected tower_read_o on the tick of the last step */
 unsigned vt_model_tower_read(void);
 
+/*
+ * Tick count deposited by a testbench: it reads value on tick tick and
+ * counts on from there, in every register, capture, message and record.
+ * Given from the step of that tick, before the next step, on a tick that
+ * captures no count.
+ */
+void vt_model_time_preset(long long tick, unsigned long long value);
+
 /* Checks of values whose tick is bounded: irq_o (bit 0 must, bit 1 may), the last read, model messages */
 int vt_model_irq(void);
 int vt_model_irq_check(int level);

@@ -7,6 +7,7 @@ package vt_tb_rmap_pkg;
   import vt_tb_build_pkg::*;
   import vt_tb_pkg::*;
   `include "vt_tb_rmap.svh"
+  `include "vt_tb_rmap_wrap.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND
 // verilator lint_on WIDTHTRUNC
@@ -195,6 +196,7 @@ module tb_top;
     string name;
     int seed;
     int max_ticks;
+    longint unsigned preset;
 
     if (!$value$plusargs("TEST=%s", name)) name = "latency";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -210,7 +212,10 @@ module tb_top;
     env.check_header();
     if (name.substr(0, 3) == "cal_") test = make_cal_test(env, name);
     else if (name.substr(0, 3) == "spw_") test = make_spw_test(env, name);
-    else if (name.substr(0, 4) == "rmap_") test = make_rmap_test(env, name);
+    else if (name == "rmap_wrap") begin
+      vt_rmap_wrap_test wrap = new(env, name);
+      test = wrap;
+    end else if (name.substr(0, 4) == "rmap_") test = make_rmap_test(env, name);
     else test = make_test(env, name);
     $display("test %s, %s build, seed %0d", name, SmallBuild ? "small" : "large", seed);
 
@@ -224,6 +229,28 @@ module tb_top;
     bus.rst_n = 1;
     bus.cal_rst_n = 1;
     env.wait_out_of_reset();
+
+    // Deposit a tick count in the time unit's registers, on tick 2 before any traffic, so that a
+    // test can reach a carry of the low word. The force is released within the same cycle, and a
+    // released variable keeps the forced value until the next edge counts on from it. The unit's
+    // checks that the count steps by one are off for the edge that takes the deposit.
+    if ($value$plusargs("TIME_PRESET=%h", preset)) begin
+      env.wait_tick(2);
+      $assertoff(0, dut.u_time);
+      force dut.u_time.low_q = preset[31:0];
+      force dut.u_time.high_q = preset[63:32];
+      force dut.u_time.wrap_q = 1'b0;
+      #(Period / 8);
+      release dut.u_time.low_q;
+      release dut.u_time.high_q;
+      release dut.u_time.wrap_q;
+      vt_model_time_preset(env.tick, preset);
+      wrap_preset_tick = env.tick;
+      wrap_preset_value = preset;
+      env.note($sformatf("tick count 0x%h deposited on tick %0d", preset, env.tick));
+      env.wait_tick(3);
+      $asserton(0, dut.u_time);
+    end
 
     // run the test in a process of its own, so its wait fork sees only its own threads
     fork

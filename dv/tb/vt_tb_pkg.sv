@@ -65,6 +65,7 @@ package vt_tb_pkg;
   import "DPI-C" function longint vt_model_rmap_link_clear();
   import "DPI-C" function longint vt_model_rmap_state(input int what);
   import "DPI-C" function int vt_model_rmap_crc8_byte(input int crc, input int data);
+  import "DPI-C" function void vt_model_time_preset(input longint tick, input longint unsigned value);
 
   // constants of the software register header
   import "DPI-C" function int vt_tb_const(input string name);

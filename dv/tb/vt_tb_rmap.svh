@@ -793,6 +793,7 @@ class vt_rmap_test extends vt_spw_test;
       longint ends = ended();
       longint chars = rmap.chars;
       longint delay;
+      bit held;
       t.cmd.reply = 1;
       rmap.send(t);
 
@@ -805,9 +806,16 @@ class vt_rmap_test extends vt_spw_test;
       vt_model_spw_event(env.c(kind == vt_tb_spw_pkg::SpwInjParity ? "SPW_PARITY" : "SPW_DISCONNECT"),
                          env.spw.stop_lo - SpwPinLag, env.spw.stop_hi);
       wait_run();
-      settle_after_error(t, ends, chars);
+
+      // check whether the node still holds the command whole
+      held = rmap_node_sends.size() != 0 || rmap_node_send_waiting != 0;
+      settle_after_error(t, ends, chars, held);
       rmap.read(ThresholdReg, 4, values, status);
       if (status != 0) env.err($sformatf("read after a link error answered status %0d", status));
+
+      // Wait for the model to end the read too, so that the next count of ended packets starts
+      // after it.
+      rmap.wait_idle();
     end
     rmap.wait_idle();
     read_counts();
@@ -820,10 +828,16 @@ class vt_rmap_test extends vt_spw_test;
   endfunction
 
   // After a link error, wait for the model to end the command, then for its reply if one is on
-  // its way. A reply dropped by the link never comes, and a command of which the port took no
-  // character never ends.
-  task settle_after_error(vt_rmap_txn t, longint ends, longint chars);
+  // its way. A reply dropped by the link never comes. The node drops a command it had started
+  // when it left Run but keeps one of which it sent no character, and sends that one whole once
+  // the link is back in Run, so it must be answered.
+  task settle_after_error(vt_rmap_txn t, longint ends, longint chars, bit held);
     longint start = env.tick;
+    if (held) begin
+      env.note($sformatf("tid %04h was held whole by the node through the error and is sent now", t.cmd.tid));
+      rmap.wait_done(t);
+      return;
+    end
     while (ended() == ends && env.tick - start < 40_000) env.wait_ticks(8);
     if (ended() == ends && rmap.chars != chars) env.err("the model never ended a command cut by a link error");
     start = env.tick;

@@ -689,7 +689,9 @@ module vt_tb_spw_node (
   task automatic deliver(spw_packet_t packet);
     int unsigned head = addr_enable ? 1 : 0;
     foreach (reply_prefixes[i]) begin
-      if (starts_with(packet.bytes, reply_prefixes[i])) begin
+      // a reply cut inside its leading bytes is still a reply
+      if (starts_with(packet.bytes, reply_prefixes[i]) ||
+          (packet.eep && packet.bytes.size() != 0 && starts_with(reply_prefixes[i], packet.bytes))) begin
         replies.push_back(packet);
         ->reply_ev;
         return;

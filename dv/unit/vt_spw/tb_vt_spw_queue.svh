@@ -406,6 +406,7 @@
     int unsigned credit_errors;
     int unsigned popped;
     int peer_peak;
+    int drained_credit;
     quiesce();
     set_rate(8);
     node.run_period_ps = real'(4 * TickPs);
@@ -457,8 +458,17 @@
     drain_mode = DrainAlways;
     wait_queue_read(200_000, "queue full");
     ticks(3000);
-    if (node.tx_credit != int'(CreditLimit))
-      fail($sformatf("node credit %0d after the queue drained", node.tx_credit));
+
+    // An FCT is granted only at a receive credit of 48 or less, so the node's credit settles
+    // short of 56 by the characters sent since the idle check, modulo 8
+    drained_credit = int'(CreditLimit) - int'((rx_popped - popped) % 8);
+    if (node.tx_credit != drained_credit)
+      fail($sformatf(
+           "node credit %0d after the queue drained, %0d expected after %0d characters",
+           node.tx_credit,
+           drained_credit,
+           rx_popped - popped
+           ));
     if (node.errors_detected[SpwErrCredit] != credit_errors || peer_peak > int'(CreditLimit))
       fail($sformatf("peer credit reached %0d", peer_peak));
     note($sformatf(

@@ -85,6 +85,7 @@
   int unsigned late_strobes = 0;
   int unsigned steps = 0;
   int unsigned tx_next = 0;
+  int unsigned unit_next = 0;
   int match_from = 0;
   int unsigned early_codes = 0;
   bit tx_differs = 1'b0;
@@ -254,7 +255,6 @@
   endtask
 
   // Units on the pins: none but a code may start while a code waits that the rules let go
-  int unsigned unit_next = 0;
   int unsigned state_at[longint];
   longint connecting_entry[$];
   longint last_fct_unit = -1;

@@ -213,7 +213,8 @@ module tb_top;
     if (name.substr(0, 3) == "cal_") test = make_cal_test(env, name);
     else if (name.substr(0, 3) == "spw_") test = make_spw_test(env, name);
     else if (name == "rmap_wrap") begin
-      vt_rmap_wrap_test wrap = new(env, name);
+      vt_rmap_wrap_test wrap;
+      wrap = new(env, name);
       test = wrap;
     end else if (name.substr(0, 4) == "rmap_") test = make_rmap_test(env, name);
     else test = make_test(env, name);

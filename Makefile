@@ -68,7 +68,8 @@ lint:
 # Verilator builds the tests' models with coverage on, so make coverage reuses them
 test:
 	@$(if $(filter verilator,$(SIM)),,$(if $(SIM_CMD_$(SIM)),,echo "unknown simulator $(SIM)"; exit 1;)) \
-	dv/run_tests --selftest --opt=$(TEST_OPT) --work $(BUILD_DIR)/test$(if $(filter verilator,$(SIM)), --jobs $(JOBS) --coverage,-$(SIM) \
+	dv/run_tests --selftest --opt=$(TEST_OPT) --work $(BUILD_DIR)/test$(if $(filter verilator,$(SIM)), --jobs $(JOBS) --coverage \
+	  --results $(BUILD_DIR)/test/results.json,-$(SIM) \
 	  --jobs $(SIM_JOBS_$(SIM)) --sim-cmd '$(SIM_CMD_$(SIM))')
 
 long:
@@ -96,7 +97,8 @@ synth:
 	@$(SYNTH_CMD) $(BUILD_DIR)/synth $(SYNTH_TOP) rtl/vt_large.f syn/vt_top.sdc syn/vt_unit.sdc $(UNITS)
 
 mutants:
-	@dv/mutants/mutants run --opt=$(TEST_OPT) --jobs $(JOBS) --work $(BUILD_DIR)/mutants
+	@dv/mutants/mutants run --opt=$(TEST_OPT) --jobs $(JOBS) --work $(BUILD_DIR)/mutants \
+	  --times $(BUILD_DIR)/test/results.json
 
 formal:
 	@formal/run --work $(BUILD_DIR)/formal

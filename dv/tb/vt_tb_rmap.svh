@@ -107,6 +107,7 @@ class vt_rmap;
   longint await_eop[$];
   vt_rmap_txn await_txn[$];
   longint last_end_k = -1;
+  longint end_ks[$];
 
   // target settings as the node believes them
   byte unsigned key;
@@ -171,6 +172,7 @@ class vt_rmap;
       // the port counts every packet it takes, on the tick it takes the packet's end
       if (c.kind != vt_tb_spw_pkg::SpwNcharData) begin
         last_end_k = longint'(c.k);
+        end_ks.push_back(last_end_k);
         vt_model_spw_event(env.c("SPW_RECEIVED"), longint'(c.k) + 1, longint'(c.k) + 3);
       end
       chars++;
@@ -943,7 +945,10 @@ class vt_rmap_test extends vt_spw_test;
   task queue_full();
     int most = 0;
     longint start;
+    longint released;
     int tx;
+    int first_end = rmap.end_ks.size();
+    vt_rmap_txn sent[$];
     rmap_link(4);
     env.spw.withhold_credit = 1;
     env.spw.apply();
@@ -951,6 +956,7 @@ class vt_rmap_test extends vt_spw_test;
       vt_rmap_txn t = random_good(env.rng.chance(0.5));
       t.cmd.reply = 1;
       rmap.send(t);
+      sent.push_back(t);
     end
     start = env.tick;
     while (env.tick - start < 20_000) begin
@@ -964,9 +970,46 @@ class vt_rmap_test extends vt_spw_test;
     if (rmap_node_tx_credit != 0) env.err("node credit not used up with the replies held");
     env.spw.withhold_credit = 0;
     env.spw.apply();
+    released = env.tick;
     rmap.wait_idle();
+    unread_stretch(sent, first_end, released);
     read_counts();
     stop_link();
+  endtask
+
+  // Longest stretch without a read of the receive queue, judged against the specification's bound
+  // for local registers (w = 0). The pins show neither the read of a command's EOP nor the end of
+  // the stretch exactly, so each stretch is taken at its longest: from the earliest tick the EOP
+  // can be read (k + 3, and never before the previous command ends) to the tick the pins show the
+  // reply counted as sent. The bound holds only while the node grants credit, so a stretch that
+  // started while it withheld credit is reported and not judged.
+  task unread_stretch(vt_rmap_txn sent[$], int first_end, longint released);
+    longint bound = 128 + 3121 * longint'(env.spw.run_period());
+    longint longest = -1;
+    longint held = -1;
+    longint previous_end = -1;
+    if (rmap.end_ks.size() - first_end != sent.size()) begin
+      env.err($sformatf("%0d packet ends for %0d commands", rmap.end_ks.size() - first_end, sent.size()));
+      return;
+    end
+    foreach (sent[i]) begin
+      longint from = rmap.end_ks[first_end+i] + 3;
+      longint stretch;
+      if (sent[i].reply_sent < 0) begin
+        env.err($sformatf("reply to tid %04h never counted as sent", sent[i].cmd.tid));
+        return;
+      end
+      if (previous_end > from) from = previous_end;
+      stretch = sent[i].reply_sent - from - 1;
+      if (from < released) begin
+        if (stretch > held) held = stretch;
+      end else if (stretch > longest) longest = stretch;
+      previous_end = sent[i].reply_sent;
+    end
+    env.note($sformatf("longest stretch without a queue read at most %0d ticks with credit granted, bound %0d; %0d ticks while credit was withheld",
+                       longest, bound, held));
+    if (longest < 0) env.err("no stretch without a queue read seen with credit granted");
+    if (longest > bound) env.err($sformatf("queue left unread for up to %0d ticks, bound %0d", longest, bound));
   endtask
 
   // APB and RMAP on one register and on the latched pairs. RMAP writes and reads of a scratch

@@ -124,9 +124,14 @@ class vt_spw;
   longint link_alone;
   int taken;
 
-  // messages of the last run before a reset, for the packet that the reset cuts
+  // messages of the last run before a reset, for the packet that the reset cuts, and the bytes
+  // ahead of a message as the model gave them on the last tick before the reset
   bit [191:0] before_reset[int unsigned];
   bit cut_by_reset;
+  typedef bit [7:0] head_t[$];
+  head_t head_now;
+  head_t before_reset_head;
+  longint head_choices;
 
   // pins of the port, the longest bit period in Run since their last change, and whether the port is
   // in Run as far as the pins and the peer show
@@ -310,6 +315,7 @@ class vt_spw;
       cover_event(SpwEventAbandon);
     end
 
+    head_now = model_head(env.tick);
     watch_pins();
     while (taken != peer.received) begin
       packet(taken % PeerSlots);
@@ -464,11 +470,55 @@ class vt_spw;
     down_told = 0;
   endfunction
 
-  // Bytes of the packet of a message: the address byte when enabled, then beat 0 to 2, low byte first
-  function void expected_bytes(bit [191:0] m, output bit [7:0] bytes[$]);
-    bytes = {};
-    if ((ctrl & env.c("SPW_ADDR_ENABLE")) != 0) bytes.push_back(8'((ctrl & env.c("SPW_ADDR_MASK")) >> 8));
+  // Bytes ahead of a message in a packet that the port starts on the given tick, as the model has them
+  function head_t model_head(longint start);
+    int head;
+    int count = vt_model_spw_head(start, head);
+    head_t bytes;
+    for (int i = 0; i < count; i++) bytes.push_back(8'(head >> (8 * i)));
+    return bytes;
+  endfunction
+
+  // Every head the model gives for a packet whose first bit reached the node on the given tick.
+  // The port starts the packet when its transmitter takes the first character, which can be up
+  // to 36 bits ahead of that bit, behind the unit on the wire and the FCTs due.
+  function void heads_for(longint first, output head_t heads[$]);
+    longint from = first - 36 * (slowest > run_period() ? slowest : run_period()) - 2 * SpwPinLag;
+    heads = {};
+    for (longint t = from < 0 ? 0 : from; t <= first; t++) begin
+      head_t head = model_head(t);
+      bit known = 0;
+      foreach (heads[i]) if (heads[i] == head) known = 1;
+      if (!known) heads.push_back(head);
+    end
+  endfunction
+
+  // Bytes of the packet of a message: the head, then beat 0 to 2, low byte first
+  function void expected_bytes(bit [191:0] m, head_t head, output bit [7:0] bytes[$]);
+    bytes = head;
     for (int i = 0; i < SpwMessageBytes; i++) bytes.push_back(m[8*i+:8]);
+  endfunction
+
+  // Check the head of a packet against the model's choices and return the one it carries. When
+  // SPW_CTRL changed the head just before the packet, a shorter head can match the longer one's
+  // leading bytes, so the head after which the bytes name a message the model routed is taken.
+  function void check_head(bit [7:0] got[$], const ref bit [191:0] routed[int unsigned], input head_t heads[$],
+                          output head_t head);
+    int found = -1;
+    foreach (heads[i]) begin
+      bit same = 1;
+      int n = heads[i].size();
+      foreach (heads[i][j]) if (j < got.size() && got[j] != heads[i][j]) same = 0;
+      if (same && (found < 0 || got.size() >= n + 4 && routed.exists({got[n+3], got[n+2], got[n+1], got[n]})))
+        found = i;
+    end
+    if (found < 0) begin
+      env.err($sformatf("packet of %0d bytes starting %p, the model's head %p", got.size(),
+                        got.size() > 2 ? got[0:1] : got, heads));
+      found = 0;
+    end
+    if (heads.size() > 1) head_choices++;
+    head = heads[found];
   endfunction
 
   function void packet(int slot);
@@ -478,12 +528,24 @@ class vt_spw;
     longint start = longint'(peer.rx_start[slot]);
     bit [7:0] got[$];
     bit [7:0] want[$];
-    int head = (ctrl & env.c("SPW_ADDR_ENABLE")) != 0 ? 1 : 0;
+    head_t heads[$];
+    head_t bytes_ahead;
+    int head;
     int unsigned seq;
     longint next;
 
     for (int i = 0; i < length && i < PeerMaxBytes; i++) got.push_back(peer.rx_bytes[slot][i]);
     if (length > PeerMaxBytes) env.err($sformatf("packet of %0d bytes", length));
+
+    // address byte and identifier as the model has them when the packet started
+    if (eep && cut_by_reset) begin
+      heads = '{before_reset_head};
+      check_head(got, before_reset, heads, bytes_ahead);
+    end else begin
+      heads_for(start, heads);
+      check_head(got, message, heads, bytes_ahead);
+    end
+    head = bytes_ahead.size();
     if (length < head + 4) begin
       if (!eep) env.err($sformatf("packet of %0d bytes", length));
       else begin
@@ -499,7 +561,7 @@ class vt_spw;
     if (eep && cut_by_reset && before_reset.exists(seq)) begin
       cut_by_reset = 0;
       cut++;
-      expected_bytes(before_reset[seq], want);
+      expected_bytes(before_reset[seq], bytes_ahead, want);
       foreach (got[i]) if (got[i] != want[i]) env.err($sformatf("byte %0d of the packet cut by the reset", i));
       return;
     end
@@ -507,7 +569,7 @@ class vt_spw;
       env.err($sformatf("packet of message %0d, which the model did not route to the link", seq));
       return;
     end
-    expected_bytes(message[seq], want);
+    expected_bytes(message[seq], bytes_ahead, want);
     foreach (got[i])
       if (i < want.size() && got[i] != want[i])
         env.err($sformatf("packet of message %0d: byte %0d %h, expected %h", seq, i, got[i], want[i]));
@@ -562,6 +624,7 @@ class vt_spw;
 
   function void trigger_reset();
     before_reset = message;
+    before_reset_head = head_now;
     cut_by_reset = in_run;
     message.delete();
     copies.delete();
@@ -595,6 +658,8 @@ class vt_spw;
     if (link_messages == 0 && whole == 0 && cut == 0) return;
     $display("%s: %0d link messages, %0d abandoned, %0d whole packets, %0d cut, %0d repeats, %0d link exits, %0d transmitter stops",
              name, link_messages, abandoned.size(), whole, cut, repeats, downs, stops);
+    if (head_choices != 0)
+      $display("%s: %0d packets started while SPW_CTRL changed the bytes ahead of the message", name, head_choices);
     if (forgiven != 0) $display("%s: %0d peer errors on the tick the port's transmitter was reset", name, forgiven);
   endfunction
 endclass

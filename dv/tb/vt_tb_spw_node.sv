@@ -455,8 +455,7 @@ module vt_tb_spw_node (
   bit log_hold = 1'b0;
 
   // Dispatch of received packets: replies by their leading bytes, messages by the byte after the
-  // address byte when the port sends a protocol identifier, which is taken out before the message
-  // checks see the packet
+  // address byte when the port sends a protocol identifier. The message checks get every byte.
   bit addr_enable = 1'b0;
   bit pid_enable = 1'b0;
   byte unsigned msg_pid = 8'hF0;
@@ -704,7 +703,6 @@ module vt_tb_spw_node (
         return;
       end
       pid_messages++;
-      if (strip_pid) packet.bytes.delete(head);
     end
     received.push_back(packet);
     ->packet_ev;

@@ -786,7 +786,7 @@ class vt_rmap_test extends vt_spw_test;
     bit [31:0] values[$];
     int status;
     rmap_link(4);
-    repeat (arg("+ERRORS", 8)) begin
+    for (int round = 0; round < arg("+ERRORS", 8); round++) begin
       longint stops = env.spw.stops;
       vt_rmap_txn t = random_good(env.rng.chance(0.5));
       bit on_reply = env.rng.chance(0.5);
@@ -801,6 +801,13 @@ class vt_rmap_test extends vt_spw_test;
 
       // the command takes about 2,000 ticks at the node's rate and its reply follows
       delay = on_reply ? env.rng.range(1500, 4000) : env.rng.range(0, 1500);
+
+      // Break the link at once in the first round, before the node can send any character of the
+      // command, so that the node keeps it whole.
+      if (round == 0) begin
+        kind = vt_tb_spw_pkg::SpwInjDisconnect;
+        delay = 0;
+      end
       env.wait_ticks(delay);
       env.note($sformatf("%s injected %0d ticks after a command was queued", kind.name(), delay));
       env.spw.inject(kind, 0);
@@ -811,6 +818,7 @@ class vt_rmap_test extends vt_spw_test;
 
       // check whether the node still holds the command whole
       held = rmap_node_sends.size() != 0 || rmap_node_send_waiting != 0;
+      if (round == 0 && !held) env.err("the node started the command before the link broke");
       settle_after_error(t, ends, chars, held);
       rmap.read(ThresholdReg, 4, values, status);
       if (status != 0) env.err($sformatf("read after a link error answered status %0d", status));

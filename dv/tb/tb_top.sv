@@ -142,7 +142,6 @@ module tb_top;
     node.addr_enable = rmap_node_addr_enable;
     node.pid_enable = rmap_node_pid_enable;
     node.msg_pid = rmap_node_msg_pid;
-    node.strip_pid = rmap_node_strip_pid;
     node.reply_prefixes = rmap_node_prefixes;
     while (rmap_chars_copied < node.nchars_sent.size()) begin
       rmap_node_chars.push_back(node.nchars_sent[rmap_chars_copied]);

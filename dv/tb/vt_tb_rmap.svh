@@ -31,7 +31,6 @@ rmap_node_packet_t rmap_node_sends[$];
 bit rmap_node_log;
 bit rmap_node_addr_enable;
 bit rmap_node_pid_enable;
-bit rmap_node_strip_pid = 1'b1;
 byte unsigned rmap_node_msg_pid = MessagePid;
 byte unsigned rmap_node_prefixes[$][$];
 vt_tb_spw_pkg::spw_nchar_tx_t rmap_node_chars[$];
@@ -526,6 +525,7 @@ class vt_rmap_test extends vt_spw_test;
   // Every command kind and every status, each answered over the link and judged by the model
   task commands();
     bit [31:0] values[$];
+    byte unsigned no_bytes[$];
     int status;
     vt_rmap_txn t;
     rmap_link(4);
@@ -651,7 +651,7 @@ class vt_rmap_test extends vt_spw_test;
     run_one(t);
     rmap_node_sends.push_back('{'{RmapTargetReset, 8'hF5, 8'h4C, 8'h00}, 1'b0});
     rmap_node_sends.push_back('{'{RmapTargetReset}, 1'b0});
-    rmap_node_sends.push_back('{'{}, 1'b0});
+    rmap_node_sends.push_back('{no_bytes, 1'b0});
     rmap_node_sends.push_back('{'{RmapTargetReset, 8'h01}, 1'b1});
     rmap.wait_idle();
 

@@ -459,7 +459,6 @@ module vt_tb_spw_node (
   bit addr_enable = 1'b0;
   bit pid_enable = 1'b0;
   byte unsigned msg_pid = 8'hF0;
-  bit strip_pid = 1'b1;
   byte unsigned reply_prefixes[$][$];
   spw_packet_t replies[$];
   spw_packet_t strays[$];

@@ -321,7 +321,7 @@ The plan of the RMAP target was reviewed before its RTL was written, against the
      - Two RMAP transactions interleaved reads of ``TIME_LO`` and ``TIME_HI`` and shared the RMAP latch, so one got the other's high word.
      - medium
      - A latched pair is coherent over RMAP within one command, one incrementing read from the low word, and the specification and the register header say so. Each master has its own latch.
-     - ``tb_rmap_meet_large``, ``tb_rmap_meet_small`` (interleaved 8-byte reads of ``TIME_LO`` and 12-byte reads of ``SPW_TC_TIME_LO`` beside APB reads of both pairs). A wrap of the low word needs 2^32 ticks and is not simulated, as the README's known issues say.
+     - ``tb_rmap_meet_large``, ``tb_rmap_meet_small`` (interleaved 8-byte reads of ``TIME_LO`` and 12-byte reads of ``SPW_TC_TIME_LO`` beside APB reads of both pairs), and ``tb_rmap_wrap_large``, ``tb_rmap_wrap_small`` (one 8-byte and one 12-byte read whose words are taken on the ticks around a carry of the low word, beside APB reads of both pairs, after the testbench deposits a tick count 40,960 ticks short of the carry).
    * - RM5
      - An unverified write that cleared the link enable in ``SPW_CTRL`` cut its own command: the later words were not written, status 7 was counted and the interrupt raised, and the reply was dropped.
      - low

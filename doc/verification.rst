@@ -16,6 +16,8 @@ The model also follows the time codes of ``doc/interface.rst`` section Time code
 
 The model also runs the RMAP target of ``doc/interface.rst`` section RMAP target. The testbench hands it every data character, EOP and EEP that the port takes from the node, with the tick ``k`` on which its last bit first reaches the first synchronizer flop (``vt_model_rmap_char``), and every APB setup before that tick's step (``vt_model_apb_setup``). From these the model reads the queue from ``k + 3``, decodes the header with its own CRC-8, applies the checks in the specification's order, and runs every word access through its own register block on its setup tick, with the two masters taking turns, every side effect of the APB access, a pair latch per master and the window wait states. It predicts every reply byte for byte (``vt_model_rmap_reply``), the status and transaction identifier, the six counts, interrupt bit 14, the deferred link-enable clear, ``RMAP_CTRL`` from the next packet, the message protocol identifier of ``SPW_CTRL`` with its refusal, the head bytes of every message packet and the wait states of an APB access that met an RMAP access. A reply is dropped or sent by the link's exit spans and the enable. A sent tick inside an exit span stays open until a read of ``RMAP_COUNT2`` settles it. The model refuses to judge an RMAP read of a field that is bounded on its tick, of a time-code count, or of an image window during an injection, and the testbench counts each refusal as an error.
 
+A carry of the low word of the tick count needs 2^32 ticks, so ``tb_top`` can deposit a tick count instead. With ``+TIME_PRESET`` it forces the three registers of the time unit's count (``low_q``, ``high_q`` and ``wrap_q`` of ``dut.u_time``) on tick 2, before any traffic, and releases them within the same cycle, so the count steps on from the deposit at the next edge. It tells the model the same (``vt_model_time_preset``), which from then on adds the offset to every tick count it predicts: ``TIME_LO``/``TIME_HI`` and their latches, the captures of time codes and snapshots, messages and records. The time unit's assertions are turned off from the deposit until three ticks later, because its step-by-one checks fail on the edge that takes the deposit. This is a testbench deposit and not a feature of the block. Only ``tb_rmap_wrap_*`` use it.
+
 ``dv/model/selftest.c`` checks its building blocks on hand-worked cases (CRC-32, the SEC-DED code, the channel chain, latency, commit and rollback timing, interrupt timing, the tick of an injection and an injection restarted by a switch) and the track-direction filter (distance classes of chosen tower pairs in both builds, the class of hand-made tower sets and settle spans, the sample sequence for sample values of 0 to 3 and its restart at a switch, and the new image words with the CRC of the default image). It also covers the vote of the three copies, the ticks of the upset flags, count and interrupt, masks 0 to 7 on an active word, the count's saturation after 65,537 one-copy injections, the proposal rule T4, and the read tick of several fields of the active image for injections with requests in flight. For the calorimeter sum it checks hand-worked cases of ``K`` from 1 to 4 with saturation, ``W`` of 8, 256 and 0, thresholds of 0 and equal to the sum, ``S`` of 16, 4, 0 and 127, the four sources, the delay's restart at a switch, an injected ``d`` that gives one sample twice, the energy with ``X`` of 0, 7 and 63 and peaks on ``A + X`` and ``A + X + 1``, monitor strobes on ``a + 9`` and ``a + 10``, and the saturation of ``CAL_ERRORS``. The CRC of the default image is 0x9B6C79AC in the large build and 0x0B0B2183 in the small one, as zlib computes it. The saturation of the link-loss count and a link loss during a running sum stretch are not among the cases. The model shows a command in ``CFG_STATUS`` from the tick after its command tick, and the command tests read the status on the command tick and on the tick after, both against the model. For time codes the self-test has hand-worked cases of the receive counter, the capture and its latch, the late-PPS rule, replacement and drop, reads of the counts judged once their codes are decided (a read before a replacement's count can show, and reads before and after an exit that the model hears of late), and a code cut by an exit settled by a read of either count. ``make test`` builds it with gcc and runs it ahead of the simulations, and counts it as one more test (``model_selftest``), so a failure fails the target.
 
 Where the specification gives a bound instead of a tick, the model keeps its own pick inside the bound, and for every register field that the event changes it keeps a span of ticks. Before the span the field must hold its old value, from the end of the span its new value, and inside the span either. A read inside a span must return one of the values that the open spans allow, and ``irq_o`` must lie between the level of the bits that are certainly set and the level of those that may be set. A read or an ``irq_o`` level that shows on which side of its span an event is pins the span, so a field that goes back to its old value, or reaches its new value after its bound, fails. The spans, and the readings that the testbench takes where the specification's words are loose, are listed below. ``w`` is the access tick of the injection and ``E`` the number of ECC words.
@@ -49,7 +51,7 @@ A digitizer model gives every generated event an energy: a shower for a gamma-li
 
 The SpaceWire node model (``dv/tb/vt_tb_spw_node.sv``) was written from the standard and the specification and plays the peer on the port's pins. It runs in continuous time with a bit period of its own and a settable skew between data and strobe, decodes the port's pins edge by edge, times every bit of the port (48 ticks before Run, ``P_run`` in Run), keeps its own link state machine and both credits, ends a cut packet with EEP, and records every packet with the tick of its EOP. On command it injects a disconnection, a parity error, an escape error (ESC followed by EOP, ESC or EEP), a time code, an EEP, too many FCTs or data without credit at a chosen character, withholds credit, falls silent or sends packets to the port. It sends time codes of any value at the next character boundary, with the first bit on a chosen tick, inside a packet or followed by a character with a wrong parity bit, in Started, Connecting and Run. It logs every code that the port sends with the ticks of its first and last bit, and checks that nothing stands between its ESC and its data character, that no code comes before the port's first FCT and that another character comes between two codes. The link scoreboard checks every packet against the model's message of its sequence number, and that every message routed to the link arrives whole at least once and in order apart from the repeats that follow a link error.
 
-The node model also holds an RMAP initiator written from ECSS-E-ST-50-52C, with a CRC-8 of its own (a division of the byte stream, least significant bit first), checked against the standard's table and against the model's over thousands of random strings. It builds every command kind, read-modify-write, reserved codes and other packet types, with reply addresses of 0 to 12 bytes and transaction identifiers, and injects a bad header or data CRC, a cut at any byte by EOP or EEP, an early EOP, extra data and an EEP after the header. It checks every reply's header and data CRC and fields against its command, and dispatches every received packet by its leading bytes: 0x01 to the reply checker and the message protocol identifier to the message checks, which see the packet without it.
+The node model also holds an RMAP initiator written from ECSS-E-ST-50-52C, with a CRC-8 of its own (a division of the byte stream, least significant bit first), checked against the standard's table and against the model's over thousands of random strings. It builds every command kind, read-modify-write, reserved codes and other packet types, with reply addresses of 0 to 12 bytes and transaction identifiers, and injects a bad header or data CRC, a cut at any byte by EOP or EEP, an early EOP, extra data and an EEP after the header. It checks every reply's header and data CRC and fields against its command, and dispatches every received packet by its leading bytes: 0x01 to the reply checker and the message protocol identifier to the message checks. These compare the address byte and identifier at the start of every message packet with the head that the model gives for a packet started on that tick (``vt_model_spw_head``). The port's start tick is not on the pins, so the head is taken over the 36 ``P_run`` + 6 ticks before the packet's first bit.
 
 =========================  =====  ==================================================================================
 Test                       Build  What it shows
@@ -148,11 +150,12 @@ rmap_cuts                  both   Commands cut by EOP and by EEP after every hea
 rmap_link_errors           both   Commands and replies cut by link errors at random points. Cut commands end with the queue's EEP, and cut replies are dropped and counted
 rmap_link_clear            both   An RMAP write of several words with reply that clears the link enable: every word written, the reply sent and counted as done before the link leaves Run, and a later APB write of ``SPW_CTRL`` that cancels the clear (RM5)
 rmap_pid                   both   Messages and replies to one node with the message protocol identifier on, every packet dispatched by its second byte (RM2)
-rmap_queue_full            both   Commands sent faster than they are answered, so the receive queue fills: the node's credit never passes 56, no character is lost and every command is answered (RM1)
-rmap_meet                  both   APB and RMAP accesses meeting on one register on one tick, with the APB wait states checked, and interleaved RMAP transactions of 8-byte reads of ``TIME_LO`` and 12-byte reads of ``SPW_TC_TIME_LO`` beside APB reads of both pairs (RM4, without a wrap of the low word)
+rmap_queue_full            both   Commands sent faster than they are answered, so the receive queue fills: the node's credit never passes 56, no character is lost and every command is answered (RM1). The longest stretch without a read of the queue is taken at its longest from the pins (from the earliest tick a command's EOP can be read to the tick its reply counts as sent) and judged against the specification's bound while the node holds credit
+rmap_meet                  both   APB and RMAP accesses meeting on one register on one tick, with the APB wait states checked, and interleaved RMAP transactions of 8-byte reads of ``TIME_LO`` and 12-byte reads of ``SPW_TC_TIME_LO`` beside APB reads of both pairs (RM4, without a carry of the low word, which ``rmap_wrap`` makes)
 rmap_image                 both   A whole staging image uploaded over RMAP, ``CFG_CRC`` set, armed and committed over RMAP under trigger traffic, with every record judged by the image its epoch names
 rmap_throughput            both   The link throughput run with the identifier on at ``P_run`` = 2 (large) and 5 (small), while the node reads 16 words over RMAP every 100 us: every message whole and in order, no record lost, every reply correct, and 40 ticks on every accept
 rmap_delay                 both   The delay from a command's EOP to the first bit and to the EOP of its reply, for reads and verified writes of 1 and 64 words in local registers, the staging window and the monitor window, against the specification's bounds
+rmap_wrap                  both   One 8-byte RMAP read of ``TIME_LO`` and one 12-byte read of ``SPW_TC_TIME_LO`` whose words are taken on the ticks around a carry of the low word, with APB reads of both pairs on the same ticks, every word compared with the model (RM4). The row deposits a tick count 40,960 ticks short of the carry (``+TIME_PRESET``) on tick 2, see below
 =========================  =====  ==================================================================================
 
 Unit testbenches
@@ -168,7 +171,7 @@ Testbench                    What it shows
 ``dv/unit/vt_l2``            The filter class and the tower set on every tick against the testbench's own model, with random tower vectors and first pairs, settle spans of 0 to 15, random limits (minimum above, at and below maximum, at 0 and 15) for every distance class, read-back of all three images, and resets in traffic (L2)
 ``dv/unit/vt_cal``           Every output of vt_cal on every tick, its read data and its upset flags against the testbench's own model of the sum rules, written from the specification with each field read on its own tick. Calorimeter clocks of 125, 111, 50 and 10 MHz, and one phase above the limit (a 1500-unit period) in which the bench's model takes its samples from the queue's output, so that marked samples are checked. Parity errors, long gaps, frequent commits and restores, injections into every field, copy-mask writes, each reset alone, and a final section that saturates both counts. Each of ``vt_cal`` and ``vt_cal_small`` runs about 322,000 ticks, and together they reach every line of ``vt_cal.sv`` and ``vt_cal_port.sv``
 ``dv/unit/vt_spw``           vt_spw against the node model, with the testbench's own model of the queue's link pointer: the start at 10 Mb/s and every ``P_run`` from 0 to 255 timed bit by bit (S5), a restart at 10 Mb/s after an error at ``P_run`` = 2 (S4), every error kind in every state where it can arise with one count per trip to ErrorReset, the timers of every state, receive periods down to 4 ticks with a tick of skew, received packets discarded and counted, packets with and without the address byte, every guard finish exactly ``G`` after its EOP, rewinds, and the credit and start timeouts. For time codes (``spw_unit_tc_*`` at ``P_run`` of 2, 5 and 240) the bench drives the strobe, flywheel and period inputs as vt_time would and compares the port on every tick with its own reading of the specification: the receive side exact to the tick (``m = f + 3``, Run on every tick from ``k + 2`` to ``m``, capture of ``k + 2``), every reserved flag value, a parity error after a code, codes in every state, and on the send side each code's value and wait, the late-PPS rule from one tick after a flywheel strobe to past half the period, replacement, drop, writes of the counter, strobes closer than a code takes and the start race of TC1. The longest measured wait was 50, 121 and 5,759 ticks against bounds of 73, 123 and 5,763. ``spw_unit_tc_exit_*`` (``P_run`` of 2, 5 and 240, node bits of 4 to 7 ticks) clears the link enable so that the link first shows another state than Run on each tick from ``k - 2`` to ``m + 1`` around a received code, puts a parity error on the flag after a code (out of Run on ``m``) and makes the node fall silent after a code (out of Run 411 ticks after ``k``, with no flag). Each case is judged by the rule on the states seen from ``k + 2`` to ``m``, with the tick pulse, counter, last code and capture. Only the exit on ``m + 1`` lets the code through, and in no case was the link in Run from ``k + 2`` but not from ``k``. The node stops sending when the fall of the port's pins makes it find an error, so a case whose code or flag never came is tried again. ``spw_unit_rate_change`` changes ``P_run`` while a packet is sent and times every bit, and ``spw_unit_error_meet`` makes an escape error meet a credit error in Run and a character sequence error in Started and Connecting on one character, so the one-cause rule chooses the escape error. A disconnection cannot meet a parity or escape error, because both of those need a bit inside the silent 408 ticks
-``dv/unit/vt_spw``           For the RMAP target the bench adds a queue reader that can stall and a reply source that drives the port as the target does. ``spw_unit_queue_full`` holds the queue at 56 characters with both credits at 0 and checks every FCT against the rule, with the peer's credit never above 56 and every character read in order (RM1). ``spw_unit_queue_cut`` checks the EEP of a packet cut by an enable clear, a disconnection and a parity error, none between packets, and the EEP as the 64th character. ``spw_unit_reply_turns`` makes replies and messages meet at packet boundaries and times replies on an idle link against the bound, ``spw_unit_reply_drop`` drops replies while waiting, while sent and around their sending point, and ``spw_unit_pid`` sends messages of 25 and 26 characters, changes the identifier in a packet and resends with replies in between
+``dv/unit/vt_spw``           For the RMAP target the bench adds a queue reader that can stall and a reply source that drives the port as the target does. ``spw_unit_queue_full`` holds the queue at 56 characters with both credits at 0 and checks every FCT against the rule, with the peer's credit never above 56 and every character read in order (RM1). Once the queue drains, the node's credit must settle at 56 less the characters sent modulo 8, because the port grants an FCT only at a receive credit of 48 or less. ``spw_unit_queue_cut`` checks the EEP of a packet cut by an enable clear, a disconnection and a parity error, none between packets, and the EEP as the 64th character. ``spw_unit_reply_turns`` makes replies and messages meet at packet boundaries and times replies on an idle link against the bound, ``spw_unit_reply_drop`` drops replies while waiting, while sent and around their sending point, and ``spw_unit_pid`` sends messages of 25 and 26 characters, changes the identifier in a packet and resends with replies in between
 ``dv/unit/vt_rmap``          vt_rmap against the testbench's own model of the target, compared on every tick: every command code with reply addresses of 0 to 12 bytes, every status with the words written, cuts by EOP and EEP after every header byte and after the header CRC, length, address and extended-address limits, refused words in writes and reads, discarded packets, ``RMAP_CTRL`` changed around a first byte, a queue held full, wait states of 0 to 7, replies paced, confirmed or dropped at every point, and 1,500 random batches with resets in traffic in each build. Its CRC-8 is checked against the standard's table and against the package's function for all 65,536 inputs
 ===========================  ==============================================================================================
 
@@ -492,6 +495,8 @@ Release 1.5 added M71 to M90. M71 to M82 were drawn from the SpaceWire port (uni
 Release 1.6 added M91 to M108, drawn with ``--since`` from the lines that release 1.6 changed. M91 to M104 come from the port's time master, transmitter, link and receiver (unit vt_tc) and run against ``spw_unit_tc_send_5`` or ``spw_unit_tc_receive_5``, and M105 to M108 from the register module of the port (unit vt_tcregs) against ``tb_spw_tc_receive_small``. All 18 were killed at their first run. The single clear of the receiver and transmitter, the shared credit update of the link, the split of the register block and the shared stream output register moved or rewrote the lines of 25 older rows (M14, M15, M23, M48, M56, M63, M71 to M79 and M81 to M90), which were moved with them. Where the statement was rewritten or realigned (M48, M72, M75 to M77, M79, M81, M88, M89) the row keeps its fault on the new text. M80, the receiver's escape error flag set in reset, left the table, because the single clear removed its line. In the eight-core CI run of commit ``937bed9`` 102 rows were killed and the 2 waived rows survived as their reasons say.
 
 Release 1.7 added M111 to M137. M111 to M122 come from the new unit vt_rmap and run against ``rmap_unit_random``. M123 to M130 were drawn with ``--since`` from the lines of the port that the receive queue and the reply source changed (unit vt_rmapq) and run against the port's unit tests of the queue and the replies, and M131 to M137 from the changed lines of the register block and its new RMAP registers (unit vt_rmapregs) against ``tb_rmap_meet_small``, ``tb_rmap_link_clear_small`` or ``tb_rmap_commands_small``. At their first run 22 were killed and 5 survived. M123 (the open-packet flag cleared on every tick) and M127 (a reply never dropped) had been drawn against a test of the same unit that never cuts a packet or drops a reply, and each was killed by the test that does (``spw_unit_queue_cut`` and ``spw_unit_reply_drop``). M137 (the RMAP interrupt event set in reset) was killed by ``tb_reset_small`` once the reset test read ``IRQ_STATUS`` after each reset. M121 and M129 set in reset a write enable of the buffer and a drop flag whose effect on the first tick after reset can never show, and are waived with that reason. The RMAP changes moved the lines of 26 older rows, which were moved with them, and M56 and M71 keep their fault on the rewritten text.
+
+After release 1.7 the saturating counts of the port, the time codes and the RMAP target moved into one counter bank, ``vt_count_bank``. M83 and M106, whose faults stopped the port's and the time codes' counts, now apply the same fault to the bank's one increment, which all three instances share, so they no longer show a test that catches a fault in one bank alone. M137 keeps its fault on the reformatted text, M132 now inverts the reset of the RMAP interrupt event only, and the other rows of the register block moved with their lines. M138 and M139 were drawn from the bank (unit vt_count, run against ``tb_spw_no_peer_small``), and M140 and M141 with ``--since`` from the port's changed register lines. M140 (the link-enable clear of an RMAP write deferred on the wrong data bit) was drawn against ``tb_spw_tc_receive_small``, which makes no RMAP write, and runs against ``tb_rmap_link_clear_small``. All four are killed. M109 now runs against ``wrap_sync`` and M52 against ``vt_l2_small``, which kill them in less time than their first tests.
 
 The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Each row is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. The copy of a killed or waived row is removed once the row is judged, and the copy of any other row is kept to be looked at, because the copies of all 104 rows took about 24 GB. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models. The test runner keeps each unit of ``vt_top`` in a C++ class of its own and sorts the data members and module includes of the generated headers before the C++ build, because Verilator changes their order for faults far from them and every object file includes every header. A mutant's model then shares every object file with the test model except those of its fault's unit, unless the fault changes which signals that unit keeps, and ccache serves the rest. Rows of top-level tests start first.
 

@@ -233,7 +233,12 @@ module tb_top;
     // Deposit a tick count in the time unit's registers, on tick 2 before any traffic, so that a
     // test can reach a carry of the low word. The force is released within the same cycle, and a
     // released variable keeps the forced value until the next edge counts on from it. The unit's
-    // checks that the count steps by one are off for the edge that takes the deposit.
+    // checks that the count steps by one are off for the edge that takes the deposit. A netlist
+    // has no such registers by name, so its runs leave the deposit out and refuse the option.
+`ifdef VT_NETLIST
+    if ($value$plusargs("TIME_PRESET=%h", preset))
+      $fatal(1, "a tick count cannot be deposited in a netlist");
+`else
     if ($value$plusargs("TIME_PRESET=%h", preset)) begin
       env.wait_tick(2);
       $assertoff(0, dut.u_time);
@@ -251,6 +256,7 @@ module tb_top;
       env.wait_tick(3);
       $asserton(0, dut.u_time);
     end
+`endif
 
     // run the test in a process of its own, so its wait fork sees only its own threads
     fork

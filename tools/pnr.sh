@@ -187,7 +187,7 @@ gate_run() {
   mkdir -p "$dir"
   echo "pnr: simulating the netlist with $top $*"
   poppy sim --build-threads "$threads" --threads 1 --cache "$dir/cache" -nospecify --timescale 1ps/1ps \
-    +define+VT_BUILD_SMALL +incdir+rtl +incdir+dv/tb rtl/vt_pkg.sv "$netlist" rtl/asap7/*.sv \
+    +define+VT_BUILD_SMALL +define+VT_NETLIST +incdir+rtl +incdir+dv/tb rtl/vt_pkg.sv "$netlist" rtl/asap7/*.sv \
     "$cell_dir"/asap7sc7p5t_*_RVT_TT_*.v "$cell_dir/empty.v" $files \
     --top "$top" --seed 1 "$@" > "$dir/sim.log" 2>&1 || {
     tail -20 "$dir/sim.log"

@@ -508,7 +508,7 @@ class vt_spw;
     foreach (heads[i]) begin
       bit same = 1;
       int n = heads[i].size();
-      foreach (heads[i][j]) if (j < got.size() && got[j] != heads[i][j]) same = 0;
+      for (int j = 0; j < n; j++) if (j < got.size() && got[j] != heads[i][j]) same = 0;
       if (same && (found < 0 || got.size() >= n + 4 && routed.exists({got[n+3], got[n+2], got[n+1], got[n]})))
         found = i;
     end

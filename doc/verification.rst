@@ -510,10 +510,11 @@ An exclusion needs an entry in ``dv/coverage_waivers.txt`` with its reason of at
 =======================  ==========  ===========================================================================
 Point                    Kind        Reason
 =======================  ==========  ===========================================================================
-``HighHalfCarry``        cover       The carry into the high half of the tick counter needs 2^32 ticks, so a proof in ``make formal`` stands in for it
 ``vt_cdc_fifo.sv:95``    line        The drop arm of a full queue, which the proof ``vt_cdc legal`` shows unreachable at legal clocks. ``wrap_cdc_fifo_fast`` reaches it at a write clock above the limit
 ``vt_cdc_fifo.sv:96``    line        The mark set in that arm, for the same reason
 =======================  ==========  ===========================================================================
+
+The carry into the high half of the tick counter (``HighHalfCarry``) is hit only in ``tb_rmap_wrap_*``, from the count that their testbench deposits. It was excluded up to release 1.7, when it needed 2^32 ticks, and the proof in ``make formal`` still covers it from reset.
 
 Run time in CI
 --------------
@@ -524,17 +525,19 @@ Run time in CI
 
 The runner allows each model an hour to compile and fails a test whose model takes longer.
 
-ccache keeps the objects in ``build/ccache``. A mutant's model is built with the same options as the test models, so only the files that its fault changes are compiled again. A fault that changes the model's class header (a signal that Verilator then keeps or drops) rebuilds the whole model. In the two-CPU run below, a row on a unit testbench took 9 s to 31 s to build and run, except those of ``wrap_img_bank`` (40 s to 264 s). A row on a small top-level test took 43 s to 107 s, and the five rows whose fault changes the class header (M19, M24, M25, M29 and M46) took 388 s to 421 s.
+ccache keeps the objects in ``build/ccache``. A mutant's model is built with the same options as the test models, so only the files that its fault changes are compiled again. Verilator numbers many of its own names across the whole model (delayed assignments, sampled values, the temporaries of its dataflow pass and the coverage counters), so a one-line fault used to shift names in the headers of units far from it, and every object file includes every header. After verilation the runner therefore renames each family of these names in each class from zero, numbers the coverage counters in the order of their points' file, line and kind, gives the debug messages one indent and sorts the data members and includes of each header. A family used from outside its class is left as it is. A mutant's header that only lacks some data members of the test model's header is replaced by that header, whose extra members are never used. With these steps a row whose fault stays inside one unit compiles only that unit's files again. A fault that adds a data member still changes every object file, which M85 does in vt_evt.
+
+The mutant stage reads the test stage's build and run times from ``results.json`` and starts the rows of top-level tests first, longest first, and then the others. Each row's test may run five times as long as it ran in the test stage, and at least 300 s, because a mutant that a watchdog kills late can take much longer than the test on a slow machine (M135 took 346 s on two CPUs). ``.ci/run`` runs lint, elab and the test stage beside the proofs at the lowest priority, so the proofs keep a core of their own, and starts the mutant stage once the proofs are done. The test runner keeps its jobs in its own session so that the priority applies to them.
 
 Verilator's hierarchical build, which would compile each unit apart and so rebuild only the unit of a fault, was tried on the small top-level model and is not used. Verilator refuses a block's library while the file list holds the testbench package, whose classes have delays under ``--timing``. With that worked around by editing its generated files, the generated main crashed while writing coverage because it deletes the blocks first, the checkers bound into vt_evt could not reach into a block, and the one test timed ran 2.3 times as slowly.
 
-The runs below are of ``.ci/run`` on clean clones of commit ``937bed9`` with an empty HOME, both started at once, one on all eight cores and one pinned to two CPUs. Lint and elab run beside formal, so the total is the sum of formal, test, mutants and coverage. The two-CPU run did not reach its end: its mutant stage reported rows as not built once the disk had filled with the copies of both runs' mutant rows, after 69 rows had been killed or waived, and it was stopped. Its lint, elab, formal and test stages passed, the test stage while the eight-core run shared its two CPUs for the first half hour. Release 1.5's two-CPU run took 67 minutes.
+The run below is of ``.ci/run`` on a clean clone of commit ``9b42d1e`` with an empty HOME, pinned to two CPUs. For its first hour synthesis, a layout and test runs used the other six CPUs (load average 11 to 25), and for the rest only long runs at the lowest priority. The proofs ran beside lint, elab and the test stage, and ``vt_cdc free`` took 139 s of its 300 s. The commits after it change the testbench only where the layout's netlist run and the other simulator needed it, and the documents. The eight-core figures are those of the run of release 1.7 on commit ``85705b2``, before these changes to the runner.
 
 ==================  ======  ====  ======  =======  =======  ========  ========  ================
 CPUs                lint    elab  formal  test     mutants  coverage  total     checks
 ==================  ======  ====  ======  =======  =======  ========  ========  ================
-2 (pinned)          28 s    1 s   342 s   1,819 s  stopped  not run   none      not counted
-8                   27 s    1 s   368 s   647 s    926 s    5 s       32 min    328 passed
+2 (pinned)          38 s    2 s   561 s   3,596 s  2,537 s  15 s      103 min   403 passed
+8                   50 s    3 s   593 s   880 s    985 s    15 s      42 min    397 passed
 ==================  ======  ====  ======  =======  =======  ========  ========  ================
 
-The large top-level model took 695 s to compile in the two-CPU run and 418 s in the eight-core run.
+In the two-CPU run the small and large top-level models took 927 s and 1,109 s to compile. The 52 mutant rows of top-level tests took 30 s to 289 s, apart from M85 (454 s), whose fault adds a data member, and the 85 rows of unit testbenches 6 s to 187 s.

@@ -13,7 +13,7 @@ This tree is release 1.7 of the block, which the `VERSION` register reads as 0x0
 - the reference model, the top-level and unit testbenches, the proofs, the link model and the mutant table,
 - the synthesis and layout scripts with their constraints, and the figures below.
 
-Every stage of `.ci/run` passes on the final tree on eight cores, in 42 minutes. `make synth`, `make pnr` (for the small build and the three units that the release adds or changes), `make model` and the long RMAP runs of `make long` pass outside CI, apart from the long link-error run, whose failure the known issues describe. The other runs of `make long` were not run again. `.ci/run` pinned to two CPUs was not timed on this release, as the known issues say.
+Every stage of `.ci/run` passes, in 103 minutes pinned to two CPUs and in 42 minutes on eight cores before the last changes to the test runner. `make synth`, `make pnr` (for the small build and the units that the release changes), `make model` and every run of `make long` pass outside CI. Since the first landing of release 1.7 the saturating counts of the register block share one counter bank, the register masters' type is declared once in the package, the RMAP reads of the latched pairs run across a carry of the low word, the long link-error run passes with its test corrected, and the receive queue's longest stretch without a read and the head bytes of every message packet are checked.
 
 ## Block diagram
 
@@ -106,19 +106,19 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Measured results
 
-The figures below are those of release 1.7 unless a row names an earlier release. `make synth` ran on commit `e218d23` and `make pnr` on commit `3ac248f`, whose RTL and constraints are the final ones. `make pnr` took the blocks that the layout paragraph below names. The long RMAP runs of `make long` ran on commit `f3e444d`, on the final RTL, and the other rows of `dv/long.list` were last run in release 1.6. `make model` ran on the final link model. `.ci/run` ran on commit `85705b2`, on eight cores. The commits after it change only the documents and the list of known failures.
+The figures below are those of release 1.7 unless a row names an earlier release. `make synth` ran on commit `9b42d1e`, whose RTL and constraints are the final ones, and gave the figures of commit `e218d23`, before the counter bank, to the cell. `make pnr` took the blocks that the layout paragraph below names. The long RMAP runs of `make long` ran on commit `f3e444d`, and `rmap_link_errors_long_large` again with its corrected test on the testbench of commit `0090bb5`. The other rows of `dv/long.list` ran on commit `6cda098`, before the counter bank, and gave the figures of release 1.6. `make model` ran on the final link model. `.ci/run` ran on commit `9b42d1e` pinned to two CPUs. The commits after it change the testbench only where the layout's netlist run and the other simulator needed it, drop the coverage exclusion of the tick counter's carry, and change the documents.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency from the aligned tick of the condition to `trig_accept_o` | exactly 40 ticks in both builds | 40 ticks on every accept, both builds, over random legal settings and across commits, with and without the filter, under every readout scope, through every CAL source select, with messages on the link and with the port as time master | `make test` (`tb_latency_*`, every `tb_filter_*`, `tb_readout_*`, `tb_cal_latency_*`, `tb_spw_*` and `tb_spw_tc_*` test) |
-| Decisions with no RMAP traffic and the identifier off | release 1.6's decisions and APB timing | every test of release 1.6 passes against the model in both builds (all 239 rows of the test list pass in CI on commit `85705b2`). The only changes to those tests are the VERSION value, an unmapped address that moved past 0x178, the new ports tied off in the vt_cfg unit testbench, a read of `IRQ_STATUS` after each reset of the reset test, and wait states added to an APB access only for the ticks it met an RMAP access, which only the RMAP tests make. With no reply offered and the identifier off the 22 older vt_spw unit tests pass unchanged | `make test` |
+| Decisions with no RMAP traffic and the identifier off | release 1.6's decisions and APB timing | every test of release 1.6 passes against the model in both builds (all 240 rows of the test list and the model self-test pass in the two-CPU run of `.ci/run` on commit `9b42d1e`). The only changes to those tests are the VERSION value, an unmapped address that moved past 0x178, the new ports tied off in the vt_cfg unit testbench, a read of `IRQ_STATUS` after each reset of the reset test, and wait states added to an APB access only for the ticks it met an RMAP access, which only the RMAP tests make. With no reply offered and the identifier off the 22 older vt_spw unit tests pass unchanged | `make test` |
 | Link delivery without errors, time codes on | every message whole, none repeated, in sequence order, no record lost | every message whole and once, in order, no record lost: 7,055 accepts (`P_run` = 2) and 7,022 (`P_run` = 5) in the small build, 1,455 and 1,495 in the large build, under 250 kHz Poisson requests with a 2 µs window, every message on the link, the port as time master on a flywheel period of 6,000 ticks with a late PPS after every flywheel strobe, and codes from the node. No tick was Fifo and no request was lost to it | `make long` (`spw_throughput_*`), `make test` (`tb_spw_tc_throughput_*`) |
 | Link delivery under errors | every message whole at least once, in order apart from repeats | every message whole at least once and in order apart from repeats, no record lost: 93 errors in each build (parity, escape and disconnection at all 26 character positions of a packet and at 5 points around the end of `G`, with the 99 repeats predicted and seen), and 58 and 11 random link errors in throughput runs of 6,966 (small, `P_run` = 2) and 1,466 accepts (large, `P_run` = 5) with the port as time master. With time codes, the sweeps made 188 errors in each build, every point once with the port's code waiting and once with it on the wire and the node's code just ahead of the error, and saw the 200 repeats that they predicted, and the port's counts of codes sent and lost were the model's, with the 45 (small) and 51 (large) codes that the model left open all counted as sent | `make test` (`tb_spw_sweep_*`, `tb_spw_tc_sweep_*`, `tb_spw_resend_*`), `make long` (`spw_sweep_*`, `spw_tc_sweep_*`) |
 | Time codes received (TC5, TC6) | a tick for each valid code on `m = f + 3`, the capture of `k + 2`, reserved flags and a code before a parity error changing nothing | exact to the tick in the unit testbench at `P_run` of 2, 5 and 240, and equal to the model at the top level in both builds, a capture between the two reads included | `make test` (`spw_unit_tc_receive_*`, `tb_spw_tc_receive_*`, `tb_spw_tc5_reserved_*`, `tb_spw_tc6_parity_*`, `tb_spw_tc_random_*`) |
 | Time codes sent (TC1, TC2, TC3) | no code before the first FCT of a start, none for a late PPS, another character between two codes | as required in every test: strobes around a link start with the node's FCT racing the port's NULL, a PPS one tick to half a period after a flywheel strobe, and strobes closer than a code takes with packets finished and FCTs sent | `make test` (`spw_unit_tc_send_*`, `spw_unit_tc_start_*`, `tb_spw_tc1_start_race_*`, `tb_spw_tc2_late_pps_*`, `tb_spw_tc3_close_strobes_*`) |
 | Wait of a queued code (TC4) | at most `s + 3 + max(24 P_run, 48 + 11 P_run)` | longest wait 50, 121 and 5,759 ticks against bounds of 73, 123 and 5,763 at `P_run` of 2, 5 and 240 in the unit testbench, and 3,373 against 5,763 at the top level | `make test` (`spw_unit_tc_*`, `tb_spw_tc4_wait_*`) |
 | Calorimeter capture window | `k` or `k + 1` only for samples whose edge falls in the 350 ps window, `k` exactly for every other | of 405 samples in the window in each build, the 10 whose edges met a `clk_i` edge exactly were captured a tick late, and the 395 before an edge and every sample outside the window were exact | `make test` (`tb_cal_window_*`) |
-| Capture window in the layout | the write pointer captured late only for edges from 350 ps before a `clk_i` edge up to the edge | the pointer can miss a `clk_i` edge only for write edges from 337.9 ps before it in the small build in release 1.7 (333.9 ps at WC and 117.1 ps at BC in release 1.6), and from 189.4 ps and 83.0 ps before it in vt_cal, and never for a write edge after it. The `clk_i` tree arrives 240 to 270 ps after the `cal_clk_i` tree at WC in the small build | `make pnr` |
+| Capture window in the layout | the write pointer captured late only for edges from 350 ps before a `clk_i` edge up to the edge | the pointer can miss a `clk_i` edge only for write edges from 307.0 ps before it in the small build in the last layout (337.9 ps in the first layout of release 1.7, 333.9 ps at WC and 117.1 ps at BC in release 1.6), and from 189.4 ps and 83.0 ps before it in vt_cal, and never for a write edge after it. The `clk_i` tree arrives 224 to 259 ps after the `cal_clk_i` tree at WC in the small build | `make pnr` |
 | Capture at the end of a reset | the level at the edge that starts tick 0 captured on tick 0 | 56 releases of `rst_ni` at seven points of a cycle, with a tower's lines high from 4 ticks before tick 0 to 3 after it and the PPS and a busy line high across the release, all accepted on tick 40 with the snapshots, messages and records of the model, in both builds and both simulators. On the RTL before the fix 35 of them were accepted on tick 41 and the PPS strobe came a tick late | `make test` (`tb_reset_release_*`) |
 | Samples at a reset of either domain | only samples in flight lost, none changed, repeated or reordered | with each reset alone at every point of a sample's span and just after it: the 8 samples in flight at `cal_rst_ni` lost as allowed, every other sample read | `make test` (`tb_cal_flight_*`) |
 | Fifo class with a slow link (S2) | the model's Fifo ticks, losses and accepts, no message lost | equal to the model at `P_run` = 240 with routes 2 and 3 and a stopped sink, both builds | `make test` (`tb_spw_slow_*`) |
@@ -127,8 +127,9 @@ The figures below are those of release 1.7 unless a row names an earlier release
 | RMAP commands and statuses | every command kind and every status of the specification's table, each with what it writes, and every reply byte | every reply equal to the model byte for byte and checked by the node's own decoder, statuses 0, 2, 3, 4, 5, 6, 7 and 10 all seen at the top level in both builds, and in the vt_rmap unit testbench every command code, every status with the words written and 1,500 random batches a build with resets in traffic, compared on every tick | `make test` (`tb_rmap_commands_*`, `rmap_unit_*`) |
 | Cut headers (RM3) | discarded without a reply, counted, interrupt | cuts by EOP and by EEP after every header byte and just after the header CRC: 128 header errors and 16 discarded packets counted as the model says, no reply for any of them, statuses 5 and 7 only after the header CRC | `make test` (`tb_rmap_cuts_*`, `rmap_unit_cuts`) |
 | Receive queue held full (RM1) | the peer's credit never above 56, no character lost | the node's credit at most 55 and the queue at most 63 at the top level, every command answered; in the unit testbench the queue held at 56 with both credits at 0 and every one of 63 FCTs checked against the rule | `make test` (`tb_rmap_queue_full_*`, `spw_unit_queue_full`), `make formal` (`vt_spw_credit`), `make model` |
+| Longest stretch without a read of the receive queue | at most `64 (2 + w) + 3121 P_run` ticks (12,612 at `P_run` = 4 with local registers) | at most 1,835 ticks (small) and 1,575 (large) while the node held credit, each stretch taken at its longest from the pins (from the earliest tick a command's EOP can be read to the tick its reply counts as sent), so the real stretches are shorter | `make test` (`tb_rmap_queue_full_*`) |
 | Messages and replies to one node (RM2) | every packet told apart by its protocol identifier | every message and reply dispatched by its second byte, 12 messages a build with the identifier, and the throughput runs with it on | `make test` (`tb_rmap_pid_*`, `tb_rmap_throughput_*`) |
-| Two masters (RM4) | APB timing of release 1.6 with the target idle, one access at a time, a pair latch per master | every test of release 1.6 passes unchanged apart from the VERSION value and the new registers. 43 (small) and 61 (large) APB accesses waited behind RMAP accesses with the wait states and values of the model, and interleaved 8-byte reads of `TIME_LO` and 12-byte reads of `SPW_TC_TIME_LO` were coherent beside APB reads of both pairs | `make test` (`tb_rmap_meet_*` and every older test) |
+| Two masters (RM4) | APB timing of release 1.6 with the target idle, one access at a time, a pair latch per master | every test of release 1.6 passes unchanged apart from the VERSION value and the new registers. 43 (small) and 61 (large) APB accesses waited behind RMAP accesses with the wait states and values of the model, and interleaved 8-byte reads of `TIME_LO` and 12-byte reads of `SPW_TC_TIME_LO` were coherent beside APB reads of both pairs. Across a carry of the low word, reached by a tick count that the testbench deposits, an 8-byte read whose low word was taken one tick before the carry returned 0x1_FFFFFFFF, and a 12-byte read returned the whole capture taken 27 ticks before the carry although a later code was captured between its words, each equal to the model, with APB reads of both pairs on the same ticks | `make test` (`tb_rmap_meet_*`, `tb_rmap_wrap_*` and every older test) |
 | Link enable cleared over RMAP (RM5) | the command written whole and answered before the link leaves Run | every word written, the reply counted as sent and the command as done before the link left Run, and a later APB write cancelled the clear | `make test` (`tb_rmap_link_clear_*`) |
 | Reply delay, link idle, no APB access | the specification's bounds (first bit by `k + 27 + 36 P_run` for one word and `k + 453 + 36 P_run` for 64) | at `P_run` = 2 in both builds, with the ready tick of all 10 commands the specification's: first bit of a one-word read of a local register at `k + 21` (bound `k + 79`), of a 64-word read at `k + 141` (`k + 205`), of 64 staging words at `k + 405` (`k + 461`) and of 64 monitor words at `k + 457` (`k + 525`), and the last of them counted as sent at `k + 5,847` (`k + 5,915`). The bounds' allowances for FCTs, a waiting message and a time code were not used | `make test` (`tb_rmap_delay_*`) |
 | Throughput with RMAP reads | every message whole and in order, no record lost, every reply correct, 40 ticks on every accept | every message whole and once, in order, no record lost, 40 ticks on every accept: 1,327 accepts at `P_run` = 2 (large) and 1,320 at `P_run` = 5 (small) under 250 kHz Poisson requests with a 2 µs window, every message on the link with the protocol identifier, while the node read 16 words over RMAP 80 times, each reply whole and equal to the model's. No tick was Fifo and no request was lost. The long run of 1,000 random commands (small) passed with every reply equal to the model's | `make test` (`tb_rmap_throughput_*`), `make long` (`rmap_throughput_*`) |
@@ -143,18 +144,18 @@ The figures below are those of release 1.7 unless a row names an earlier release
 | Size of the large build | | 597,337 cells, 114,705 of them registers, 95,526.4 µm² (release 1.6: 583,248 cells, 111,335 registers, 93,341.7 µm²). vt_rmap alone has 9,322 cells, 2,459 of them registers, most of them its buffer of 64 words | `make synth` |
 | Three copies per stored bit | three registers, each fed by its own voter | 11,981 stored bits with 35,943 copies and 35,943 voters in the large build, as many as the RTL elaborates, and the same check on every unit and every routed block | `make synth`, `make pnr` |
 | Proofs | proved | 19 of 19, the proofs of release 1.6 with the credit proof extended to the receive side: the queue never overflows and its level, the receive credit and an open packet's EEP never exceed 64, with the queue's pop and the reply inputs free | `make formal` |
-| Mutants | every row killed, waived rows with their reasons | 129 killed and 4 waived with their reasons, of 133 deliberate faults, on commit `85705b2`. Release 1.7 adds M111 to M137 from vt_rmap and the changed lines of the port and the register block, and moves 26 older rows with their lines. M121 and M129, reset values that never show, are waived | `make mutants` |
-| Coverage of the RTL | 90% of lines and branches, every cover point | 98.4% of lines (3,574 of 3,633), 98.2% of branches (880 of 896) and 406 of 406 cover points on commit `85705b2`, among them every RMAP status, a discarded packet, a header error, a reply dropped, a reply and a message taking turns, the receive queue full, both masters meeting, an APB access waiting for an RMAP access and the reverse, and the deferred link-enable clear applied and cancelled. vt_rmap 99.6% of lines and 100% of branches. Excluded with their reasons: the tick counter's carry and the queue's drop arm (two lines), each proved instead | `make coverage` |
-| CI on this 8-core machine | half an hour | missed: on a clean clone of `85705b2` with an empty HOME, in 42 minutes, lint 50 s, elab 3 s, formal 593 s beside them, test 880 s (239 passed), mutants 985 s (129 killed, 4 waived, of 133) and coverage 15 s, 397 checks passed. Release 1.6 took 50 minutes | `.ci/run` |
-| CI pinned to two CPUs | well inside two hours | not timed on release 1.7. Release 1.6 missed it: 130 minutes on commit `2bd10b6` while layout and simulation used the other six CPUs. See the known issues | `.ci/run` |
+| Mutants | every row killed, waived rows with their reasons | 133 killed and 4 waived with their reasons, of 137 deliberate faults, on commit `9b42d1e`. Release 1.7 adds M111 to M137 from vt_rmap and the changed lines of the port and the register block, and M138 to M141 from the counter bank and the port's changed register lines, and moves the older rows with their lines. M121 and M129, reset values that never show, are waived | `make mutants` |
+| Coverage of the RTL | 90% of lines and branches, every cover point | 98.4% of lines (3,567 of 3,626), 98.2% of branches (874 of 890) and 406 of 406 cover points with the tick counter's carry excluded, on commit `9b42d1e`, among them every RMAP status, a discarded packet, a header error, a reply dropped, a reply and a message taking turns, the receive queue full, both masters meeting, an APB access waiting for an RMAP access and the reverse, and the deferred link-enable clear applied and cancelled. vt_rmap 99.6% of lines and 100% of branches. The carry is now hit by `tb_rmap_wrap_*`, and a report of the same data without its exclusion gave 407 of 407, so the exclusion is gone after that commit. The queue's drop arm (two lines) stays excluded with its reason and its proof | `make coverage` |
+| CI on this 8-core machine | half an hour | missed: on a clean clone of `85705b2` with an empty HOME, in 42 minutes, lint 50 s, elab 3 s, formal 593 s beside them, test 880 s (239 passed), mutants 985 s (129 killed, 4 waived, of 133) and coverage 15 s, 397 checks passed. Release 1.6 took 50 minutes. Not run again on eight cores after the changes to the runner | `.ci/run` |
+| CI pinned to two CPUs | well inside two hours | inside by 17 minutes, short of the margin asked for: on a clean clone of `9b42d1e` with an empty HOME, in 103 minutes, lint 38 s, elab 2 s, formal 561 s beside them and the tests, test 3,596 s (241 passed), mutants 2,537 s (133 killed, 4 waived, of 137) and coverage 15 s, 403 checks passed, while synthesis, a layout and tests used the other six CPUs for the first hour. Release 1.6 took 130 minutes. See the known issues | `.ci/run` |
 
-The whole test list ran once more in the simulator (`make test` with the simulator that `tools/README.rst` names, outside CI) on commit `f28bb0a`, whose RTL is the final RTL: 202 of 204 passed, model self-test included. The two failures, `vt_in` and `vt_in_small`, were of the unit testbench, which still expected the line synchronizers to take nothing in reset, and commit `5d07c5d` changed it. On the final testbench (commit `1733006`) the simulator then ran the 22 rows whose tests changed after `f28bb0a` (`vt_in`, `vt_in_small`, `vt_cfg`, `vt_cfg_small`, `wrap_sync`, `spw_unit_tc_exit_*`, and both builds of `tb_spw_tc_random`, `tb_spw_tc3_close_strobes`, `tb_spw_tc4_wait`, `tb_spw_tc_sweep`, `tb_cal_window`, `tb_cal_flight` and `tb_reset_release`) and the self-test, and all passed. The rest of the list was not run in the simulator on the final testbench.
+The whole test list ran once more in the simulator (`make test` with the simulator that `tools/README.rst` names, outside CI) on commit `f28bb0a`, whose RTL is the final RTL: 202 of 204 passed, model self-test included. The two failures, `vt_in` and `vt_in_small`, were of the unit testbench, which still expected the line synchronizers to take nothing in reset, and commit `5d07c5d` changed it. On the final testbench (commit `1733006`) the simulator then ran the 22 rows whose tests changed after `f28bb0a` (`vt_in`, `vt_in_small`, `vt_cfg`, `vt_cfg_small`, `wrap_sync`, `spw_unit_tc_exit_*`, and both builds of `tb_spw_tc_random`, `tb_spw_tc3_close_strobes`, `tb_spw_tc4_wait`, `tb_spw_tc_sweep`, `tb_cal_window`, `tb_cal_flight` and `tb_reset_release`) and the self-test, and all passed. The rest of the list was not run in the simulator on the final testbench. In release 1.7 the simulator ran every `tb_rmap_*` row of both builds, every `spw_unit_*` row and the self-test on commit `6cda098`: all passed but `spw_unit_queue_full`, whose check of the node's credit after the queue drains was wrong for most seeds and was corrected (commit `023bc93`). The `tb_rmap_wrap_*` rows and the RMAP and SpaceWire rows whose tests changed later then passed in it on the final testbench, as `tools/README.rst` lists.
 
-Place and route (`make pnr PNR_UNITS="vt_rmap vt_spw vt_regs"`, one run of 54 minutes on commit `3ac248f` while tests and mutant rows ran beside it) takes the small build whole and the three units of the large build that release 1.7 adds or changes, from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays, and the small build with `cal_clk_i` at 125 MHz. The RTL of that commit is the final RTL. vt_in, vt_time, vt_ro and vt_cal were laid out in release 1.6 on commit `c47a309`, vt_evt in release 1.6 on commit `b77ff16`, and the other units in release 1.5 on commit `90820cd`, and their RTL has not changed since. Every block below has every net routed, no router violation, no negative setup or hold slack at WC and BC, is proved equal to its RTL, and passed the copy check. The crossings column says whether the timing report shows every path between the two clocks under its delay limit, and the window column gives the span over both corners, in ps from a `clk_i` edge at the pins, in which a write edge of `cal_clk_i` can either make or miss that `clk_i` edge. A write edge before the span always makes it, and one after the span, up to the `clk_i` edge, always misses it. The small build's synthesized netlist leaves reset from X with every control output known and passes the `latency` test. The rows of units that release 1.7 did not lay out again are those of their last layout.
+Place and route takes the small build whole and the units of the large build that a release adds or changes, from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays, and the small build with `cal_clk_i` at 125 MHz. The last run was `make pnr PNR_UNITS=vt_regs` on commit `9b42d1e`, whose RTL is the final RTL, in 31 minutes while tests ran beside it, after the counter bank changed the register block. Its netlist latency test failed because the testbench's new tick-count deposit names registers that a netlist does not have. Commit `4e70d15` leaves the deposit out of netlist runs, and the test then passed on the same netlist, run by hand with the layout script's simulator command. vt_rmap and vt_spw were laid out on commit `3ac248f` (`make pnr PNR_UNITS="vt_rmap vt_spw vt_regs"`, 54 minutes), and their RTL has not changed since. vt_in, vt_time, vt_ro and vt_cal were laid out in release 1.6 on commit `c47a309`, vt_evt in release 1.6 on commit `b77ff16`, and the other units in release 1.5 on commit `90820cd`, and their RTL has not changed since. Every block below has every net routed, no router violation, no negative setup or hold slack at WC and BC, is proved equal to its RTL, and passed the copy check. The crossings column says whether the timing report shows every path between the two clocks under its delay limit, and the window column gives the span over both corners, in ps from a `clk_i` edge at the pins, in which a write edge of `cal_clk_i` can either make or miss that `clk_i` edge. A write edge before the span always makes it, and one after the span, up to the `clk_i` edge, always misses it. The small build's synthesized netlist leaves reset from X with every control output known and passes the `latency` test. The rows of units that release 1.7 did not lay out again are those of their last layout.
 
 | Block | Cells | Area (µm²) | WC setup (ps) | BC hold (ps) | Router violations | Crossings | Window (ps) | Equivalence | Copy check |
 |---|---|---|---|---|---|---|---|---|---|
-| small build | 298,161 | 46,729.3 | +2.1 | +15.4 | 0 | limited | -337.9 to -79.8 | proved | passed, 4,337 bits |
+| small build | 299,677 | 46,855.7 | +33.0 | +17.8 | 0 | limited | -307.0 to -66.7 | proved | passed, 4,337 bits |
 | vt_in | 323,136 | 45,346.8 | +360.5 | +16.5 | 0 | none | none | proved | passed, 9,000 bits |
 | vt_trk | 28,599 | 3,792.5 | +760.7 | +19.0 | 0 | none | none | proved | passed, 960 bits |
 | vt_l2 | 15,879 | 2,343.0 | +876.7 | +18.3 | 0 | none | none | proved | passed, 276 bits |
@@ -165,7 +166,7 @@ Place and route (`make pnr PNR_UNITS="vt_rmap vt_spw vt_regs"`, one run of 54 mi
 | vt_time | 1,021 | 142.6 | +576.3 | +23.1 | 0 | none | none | proved | passed, no cells |
 | vt_evt | 19,281 | 2,515.1 | +413.3 | +28.2 | 0 | none | none | proved | passed, no cells |
 | vt_cfg | 5,134 | 669.0 | +200.2 | +20.4 | 0 | none | none | proved | passed, 23 bits |
-| vt_regs | 8,481 | 1,063.0 | +473.4 | +29.5 | 0 | none | none | proved | passed, no cells |
+| vt_regs | 8,617 | 1,076.3 | +451.3 | +29.2 | 0 | none | none | proved | passed, no cells |
 | vt_mon | 98,606 | 17,360.0 | +90.2 | +13.3 | 0 | none | none | proved | passed, no cells |
 | vt_cal | 8,370 | 1,284.2 | +150.6 | +19.0 | 0 | limited | -189.4 to -38.0 | proved | passed, 183 bits |
 | vt_spw | 7,587 | 1,018.2 | +269.8 | +21.0 | 0 | none | none | proved | passed, no cells |
@@ -179,6 +180,7 @@ The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in b
 - The model refuses to judge a strobe that comes while a detector run may still be writing, so the top-level tests keep strobes apart from runs. The vt_mon unit testbench cuts runs with strobes.
 - Copies are not placed apart in the layout, because the stock flow has no constraint that keeps them apart, so one ion track can upset two neighbouring copies of a bit. Such an upset changes the word and counts like a one-copy upset, as the specification says.
 - A copy held stuck is checked in the vt_cfg unit testbench only, by holding a unit's flag input high for 5,000 ticks and one copy of the epoch for 300 ticks. From the ports an injection makes copies differ for one tick, so no top-level test holds a copy. For the same reason two flags cannot rise on one tick at the top level, and that cover point is hit in the unit testbench.
+- The port's, the time codes' and the RMAP target's saturating counts share one counter bank, so the mutant rows M83 and M106, which stopped the port's and the time codes' counts, are now one fault on the bank's increment, run against two tests, and no row shows a test catching a fault in one bank alone. The change to the bank was proved equal to the register block before it only by way of a netlist of the new RTL (the equivalence checker takes no RTL as the candidate), with registers free, in the large build.
 - No mutant row lies on the units' upset-flag registers. The rows of release 1.3 were drawn from the cell, the image word and bank, the configuration master and the register block, and the flag registers are checked by the top-level upset tests.
 - The unit testbench of vt_l2 drives first pairs up to the build's highest layer pair (11 or 7), as the tracker reports them, so class limits of 12 to 15 are seen only as limits above every difference. Near a switch that changes the settle span, it accepts a tower set computed under either span in use, not only the one that the image of the request's tick gives. A stricter check of the same RTL, run once outside the suite over three seeds a build, found no difference.
 - The menu has no unit testbench. Its readout stages are checked at the top level against the model, by their own assertions, and once by a bench outside the suite that compared them with an independent model over about 80,000 requests a build.
@@ -187,7 +189,7 @@ The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in b
 - The link scoreboard knows a packet by its sequence number, so a packet cut before its fourth byte is not tied to a message, and `SPW_RESENT` is judged by the model only where every cut packet can be placed. The sweep tests place them from the pins.
 - The model checks `SPW_STATUS` from reset until the link is first enabled. After that the tests judge the state against the node model's and both credits against their bounds, not tick by tick.
 - The Murphi model leaves out the link enable and abandons, routes, the release rule and the Fifo test, the message bytes and the protocol identifier, the RMAP header, CRCs and statuses, commands without a reply, the initiator's timeouts, time codes, counters and the interrupt. It counts no ticks, so the longest stretch without a read of the receive queue and the longest wait of a reply are left to the specification's derivation and the tests. The tests cover the rest. On a machine at a load average of about 23 `make model` came within about 30 s of its limit of 300 s, most of it in the single-threaded liveness check.
-- The calorimeter capture window could not be held at 100 ps. In two layouts with limits of 100 ps and 300 ps the small build missed them at the slow corner, by 26.3 ps and 21.7 ps. The `clk_i` tree reaches the synchronizer about 250 ps after the `cal_clk_i` tree, and the hold buffers that make up that difference on the write pointer grow more from the fast corner to the slow one than the trees do. The specification now gives a window of 350 ps, which the small build held with 16.1 ps to spare in release 1.6 and holds with 12.1 ps in release 1.7 (span from 337.9 ps before the edge), and vt_cal with more. The large build was not laid out whole, and its longer `clk_i` tree would widen the window.
+- The calorimeter capture window could not be held at 100 ps. In two layouts with limits of 100 ps and 300 ps the small build missed them at the slow corner, by 26.3 ps and 21.7 ps. The `clk_i` tree reaches the synchronizer about 250 ps after the `cal_clk_i` tree, and the hold buffers that make up that difference on the write pointer grow more from the fast corner to the slow one than the trees do. The specification now gives a window of 350 ps, which the small build held with 16.1 ps to spare in release 1.6, with 12.1 ps in the first layout of release 1.7 and with 43.0 ps in the last (span from 307.0 ps before the edge), and vt_cal with more. The large build was not laid out whole, and its longer `clk_i` tree would widen the window.
 - With strobes closer together than a time code takes and a peer that sends faster than this end, the one other character between two codes can be an FCT every time, because FCTs go first, so the port's own packets can wait until the strobes space out. The specification allows this, and the close-strobe tests throttle the node's traffic. At the flywheel periods of normal use (one second) it cannot happen.
 - A time code whose ESC the pins cut as the link leaves Run counts as sent or lost, because the testbench cannot place the exit within its span. The model allows both until a read of either count shows which. It judges every other read of the time-code counts against the counts of its own tick, so the tests read them while codes leave and while the link leaves Run. No run of the random, close-strobe or wait tests cut such a code, so settling it by a read has run only in the model's self-test. `spw_tc_send`, TC1, TC2, TC5 and TC6 still read the counts at quiet times only.
 - In the link sweeps with time codes a code in flight whose pins fall before the third bit of its data character is accepted as sent or lost, and each such code is not judged on its own (45 and 51 codes in the long runs). The sweep tells the model itself of a unit cut in its first character, because the link scoreboard takes the fall of the pins as the last bit of a control character. A change to the scoreboard that would make this unnecessary was written but not applied.
@@ -195,13 +197,12 @@ The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in b
 - The random time-code test sends codes from the node with the port in ErrorWait, Ready, Started, Connecting and Run. The node is then in Started or Connecting, and never in Run while the port is outside it. The link sweeps with time codes put the node's code just ahead of its erroneous character, because the node cannot put a code on the wire as the port leaves Run. The throughput runs under link errors have time codes from the port only, because the node model logs a parity error that it injects right after its own code as good parity.
 - The calorimeter tests show the kept outcome of a sample in flight at a reset only in the model's self-test, because the RTL lost every such sample that the tests placed.
 - Verilator's line coverage counts no hits inside the link's functions (the timer load, the credit update that both credits now share, and the legal-step check of its assertion), so those 17 lines of `vt_spw_link.sv` show as not hit although every call of them runs.
-- The small build meets the slow corner in the layout by 2.1 ps of setup slack (release 1.6: 6.1 ps), which leaves little room for later changes near its worst path.
-- The long run `rmap_link_errors_long_large` (100 link errors, seed 344) fails, and is listed in `dv/known_failures.list`. At tick 1,131,239 a reply reached the node as a stray message packet, and `RMAP_COUNT2` then read one reply more sent and one fewer dropped than the model. Reading the testbench and the model (not yet confirmed by a trace) points at the test: the node still held the whole command of transaction 0091 when the link broke, sent it again once the link was back in Run, and the port rightly answered it, but the test had given up on that command 2,000 ticks after Run and no longer matched its reply. A reply cut inside its leading bytes is misrouted the same way. A fix of the test was written but not applied, and the CI rows `tb_rmap_link_errors_*` (16 errors each) pass.
-- The RMAP reads of the latched pairs (RM4) run without a wrap of `TIME_LO`, which needs 2^32 ticks, so the coherence of an 8- or 12-byte read across a carry of the low word rests on the pair latch being one register written by the read of the low word, which the tests show without a carry.
-- The node model takes the message protocol identifier out of each message packet after checking its value, so the message checks of `vt_tb_spw.svh` see the packet without it and do not yet use the model's head bytes of each packet.
-- The model refuses to judge an RMAP read of a register field whose value is only bounded on its tick, an RMAP read of a time-code count and an RMAP image window access during an injection, and the testbench counts each refusal as an error, so the RMAP tests make none of them. A reply whose sent tick falls inside a link exit's span counts as sent or dropped until a read of `RMAP_COUNT2` shows which. A command of which the port took no character before a link error is dropped from the scoreboard without a check.
-- The longest stretch in which the target does not read the receive queue is derived in the specification but not measured. `tb_rmap_queue_full_*` holds the queue full behind replies at `P_run` of the test only.
+- The small build's setup slack at the slow corner moves a lot between layouts of nearly the same netlist: 6.1 ps in release 1.6, 2.1 ps in the first layout of release 1.7 and 33.0 ps in the last, after the counter bank changed only the register block's structure. Any of these is little room for later changes near its worst path.
+- The RMAP reads of the latched pairs across a carry of `TIME_LO` (RM4) run in `tb_rmap_wrap_*`, which deposit a tick count 40,960 ticks short of the carry in the time unit's registers by a force in the testbench and tell the model the same. The time unit's assertions are off for the three ticks around the deposit, because its step-by-one checks fail on the edge that takes it. The 12-byte read's two captures lie 27 ticks before and 1,351 ticks after the carry, because a code taken between that read's words can only arrive after its EOP. The test takes nothing from its seed. Replacing the latched high word of `TIME_HI` by the live one, applied by hand to a copy of the RTL, made `tb_rmap_wrap_small` fail with four errors, and no mutant row lies on the latches.
+- The port's tick of starting a packet is not on the pins, so the message checks take the model's head bytes (address byte and protocol identifier) of each packet over the 36 `P_run` + 6 ticks before its first bit, and accept the head after which the bytes name a message that the model routed. A wrong head was not planted to show that the check fails. The link sweeps still take the head from the testbench's own `SPW_CTRL`, which is right while they leave the identifier off.
+- The model refuses to judge an RMAP read of a register field whose value is only bounded on its tick, an RMAP read of a time-code count and an RMAP image window access during an injection, and the testbench counts each refusal as an error, so the RMAP tests make none of them. A reply whose sent tick falls inside a link exit's span counts as sent or dropped until a read of `RMAP_COUNT2` shows which. A command that the node still held whole when the link broke is sent again once the link is back in Run, and its reply is awaited and checked. The first round of the link-error test breaks the link at once, so every run takes that path.
+- The longest stretch in which the target does not read the receive queue is measured from the pins, which show neither the tick on which the target reads a command's EOP nor its reads. Each stretch is taken at its longest, which the bound must hold, so the figures overstate the real stretches. The bound does not apply while the peer withholds credit, and that stretch is only printed (about 19,800 ticks in `tb_rmap_queue_full_*`).
 - The FCT rule's mutant that allows a level plus credit of 56 is caught by simulation (`spw_unit_queue_full`, `spw_unit_queue_cut`) but not by the credit proof, which gave no verdict on it in 600 s, because its counterexample needs a whole link start.
 - The vt_rmap unit testbench stands in for contention with APB by wait states of 0 to 7 ticks, and its reply sink can confirm a reply one tick after its EOP, faster than the port.
-- `.ci/run` pinned to two CPUs was not timed on release 1.7. On release 1.6 it took 130 minutes on commit `2bd10b6`, over CI's limit of two hours, while layout and simulation runs used the other six CPUs. The test runner now keeps each unit of `vt_top` in a C++ class of its own and sorts the generated headers, so a mutant row whose fault only moves Verilator's order of members takes 40 to 100 s instead of 470 to 690 s. Measured on two CPUs of a machine at a load average of about 20, over the tests and rows of release 1.6, the test stage took 3,304 s (2,851 s before) and the mutant stage 3,222 s with the proofs beside it (4,221 s before), so a two-core run of release 1.6 would still take about 120 minutes, and release 1.7 adds 40 test rows and 27 mutant rows. Four rows still rebuild a whole model (M19, M62, M85 and M109, 520 to 974 s). Whether keeping the units apart slows the first compile of a top-level model was not measured under equal load. The proofs must not share two CPUs with the mutant jobs, because the `vt_cdc free` proof then passes its limit of 300 s.
+- `.ci/run` pinned to two CPUs took 103 minutes on commit `9b42d1e` (release 1.6: 130 minutes), inside CI's two hours but not well inside them, after two attempts at its speed. The test stage, 60 minutes, is the largest part, and a third of it is the first compile of the two top-level models with coverage (927 s and 1,109 s on two CPUs). The runner keeps each unit of `vt_top` in a C++ class of its own, renames Verilator's model-wide numbered names and coverage counters per class, and gives a mutant's model the test model's header where its fault only drops members, so a mutant row rebuilds only its unit's files (30 to 289 s on two CPUs). M85 still rebuilds the whole model (454 s), because its fault adds a data member to vt_evt. The proofs run beside the tests at a higher priority, and `vt_cdc free` took 139 s of its 300 s. A machine whose two cores are slower than these, or which shares them, can still pass the limit.
 - The vt_spw unit testbench asserts its reset on a falling clock edge, on which its other loops also wake, and the `spw_reset` test draws its reset length while other threads may run on the same tick. Neither was changed when the top-level resets were moved to one point of the cycle. Away from resets, two threads that draw from the shared random generator on one tick still depend on the simulator's process order, so the two simulators can give different stimulus for the same seed.

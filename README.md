@@ -204,5 +204,5 @@ The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in b
 - The longest stretch in which the target does not read the receive queue is measured from the pins, which show neither the tick on which the target reads a command's EOP nor its reads. Each stretch is taken at its longest, which the bound must hold, so the figures overstate the real stretches. The bound does not apply while the peer withholds credit, and that stretch is only printed (about 19,800 ticks in `tb_rmap_queue_full_*`).
 - The FCT rule's mutant that allows a level plus credit of 56 is caught by simulation (`spw_unit_queue_full`, `spw_unit_queue_cut`) but not by the credit proof, which gave no verdict on it in 600 s, because its counterexample needs a whole link start.
 - The vt_rmap unit testbench stands in for contention with APB by wait states of 0 to 7 ticks, and its reply sink can confirm a reply one tick after its EOP, faster than the port.
-- `.ci/run` pinned to two CPUs took 103 minutes on commit `9b42d1e` (release 1.6: 130 minutes), inside CI's two hours but not well inside them, after two attempts at its speed. The test stage, 60 minutes, is the largest part, and a third of it is the first compile of the two top-level models with coverage (927 s and 1,109 s on two CPUs). The runner keeps each unit of `vt_top` in a C++ class of its own, renames Verilator's model-wide numbered names and coverage counters per class, and gives a mutant's model the test model's header where its fault only drops members, so a mutant row rebuilds only its unit's files (30 to 289 s on two CPUs). M85 still rebuilds the whole model (454 s), because its fault adds a data member to vt_evt. The proofs run beside the tests at a higher priority, and `vt_cdc free` took 139 s of its 300 s. A machine whose two cores are slower than these, or which shares them, can still pass the limit.
+- `.ci/run` pinned to two CPUs took 103 minutes on commit `9b42d1e` (release 1.6: 130 minutes), inside CI's two hours but not well inside them, after two attempts at its speed. The test stage, 60 minutes, is the largest part, and its first 18 minutes go to compiling the two top-level models with coverage side by side (927 s and 1,109 s). The runner keeps each unit of `vt_top` in a C++ class of its own, renames Verilator's model-wide numbered names and coverage counters per class, and gives a mutant's model the test model's header where its fault only drops members, so a mutant row rebuilds only its unit's files (30 to 289 s on two CPUs). M85 still rebuilds the whole model (454 s), because its fault adds a data member to vt_evt. The proofs run beside the tests at a higher priority, and `vt_cdc free` took 139 s of its 300 s. A machine whose two cores are slower than these, or which shares them, can still pass the limit.
 - The vt_spw unit testbench asserts its reset on a falling clock edge, on which its other loops also wake, and the `spw_reset` test draws its reset length while other threads may run on the same tick. Neither was changed when the top-level resets were moved to one point of the cycle. Away from resets, two threads that draw from the shared random generator on one tick still depend on the simulator's process order, so the two simulators can give different stimulus for the same seed.

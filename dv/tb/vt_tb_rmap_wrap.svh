@@ -32,9 +32,10 @@ class vt_rmap_wrap_test extends vt_rmap_test;
   longint carry;
   int node_period;
 
-  // model's word accesses by the tick they were counted on, EOPs taken, and node codes sent
+  // model's word accesses by the tick they were counted on, the port's packet ends before the
+  // test, and node codes sent
   longint accesses[$];
-  longint command_ends[$];
+  int first_end;
   vt_tb_spw_pkg::spw_tc_tx_t codes[$];
 
   // port's pins, and the first bit of the first data character after watch_from
@@ -54,6 +55,15 @@ class vt_rmap_wrap_test extends vt_rmap_test;
     return wrap_preset_value + longint'(t - wrap_preset_tick);
   endfunction
 
+  // Packet ends the port took since the test began, and the tick of each
+  function int ends_seen();
+    return rmap.end_ks.size() - first_end;
+  endfunction
+
+  function longint end_k(int index);
+    return rmap.end_ks[first_end+index];
+  endfunction
+
   // Tick on which the low word read lo, within 2^31 ticks of the carry
   function longint tick_of_low(bit [31:0] lo);
     return carry + longint'(int'(lo));
@@ -69,6 +79,7 @@ class vt_rmap_wrap_test extends vt_rmap_test;
     env.note($sformatf("tick count 0x%h on tick %0d, so TIME_LO carries on tick %0d", wrap_preset_value,
                        wrap_preset_tick, carry));
     rmap.start();
+    first_end = rmap.end_ks.size();
     fork
       watch();
     join_none
@@ -81,11 +92,9 @@ class vt_rmap_wrap_test extends vt_rmap_test;
     rmap.report(name);
   endtask
 
-  // Log every tick: the model's word accesses, the EOPs the port took, the node's codes and
-  // the port's characters
+  // Log every tick: the model's word accesses, the node's codes and the port's characters
   task watch();
     longint counted = 0;
-    longint ended = -1;
     longint sent = 0;
     forever begin
       @(env.tick_ev);
@@ -93,10 +102,6 @@ class vt_rmap_wrap_test extends vt_rmap_test;
       while (counted < vt_model_rmap_state(6)) begin
         accesses.push_back(env.tick);
         counted++;
-      end
-      if (rmap.last_end_k != ended) begin
-        ended = rmap.last_end_k;
-        command_ends.push_back(ended);
       end
       if (env.spw.tc_node_codes != sent) begin
         sent = env.spw.tc_node_codes;
@@ -200,7 +205,7 @@ class vt_rmap_wrap_test extends vt_rmap_test;
       foreach (port_fcts[i]) if (port_fcts[i] > reply_first) fcts++;
       ended = reply_first + ((12 + 8 + 1) * WrapDataBits + WrapEopBits + 1 + 4 * fcts) * WrapPortPeriod;
     end while (env.tick < ended - WrapCodeLead);
-    if (command_ends.size() != 2 || env.tick < command_ends[1] + 2 * WrapDataBits * WrapPortPeriod)
+    if (ends_seen() != 2 || env.tick < end_k(1) + 2 * WrapDataBits * WrapPortPeriod)
       env.err("the TC read was not in the receive queue long enough before the third code was placed");
     low_setup = ended + WrapQueuedAccess;
     taken = low_setup + 2;
@@ -246,17 +251,17 @@ class vt_rmap_wrap_test extends vt_rmap_test;
                         time_read.data.size(), code_read.status, code_read.data.size()));
       return;
     end
-    if (accesses.size() != 5 || codes.size() != 3 || command_ends.size() != 2) begin
+    if (accesses.size() != 5 || codes.size() != 3 || ends_seen() != 2) begin
       env.err($sformatf("%0d word accesses, %0d node codes and %0d command ends, expected 5, 3 and 2",
-                        accesses.size(), codes.size(), command_ends.size()));
+                        accesses.size(), codes.size(), ends_seen()));
       return;
     end
     foreach (codes[i])
       env.note($sformatf("node code %h: first bit on %0d, capture of tick %0d (0x%h), taken on %0d", codes[i].code,
                          codes[i].first_tick, codes[i].last_tick + WrapCaptureLag,
                          count_on(codes[i].last_tick + WrapCaptureLag), codes[i].flag_tick + TcTakeLag));
-    env.note($sformatf("command EOPs on ticks %0d and %0d, word accesses counted on %p", command_ends[0],
-                       command_ends[1], accesses));
+    env.note($sformatf("command EOPs on ticks %0d and %0d, word accesses counted on %p", end_k(0), end_k(1),
+                       accesses));
     env.note($sformatf("TIME read's reply: ready %0d, first data bit on the pins %0d, at the node %0d to %0d, sent %0d",
                        time_read.ready, reply_first, time_read.reply_first, time_read.reply_eop,
                        time_read.reply_sent));

@@ -34,6 +34,8 @@ module tb_gate;
   logic [           31:0] prdata;
   logic                   pslverr;
   logic                   irq;
+  logic                   spw_d_out;
+  logic                   spw_s_out;
   logic                   cal_clk = 1'b0;
   logic                   cal_rst_n = 1'b1;
   cal_sum_t               cal_sum = '0;
@@ -76,7 +78,11 @@ module tb_gate;
       .cal_rst_ni   (cal_rst_n),
       .cal_sum_i    (cal_sum),
       .cal_par_i    (cal_par),
-      .cal_valid_i  (cal_valid)
+      .cal_valid_i  (cal_valid),
+      .spw_d_o      (spw_d_out),
+      .spw_s_o      (spw_s_out),
+      .spw_d_i      (1'b0),
+      .spw_s_i      (1'b0)
   );
 
   always #(Period / 2) clk = ~clk;
@@ -98,12 +104,13 @@ module tb_gate;
 
   initial begin
     int unknown_ticks;
-    logic [5:0] control;
+    logic [7:0] control;
 
     // Fall before the first clock edge, so that the asynchronous resets see an edge
     #(Period / 4);
     $display("gate: control outputs before reset: %b, towers read %b",
-             {trig_accept, acc_tvalid, rec_tvalid, pready, pslverr, irq}, tower_read);
+             {trig_accept, acc_tvalid, rec_tvalid, pready, pslverr, irq, spw_d_out, spw_s_out},
+             tower_read);
     rst_n = 1'b0;
     cal_rst_n = 1'b0;
     $display("gate: reset asserted");
@@ -117,15 +124,16 @@ module tb_gate;
     $display("gate: reset released");
     repeat (SettleTicks) @(posedge clk);
 
-    // Check the control outputs with idle inputs
+    // Check the control outputs with idle inputs and the receive pair at its idle level
     unknown_ticks = 0;
     for (int tick = 0; tick < CheckTicks; tick++) begin
       @(negedge clk);
-      control = {trig_accept, acc_tvalid, rec_tvalid, pready, pslverr, irq};
+      control = {trig_accept, acc_tvalid, rec_tvalid, pready, pslverr, irq, spw_d_out, spw_s_out};
       if ($isunknown({control, tower_read})) begin
         if (unknown_ticks < 8) begin
-          $display("gate: tick %0d control outputs unknown: trig_accept %b tower_read %b acc_tvalid %b rec_tvalid %b pready %b pslverr %b irq %b",
-                   tick, trig_accept, tower_read, acc_tvalid, rec_tvalid, pready, pslverr, irq);
+          $display("gate: tick %0d control outputs unknown: trig_accept %b tower_read %b acc_tvalid %b rec_tvalid %b pready %b pslverr %b irq %b spw_d %b spw_s %b",
+                   tick, trig_accept, tower_read, acc_tvalid, rec_tvalid, pready, pslverr, irq,
+                   spw_d_out, spw_s_out);
         end
         unknown_ticks++;
       end

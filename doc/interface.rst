@@ -8,7 +8,7 @@ This page states everything that can be seen at the ports and registers. The ref
 Builds
 ------
 
-Both builds come from one RTL tree. The small build is selected by the define ``VT_BUILD_SMALL``, which ``rtl/vt_small.f`` sets.
+Both builds come from one RTL tree. The small build is selected by the define ``VT_BUILD_SMALL``, which ``rtl/vt_small.f`` sets. The RAM wrappers ``vt_ram_1rw`` and ``vt_ram_1r1w`` show a read's word from the clock edge that takes the read, return the old word when a 1R1W read meets a write of the same address on one edge, and keep their contents through ``rst_ni``.
 
 ========================================  =======  =======
 Parameter                                 Large    Small
@@ -116,7 +116,7 @@ Shield
 
 A tile is hit low (or high) when its low-threshold (or high-threshold) line is active. The geometry map holds one shadow mask per tower, with one bit per tile. The shadow of tower ``t`` is set when its mask meets a tile hit low. The multiplicity is the number of tiles hit low. The CNO (heavy-ion) tag is set when the number of tiles hit high is at least the CNO threshold, and a threshold of 0 disables it.
 
-The map is stored with SEC-DED check bits. Every map word is decoded on every tick, single-bit errors are corrected in line, and a word with an uncorrectable error sets the ECC flag of every decision that uses it.
+The map is stored with SEC-DED check bits. Every map word is decoded on every tick, single-bit errors are corrected in line, and while any map word has an uncorrectable error, every decision carries the ECC flag, whatever towers trigger.
 
 Calorimeter energy sum
 ----------------------
@@ -405,7 +405,7 @@ State         Code  Transmitter and receiver                               Leave
 ErrorReset    0     both reset                                             ErrorWait after 3,072 ticks (6.4 us)
 ErrorWait     1     transmitter reset, receiver enabled                    Ready after 6,144 ticks (12.8 us)
 Ready         2     transmitter reset, receiver enabled                    Started when the link enable is set
-Started       3     sends NULLs                                            Connecting on a received NULL, once a whole NULL has been sent
+Started       3     sends NULLs                                            Connecting on a received NULL, once the last bit of its first NULL has started
 Connecting    4     sends FCTs and NULLs                                   Run on a received FCT
 Run           5     sends FCTs, data characters, EOPs and NULLs            ErrorReset on an error or when the link enable is cleared
 ============  ====  =====================================================  =====================================================
@@ -749,9 +749,9 @@ A command written in the APB access phase on tick ``w`` takes effect on tick ``w
 Command      Effect
 ===========  ===================================================================================================
 Arm          Accepted when nothing is arming, armed, verifying or pending, and no injection is running, and otherwise refused as busy. Locks staging and walks it to compute the CRC. If the CRC equals ``CFG_CRC`` and no staging word is uncorrectable, the image is armed (arm-done interrupt). Otherwise it is not armed, staging is unlocked and the arm-fail interrupt is raised. ``CFG_LAST_CRC`` holds the computed value.
-Disarm       Cancels an arm walk, an armed image or a pending commit, and unlocks staging. A disarm whose command tick is the decision tick, or that meets a rollback or fallback, is refused as busy, and the switch goes ahead. A disarm with nothing to cancel is refused as not armed.
+Disarm       Cancels an arm walk, an armed image or a pending commit, and unlocks staging, from the tick after its command tick, so a hold still covers the command tick and staging is still locked on it. A disarm whose command tick is the decision tick, or that meets a rollback or fallback, is refused as busy, and the switch goes ahead. A disarm with nothing to cancel is refused as not armed.
 Commit       ``CFG_KEY`` written with 0x5654434B while armed. The commit is pending from its command tick. Any other value is refused as a bad key. A commit while a switch is pending or a rollback or fallback is under way is refused as busy, and any other commit when not armed as not armed.
-Rollback     Refused as no valid last-good when last-good is invalid, or as busy while anything is arming, armed, verifying or pending. Otherwise every last-good ECC word is read and checked first. An uncorrectable word marks last-good invalid, cancels the rollback and sets the last error to uncorrectable last-good word, with the last-good ECC interrupt and no command error. Otherwise the restore is pending.
+Rollback     Refused as no valid last-good when last-good is invalid, whatever else is under way, and otherwise as busy while anything is arming, armed, verifying or pending. Otherwise every last-good ECC word is read and checked first. An uncorrectable word marks last-good invalid, cancels the rollback and sets the last error to uncorrectable last-good word, with the last-good ECC interrupt and no command error. Otherwise the restore is pending.
 ===========  ===================================================================================================
 
 Staging is locked from the arm's command tick until the arm fails, a disarm cancels it or the switch is applied. While it is locked, APB writes to staging complete with ``pslverr`` and no effect.
@@ -769,7 +769,7 @@ Requests are blocked on request ticks ``D`` to ``D + 8``, so the first request a
 
 If no quiet tick comes within the bound ``B`` (``CFG_BOUND``), a hold is applied. With the switch pending from tick ``p``, a hold starts on tick ``p + B + 1`` when none of the ticks ``p`` to ``p + B`` was quiet, and it lasts until ``D - 1``. A held rise forms no request, but it still forms a pile-up request. Held request ticks are Config ticks at their accept time. The in-flight requests drain within 28 ticks unless one of them opened a window, so a held commit costs at most 28 + 9 = 37 Config ticks and a commit on a natural quiet tick at most 9.
 
-A switch never changes a stretch, a filter or an age counter, with one exception. A channel whose alignment delay differs between the old and the new active image has every sample captured on or before tick ``D - 1`` read as high. It therefore reports no leading edge until a sample captured after the switch has passed its new delay low. Such a channel is blind for at most its new delay plus a few ticks, exactly as if it were masked, while the trigger stays live on every other channel. Those ticks are not dead time.
+A switch never changes a stretch, a filter or an age counter, with one exception. A channel whose alignment delay differs between the old and the new active image has every sample captured on or before tick ``D - 1`` read as high, and its filter level before those samples taken as high. With ``d'`` its new delay, the channel reports no leading edge on aligned ticks ``D - 4`` (the first computed under the new image) to ``D + d'``, and none after them until a sample captured after the switch has passed its new delay low. Such a channel is blind for those ``d' + 5`` aligned ticks, its new delay plus a few, exactly as if it were masked, while the trigger stays live on every other channel. Those ticks are not dead time.
 
 The channel state of aligned tick ``a`` (filter, stretch, stale threshold and mask) is computed under the image active on tick ``a + 5``.
 
@@ -939,7 +939,7 @@ Every engine word, the class limits, the tower enables and the pre-window are re
 Registers
 ---------
 
-The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. A monitor window read takes 5 wait states. An image window read takes 4 wait states and a staging write 1. While an injection runs, an image window access waits for it to end, which adds up to 8 wait states, or up to 16 when a switch restarts the injection. Window accesses refused for their address, strobe or direction answer without a wait state, while a staging write refused because staging is locked takes the 1 wait state of any staging write. A local register read returns the value the register holds on the setup tick (the tick before the access tick), and a local write takes effect on the tick after the access tick. An image window access is issued on its access tick, or, while an injection runs, on the first tick on which none runs. A read returns the word as the image holds it on the tick after it is issued. A staging write is refused or taken by the lock state on the tick it is issued, and the word holds the written value from the tick after the one on which ``pready_o`` is high. The block ignores a setup phase that falls on a tick before tick 0, so an access phase that follows it on tick 0 is answered one tick late, with the value of tick 0. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. ``pprot_i`` is ignored. A write of ``SPW_CTRL`` that sets bit 2 with bits 31:24 outside 0xF0 to 0xFE is refused the same way. The RMAP target is a second master of the same registers (see RMAP target). An APB access that meets one of its accesses waits for it, which adds at most 2 wait states more than that RMAP access takes by the figures above: 2 behind a local register access or a window access refused without a wait state, 3 behind a staging write, 6 behind an image window read and 7 behind a monitor window read. An RMAP image window access that waits for an injection passes that wait on too, up to 8 more, or 16 when a switch restarts the injection.
+The APB4 slave decodes ``paddr_i[15:2]`` and ignores ``paddr_i[1:0]``. Local registers answer without a wait state. A monitor window read takes 5 wait states. An image window read takes 4 wait states and a staging write 1. While an injection runs, an image window access waits for it to end, which adds up to 8 wait states, or up to 16 when a switch restarts the injection. Window accesses refused for their address, strobe or direction answer without a wait state, while a staging write refused because staging is locked takes the 1 wait state of any staging write. A local register read returns the value the register holds on the setup tick (the tick before the access tick), and a local write takes effect on the tick after the access tick. An image window access is issued on its access tick, or, while an injection runs, on the first tick on which none runs. A read returns the word as the image holds it on the tick after it is issued. A staging write is refused or taken by the lock state on the tick it is issued, and the word holds the written value from the tick after the one on which ``pready_o`` is high. The block ignores a setup phase that falls on a tick before tick 0, so an access phase that follows it on tick 0 is answered one tick late, with the value of tick 0. Writes need ``pstrb_i`` equal to 0xF. A write with any other strobe, an access to an unmapped address, a write to a read-only register or to the active or last-good window, a write to a staging hole and a staging write while staging is locked all complete with ``pslverr_o`` high and no effect. A read of the write-only ``CFG_CMD`` or ``CFG_KEY`` returns 0 without ``pslverr_o``. ``pprot_i`` is ignored. A write of ``SPW_CTRL`` that sets bit 2 with bits 31:24 outside 0xF0 to 0xFE is refused the same way. The RMAP target is a second master of the same registers (see RMAP target). An APB access that meets one of its accesses waits for it, which adds at most 2 wait states more than that RMAP access takes by the figures above: 2 behind a local register access or a window access refused without a wait state, 3 behind a staging write, 6 behind an image window read and 7 behind a monitor window read. An RMAP image window access that waits for an injection passes that wait on too, up to 8 more, or 16 when a switch restarts the injection.
 
 =======  ===============  ======  ============  =========================================================================
 Offset   Name             Access  Reset         Fields
@@ -952,13 +952,13 @@ Offset   Name             Access  Reset         Fields
 0x014    CFG_KEY          WO                    0x5654434B commits, any other value is refused
 0x018    CFG_CRC          RW      0             expected CRC-32 of staging
 0x01C    CFG_BOUND        RW      0x400         [15:0] commit bound ``B`` in ticks
-0x020    CFG_STATUS       RO      0x10          [0] armed, [1] arming, [2] pending, [3] hold, [4] last-good valid, [5] active double-error flag, [6] verifying, [7] staging locked, [11:8] last error, [31:16] epoch
+0x020    CFG_STATUS       RO      0x10          [0] armed, [1] arming, [2] pending, [3] hold (high on every held tick, from ``p + B + 1``), [4] last-good valid, [5] active double-error flag, [6] verifying, [7] staging locked, [11:8] last error (kept until the next error or a reset), [31:16] epoch
 0x024    CFG_LAST_CRC     RO      0             CRC computed by the last arm
 0x028    SCRUB_CTRL       RW      1             [0] scrubber enable
-0x02C    SCRUB_STATUS     RO      0             [15:0] corrected words, [31:16] uncorrectable words, both saturating
+0x02C    SCRUB_STATUS     RO      0             [15:0] corrected words, [31:16] scrubber reads that found an uncorrectable word (a word left bad counts again on every pass), both saturating
 0x030    INJ_DATA         RW      0             data bits to flip
 0x034    INJ_CHECK        RW      0             [6:0] check bits to flip
-0x038    INJ_CTRL         RW      0             [8:0] word address, [13:12] image (0 staging, 1 active, 2 last-good), [18:16] copy mask, [31] start, reads 1 until done. A start gets ``pslverr`` while an injection runs, for image 3, into locked staging, or with a non-zero copy mask into a map or table word
+0x038    INJ_CTRL         RW      0             [8:0] word address, [13:12] image (0 staging, 1 active, 2 last-good), [18:16] copy mask, [31] start, reads 1 until done. A start is judged by the state on its setup tick, so it gets ``pslverr`` when an injection runs on that tick (up to its write tick) or, into staging, when staging is locked on it (from the arm's command tick, which can be that setup tick). It also gets ``pslverr`` for image 3 or with a non-zero copy mask into a map or table word
 0x03C    CFG_UPSETS       RO      0             [15:0] copy-disagreement count, saturating
 0x040    TIME_LO          RO                    tick count [31:0]; the read latches [63:32] into TIME_HI
 0x044    TIME_HI          RO                    latched tick count [63:32]
@@ -969,7 +969,7 @@ Offset   Name             Access  Reset         Fields
 0x058    CAL_ERRORS       RO      0             [15:0] bad samples, [31:16] link losses, both saturating
 0x060    SNAP_LAST        RO      0             eleven words, see below
 0x0A0    SNAP_PREV        RO      0             eleven words, the interval before
-0x0E0    EVT_SEQ          RO      0             next sequence number
+0x0E0    EVT_SEQ          RO      0             next sequence number (an accept on tick ``A`` counts from ``A + 1``)
 0x0E4    EVT_LEVEL        RO      0             [3:0] and [11:8] the message and record counts of the Fifo test
 0x0F0    IRQ_STATUS       W1C     0             one bit per source, see below
 0x0F4    IRQ_ENABLE       RW      0

@@ -285,8 +285,8 @@ module vt_cfg
   );
   assign inj_read_go = inj_start_i || inj_state_q == InjRead;
   assign inj_write_go = inj_state_q == InjWait && inj_rsp_valid;
-  assign host_go = apb_read_go || (apb_write_go && !apb_write_refused) || inj_read_go ||
-                   inj_write_go;
+  // Count every APB image access, refused or not, because the multiplexer gives it the tick
+  assign host_go = apb_go || inj_read_go || inj_write_go;
   assign walk_issue = walk_req && !host_go;
   assign prop_read_go = prop_read_req && !host_go && !walk_req;
   assign prop_write_go = prop_write_req && !host_go && !walk_req;
@@ -674,6 +674,13 @@ module vt_cfg
   `VT_ASSERT(ProposalTargetsMask, (prop_read_go || prop_write_go) |-> img_in_range(
                                   prop_addr_q, ImgMaskBase, NumMaskWords))
   `VT_ASSERT(ProposalAnswerAwaited, prop_answer |-> prop_state_q == PropWait)
+  `VT_ASSERT(WalkIssueOnBus, walk_issue |-> tag_d.walk)
+  `VT_ASSERT(ProposalReadOnBus, prop_read_go |-> tag_d.prop)
+  `VT_ASSERT(ProposalWriteOnBus,
+             prop_write_go |-> (cfg_d.wr && cfg_d.img == ImgStaging && cfg_d.addr == prop_addr_q))
+  `VT_ASSERT(ScrubIssueOnBus, scrub_issue |-> (tag_d.scrub || tag_d.scrub_wb))
+  `VT_ASSERT(InjectionReadOnBus, inj_read_go |-> tag_d.inj)
+  `VT_ASSERT(InjectionWriteOnBus, inj_write_go |-> cfg_d.wr)
   `VT_ASSERT(KnownBus, !$isunknown({cfg_o.rd, cfg_o.wr, cfg_o.commit, cfg_o.restore}))
   `VT_ASSERT(HeldWalkWordWhileArming, word_q.walk |-> status_o[1])
   `VT_ASSERT(HeldWalkWordFlushed, walk_flush |=> !word_q.walk)

@@ -58,6 +58,7 @@ module vt_regs
     output copy_mask_t                                             inj_copies_o,
     input  logic                                                   inj_busy_i,
     input  logic           [      DataWidth-1:0]                   cfg_status_i,
+    input  logic                                                   lock_i,
     input  logic           [      DataWidth-1:0]                   cfg_last_crc_i,
     input  logic           [      DataWidth-1:0]                   scrub_status_i,
     input  logic           [      NumCfgIrq-1:0]                   cfg_irq_i,
@@ -102,7 +103,6 @@ module vt_regs
   localparam logic [DataWidth-1:0] FlyPeriodReset = 32'd480_000_480;
   localparam int unsigned InjGoBit = 31;
   localparam int unsigned InjCopiesLsb = 16;
-  localparam int unsigned StatusLockedBit = 7;
 
   // Word offsets of the local registers
   localparam int unsigned LocalShift = 9;
@@ -283,7 +283,7 @@ module vt_regs
 
   assign inj_img_req = img_sel_e'(req_wdata[13:12]);
   assign inj_addr_req = req_wdata[8:0];
-  assign inj_locked = inj_img_req == ImgStaging && cfg_status_i[StatusLockedBit];
+  assign inj_locked = inj_img_req == ImgStaging && lock_i;
   assign inj_copies_bad = req_wdata[InjCopiesLsb+:NumCopies] != '0 && img_is_ecc(inj_addr_req);
   assign inj_start_ok = !(inj_start_q || inj_busy_i) &&
                         inj_img_req inside {ImgStaging, ImgActive, ImgLastGood} && !inj_locked &&

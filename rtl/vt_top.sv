@@ -540,6 +540,7 @@ module vt_top
       .inj_copies_o       (inj_copies),
       .inj_busy_i         (inj_busy),
       .cfg_status_i       (cfg_status),
+      .lock_i             (staging_lock),
       .cfg_last_crc_i     (cfg_last_crc),
       .scrub_status_i     (scrub_status),
       .cfg_irq_i          (cfg_irq),

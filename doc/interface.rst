@@ -77,7 +77,7 @@ Clock, reset and tick numbering
 
 Everything but the calorimeter sample input runs on ``clk_i``, with one reset, ``rst_ni``. It is asserted asynchronously and released through a two-flop synchronizer. While the block is in reset ``pready_o``, ``acc_tvalid_o``, ``rec_tvalid_o``, ``trig_accept_o``, ``tower_read_o`` and ``irq_o`` are low, so no port accepts a transfer. A reset returns every register, counter and all three configuration images to their reset values.
 
-The calorimeter sample input is a second clock domain, on ``cal_clk_i`` with the reset ``cal_rst_ni``. It holds only the input register and the write side of the queue that carries samples into the ``clk_i`` domain. Section Calorimeter energy sum gives the capture rule and what a reset of each domain alone does.
+The calorimeter sample input is a second clock domain, on ``cal_clk_i``. It holds only the input register, which both ``cal_rst_ni`` and ``rst_ni`` reset, and the write side of the queue that carries samples into the ``clk_i`` domain, which only ``rst_ni`` resets. Section Calorimeter energy sum gives the capture rule and what a reset of each domain alone does.
 
 A register holds a value "on tick t" during the clock cycle that follows clock edge ``t``. Tick 0 is the first tick on which the block is out of reset: if ``rst_ni`` is high at two consecutive rising edges ``e`` and ``e+1``, tick 0 follows edge ``e+1``. The tick counter reads ``t`` on tick ``t``.
 
@@ -177,13 +177,13 @@ Switches and resets
 
 A switch changes no state of the sum, with one exception. The delay line, the link state and the time since the latest sample, the last good sample, the history, both levels, the age counters and the error counts carry across it, so a running stretch keeps running. When the switch changes ``d``, every sample captured on or before tick ``D - 1`` that has not yet passed its old delay, that is every sample with ``k + d > D - 2`` under the old ``d``, is dropped. Samples captured from tick ``D`` on take the new delay. The aligned ticks between see no sample, so a short timeout can report a link loss. Apart from the delay ``d``, which the restart above covers, every stage that reads a setting of the sum does so on the aligned tick's ``a + 5`` or later, so the first request after a switch compares two condition words computed wholly under the new image, as for the other primitives, and the post-switch block stays 9 ticks.
 
-Each side of the queue is reset by either reset. Each reset is asserted asynchronously, and a pulse that falls between two edges of a slow or stopped ``cal_clk_i`` still resets the write side. The write side leaves reset on the second ``cal_clk_i`` rising edge at which both ``cal_rst_ni`` and ``rst_ni`` are high, and the read side on the second such ``clk_i`` edge. While either reset is asserted no sample is taken, and the first sample taken after both are released is the one presented on the third ``cal_clk_i`` rising edge at which both are high. A sample is in flight from the edge ``e`` that takes it to the end of tick ``k + 1``. A sample in flight when either reset is asserted may be lost. Every other sample that is taken is read exactly once and in order.
+The input register is reset by either reset, and both sides of the queue by ``rst_ni`` alone, so ``cal_rst_ni`` never reaches a register of the ``clk_i`` domain. Each reset is asserted asynchronously, and a pulse that falls between two edges of a slow or stopped ``cal_clk_i`` still resets the input register. The input register leaves reset on the second ``cal_clk_i`` rising edge at which both ``cal_rst_ni`` and ``rst_ni`` are high. The write side of the queue leaves reset on the second ``cal_clk_i`` rising edge at which ``rst_ni`` is high, and the read side on the second such ``clk_i`` edge. While either reset is asserted no sample is taken, and the first sample taken after both are released is the one presented on the third ``cal_clk_i`` rising edge at which both are high. A sample is in flight from the edge ``e`` that takes it to the end of tick ``k + 1``. A sample in flight when either reset is asserted may be lost. Every other sample that is taken is read exactly once and in order.
 
 =============================  ===========================================================================================
 Reset                          Effect
 =============================  ===========================================================================================
-``cal_rst_ni`` alone           The queue and the input register empty, and no sample is taken while it is low. The trigger side keeps its state: samples already captured pass the delay line, the link goes down ``W + 1`` ticks after the latest of them and counts a link loss, and the levels then fall, while a running stretch runs to its end. The images, the counts and every other unit are not touched.
-``rst_ni`` alone               The whole trigger side and the queue are reset, as for every other register: the link is down, the history, levels and counts are 0 and the ages 511. No sample is taken until the write side leaves reset.
+``cal_rst_ni`` alone           The input register empties, and no sample is taken while it is low. The sample that it held may be lost, and the samples already written into the queue are read as without the reset. The trigger side keeps its state: samples already captured pass the delay line, the link goes down ``W + 1`` ticks after the latest of them and counts a link loss, and the levels then fall, while a running stretch runs to its end. The images, the counts and every other unit are not touched.
+``rst_ni`` alone               The whole trigger side, the queue and the input register are reset, as for every other register: the link is down, the history, levels and counts are 0 and the ages 511. No sample is taken until the input register leaves reset.
 =============================  ===========================================================================================
 
 Condition word and requests

@@ -16,10 +16,12 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync.release_q'*"
 // left open.
 lint_off -rule UNUSEDSIGNAL -file "*vt_ram_1r*.sv" -match "*'rdata_padded'*"
 
-// The calorimeter queue resets each side through a reset synchronizer in its own clock. Its
-// reset nets feed the assertion macros as above, and the write side's synchronized reset also
-// gates the write enable. A reset asserted next to a write edge can at worst write a slot that
-// the same reset has just emptied, so this synchronous use is safe.
-lint_off -rule SYNCASYNCNET -file "*" -match "*u_queue.queue_rst_n'*"
+// The calorimeter queue resets its input and each side through reset synchronizers in their
+// own clocks. Their reset nets feed the assertion macros as above, and the input's synchronized
+// reset also gates the push. A push withdrawn next to a write edge can move only one bit of the
+// Gray write pointer, and the slot that it publishes does not depend on the reset, so this
+// synchronous use is safe.
+lint_off -rule SYNCASYNCNET -file "*" -match "*u_queue.input_rst_src_n'*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*u_queue.u_input_rst_sync.release_q'*"
 lint_off -rule SYNCASYNCNET -file "*" -match "*u_queue.u_wr_rst_sync.release_q'*"
 lint_off -rule SYNCASYNCNET -file "*" -match "*u_queue.u_rd_rst_sync.release_q'*"

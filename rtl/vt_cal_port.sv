@@ -15,19 +15,23 @@ module vt_cal_port
 );
 
   // Take the sample of this edge
-  // The data flops load only with a sample, so an idle bus does not toggle them.
+  // The data flops load only with a sample, so an idle bus does not toggle them. They have no
+  // reset, because the queue writes them into a slot on every edge, and a reset next to an edge
+  // must not change a word that the same edge can still publish.
   logic valid_q;
   logic [CalSumWidth:0] data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
-      data_q  <= '0;
     end else begin
       valid_q <= valid_i;
-      if (valid_i) begin
-        data_q <= {parity_i, sum_i};
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      data_q <= {parity_i, sum_i};
     end
   end
 

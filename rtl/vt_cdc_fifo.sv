@@ -23,16 +23,32 @@ module vt_cdc_fifo #(
   // Gray pointers differ in exactly their two top bits when the queue is full
   localparam logic [PtrWidth-1:0] FullMask = PtrWidth'(3) << (PtrWidth - 2);
 
-  logic queue_rst_n;
+  function automatic logic [PtrWidth-1:0] to_binary(logic [PtrWidth-1:0] gray);
+    logic [PtrWidth-1:0] binary;
+    binary[PtrWidth-1] = gray[PtrWidth-1];
+    for (int bit_index = PtrWidth - 2; bit_index >= 0; bit_index--) begin
+      binary[bit_index] = binary[bit_index+1] ^ gray[bit_index];
+    end
+    return binary;
+  endfunction
+
+  logic input_rst_src_n;
+  logic input_rst_n;
   logic wr_rst_n;
   logic rd_rst_n;
 
-  logic [PtrWidth-1:0] wr_bin_d, wr_bin_q;
   logic [PtrWidth-1:0] wr_gray_q;
+  logic [PtrWidth-1:0] wr_gray_last_q;
+  logic [PtrWidth-1:0] wr_bin;
+  logic [PtrWidth-1:0] wr_bin_next;
+  logic [PtrWidth-1:0] wr_step;
   logic [PtrWidth-1:0] rd_gray_synced;
   logic full;
   logic push;
   logic drop;
+  logic advanced;
+  logic mark;
+  logic slot_write;
   logic mark_q;
   logic [Width:0] mem_q[Depth];
 
@@ -40,24 +56,30 @@ module vt_cdc_fifo #(
   logic [PtrWidth-1:0] rd_gray_q;
   logic [PtrWidth-1:0] wr_gray_synced;
 
-  // Reset both sides by either reset
-  // The AND reaches only the asynchronous inputs of the two reset synchronizers, so each side
-  // enters reset at once and leaves it in its own clock.
-  assign queue_rst_n = wr_rst_ni & rd_rst_ni;
+  // Reset the input by either reset and the pointers by the read reset alone
+  // A write reset alone must not reach the read side, whose outputs feed registers that it
+  // does not reset, nor the write pointer, whose reset would move several bits at once.
+  assign input_rst_src_n = wr_rst_ni & rd_rst_ni;
+
+  vt_rst_sync u_input_rst_sync (
+      .clk_i (wr_clk_i),
+      .rst_ni(input_rst_src_n),
+      .rst_no(input_rst_n)
+  );
 
   vt_rst_sync u_wr_rst_sync (
       .clk_i (wr_clk_i),
-      .rst_ni(queue_rst_n),
+      .rst_ni(rd_rst_ni),
       .rst_no(wr_rst_n)
   );
 
   vt_rst_sync u_rd_rst_sync (
       .clk_i (rd_clk_i),
-      .rst_ni(queue_rst_n),
+      .rst_ni(rd_rst_ni),
       .rst_no(rd_rst_n)
   );
 
-  assign wr_rst_no = wr_rst_n;
+  assign wr_rst_no = input_rst_n;
 
   // Bring each pointer into the other clock
   vt_sync #(
@@ -79,31 +101,43 @@ module vt_cdc_fifo #(
   );
 
   // Write or drop the presented word
-  assign full     = (wr_gray_q ^ rd_gray_synced) == FullMask;
-  assign push     = wr_rst_n && wr_valid_i && !full;
-  assign drop     = wr_rst_n && wr_valid_i && full;
-  assign wr_bin_d = wr_bin_q + PtrWidth'(push);
+  // The input reset withdraws a push at any point of a write cycle. A push therefore flips
+  // only the one pointer bit that the step selects, so a withdrawn push can leave that bit at
+  // its old or new value but never a mixed pointer.
+  assign wr_bin      = to_binary(wr_gray_q);
+  assign wr_bin_next = wr_bin + 1'b1;
+  assign wr_step     = wr_gray_q ^ wr_bin_next ^ (wr_bin_next >> 1);
+  assign full        = (wr_gray_q ^ rd_gray_synced) == FullMask;
+  assign push        = input_rst_n && wr_valid_i && !full;
+  assign drop        = input_rst_n && wr_valid_i && full;
+
+  // Keep the mark of a drop until the pointer has moved
+  // The mark clears on the registered move, not on the push, so it agrees with the pointer
+  // whichever way a withdrawn push resolves.
+  assign advanced    = wr_gray_q != wr_gray_last_q;
+  assign mark        = mark_q && !advanced;
 
   always_ff @(posedge wr_clk_i or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
-      wr_bin_q  <= '0;
-      wr_gray_q <= '0;
-      mark_q    <= 1'b0;
+      wr_gray_q      <= '0;
+      wr_gray_last_q <= '0;
+      mark_q         <= 1'b0;
     end else begin
-      wr_bin_q  <= wr_bin_d;
-      wr_gray_q <= wr_bin_d ^ (wr_bin_d >> 1);
-      if (drop) begin
-        mark_q <= 1'b1;
-      end else if (push) begin
-        mark_q <= 1'b0;
-      end
+      wr_gray_q      <= wr_gray_q ^ (wr_step & {PtrWidth{push}});
+      wr_gray_last_q <= wr_gray_q;
+      mark_q         <= drop || mark;
     end
   end
 
-  // Store the word with its mark
+  // Store the word with its mark in the slot at the pointer on every edge with room
+  // The reader cannot see that slot yet. Neither the enable nor the word depends on the input
+  // reset, so a withdrawn push that resolves to a move still publishes a whole word. The word
+  // must therefore come from flops that the input reset does not clear.
+  assign slot_write = !full;
+
   always_ff @(posedge wr_clk_i) begin
-    if (push) begin
-      mem_q[wr_bin_q[AddrWidth-1:0]] <= {mark_q, wr_data_i};
+    if (slot_write) begin
+      mem_q[wr_bin[AddrWidth-1:0]] <= {mark, wr_data_i};
     end
   end
 
@@ -122,19 +156,22 @@ module vt_cdc_fifo #(
   end
 
   // Read the slot across the clocks without a synchronizer
-  // A slot is written on the write edge that moves the pointer, which the reader sees two read
-  // edges later, and it is not written again until its read has crossed back. Synthesis must
-  // treat the slot and Gray pointer paths as asynchronous, with their skew kept under a read
-  // period so that the synchronizers never see two pointer bits change at once.
+  // A slot is published by the write edge that moves the pointer, which the reader sees two
+  // read edges later, and it is not written again until its read has crossed back. Synthesis
+  // must treat the slot and Gray pointer paths as asynchronous, with their skew kept under a
+  // read period so that the synchronizers never see two pointer bits change at once.
   assign {rd_mark_o, rd_data_o} = mem_q[rd_bin_q[AddrWidth-1:0]];
 
   `VT_ASSERT_INIT(DepthPowerOfTwo, Depth >= 2 && (Depth & (Depth - 1)) == 0)
 
   // Check the write side
-  `VT_ASSERT(WriteValidKnown, !$isunknown(wr_valid_i), wr_clk_i, wr_rst_n)
+  `VT_ASSERT(WriteValidKnown, !$isunknown(wr_valid_i), wr_clk_i, input_rst_n)
+  `VT_ASSERT(InputInsideWriteReset, wr_rst_n, wr_clk_i, input_rst_n)
+  `VT_ASSERT(WriteStepOneBit, $onehot(wr_step), wr_clk_i, wr_rst_n)
   `VT_ASSERT(WriteGrayStep, $onehot0(wr_gray_q ^ $past(wr_gray_q)), wr_clk_i, wr_rst_n)
-  `VT_ASSERT(WriteGrayMatches, wr_gray_q == (wr_bin_q ^ (wr_bin_q >> 1)), wr_clk_i, wr_rst_n)
+  `VT_ASSERT(WriteMovesOnPush, advanced == $past(push), wr_clk_i, wr_rst_n)
   `VT_COVER(WordDropped, drop, wr_clk_i, wr_rst_n)
+  `VT_COVER(PushAfterDrop, push && mark, wr_clk_i, wr_rst_n)
 
   // Check the read side
   `VT_ASSERT(ReadValidKnown, !$isunknown(rd_valid_o), rd_clk_i, rd_rst_n)

@@ -246,8 +246,6 @@ module vt_top
       .upset_o    (upsets[UpsetAcd])
   );
 
-  // The queue takes the port reset before its synchronizer, so that either domain's reset
-  // empties it at once.
   vt_cal u_cal (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),

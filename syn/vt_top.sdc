@@ -86,8 +86,8 @@ set read_capture [get_cells $queue.u_rd_gray_sync.capture_q*]
 set_max_delay $clock_period -ignore_clock_latency -from $read_pointer -to $read_capture
 set_min_delay 0 -ignore_clock_latency -from $read_pointer -to $read_capture
 
-# A slot is written on the edge that moves the write pointer and read two clk_i edges
-# after the edge that captures the pointer. The capture window puts that edge at or
+# A slot takes its last write on the edge that moves the write pointer past it and is
+# read two clk_i edges after the edge that captures the pointer. The capture window puts that edge at or
 # after the write edge, so one clk_i period with both insertion delays leaves a period
 # to spare. A slot is not written again until its read has crossed back, so the minimum
 # delay is 0 without clock latency.

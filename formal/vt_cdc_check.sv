@@ -18,9 +18,11 @@ module vt_cdc_check #(
     input logic                rd_valid_o,
     input logic [   Width-1:0] rd_data_o,
     input logic                rd_mark_o,
+    input logic                wr_rst_n_i,
     input logic                rd_rst_n_i,
     input logic                full_i,
     input logic                mark_i,
+    input logic                slot_write_i,
     input logic [PtrWidth-1:0] wr_bin_i,
     input logic [PtrWidth-1:0] wr_gray_i,
     input logic [PtrWidth-1:0] rd_gray_synced_i,
@@ -34,6 +36,7 @@ module vt_cdc_check #(
   localparam int unsigned GapWidth = 2;
   localparam logic [GapWidth-1:0] LegalGap = GapWidth'(3);
   localparam logic [GapWidth-1:0] ShowGap = GapWidth'(2);
+  localparam int unsigned ReleaseEdges = 2;
 
   function automatic logic [PtrWidth-1:0] to_binary(logic [PtrWidth-1:0] gray);
     logic [PtrWidth-1:0] binary;
@@ -44,7 +47,6 @@ module vt_cdc_check #(
     return binary;
   endfunction
 
-  logic queue_rst_n;
   logic write;
   logic drop;
   logic pop;
@@ -67,19 +69,45 @@ module vt_cdc_check #(
   logic [GapWidth-1:0] gap_q;
   logic [PtrWidth-1:0] rd_gray_last_q;
 
-  assign queue_rst_n = wr_rst_ni && rd_rst_ni;
-  assign write       = wr_rst_no && wr_valid_i && !full_i;
-  assign drop        = wr_rst_no && wr_valid_i && full_i;
-  assign pop         = rd_rst_n_i && rd_valid_o;
-  assign held        = written_q - read_q;
-  assign seen_level  = wr_bin_i - to_binary(rd_gray_synced_i);
+  logic [1:0] wr_release_q;
+  logic [1:0] rd_release_q;
+  logic shown_slot_written;
+
+  assign write = wr_rst_no && wr_valid_i && !full_i;
+  assign drop = wr_rst_no && wr_valid_i && full_i;
+  assign pop = rd_rst_n_i && rd_valid_o;
+  assign held = written_q - read_q;
+  assign seen_level = wr_bin_i - to_binary(rd_gray_synced_i);
   assign shown_level = to_binary(wr_gray_synced_i) - rd_bin_i;
-  assign wr_step     = wr_gray_i ^ wr_gray_last_q;
-  assign rd_step     = rd_gray_i ^ rd_gray_last_q;
+  assign wr_step = wr_gray_i ^ wr_gray_last_q;
+  assign rd_step = rd_gray_i ^ rd_gray_last_q;
+
+  // A write to the slot that the reader shows
+  assign shown_slot_written = rd_valid_o && slot_write_i &&
+      wr_bin_i[AddrWidth-1:0] == rd_bin_i[AddrWidth-1:0];
+
+  // Count the edges of each clock since the read reset was released
+  // Only the read reset may reset the pointers, so each side's reset must follow this count
+  // alone, whatever the write reset does.
+  always_ff @(posedge wr_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
+      wr_release_q <= '0;
+    end else if (wr_release_q != 2'(ReleaseEdges)) begin
+      wr_release_q <= wr_release_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
+      rd_release_q <= '0;
+    end else if (rd_release_q != 2'(ReleaseEdges)) begin
+      rd_release_q <= rd_release_q + 1'b1;
+    end
+  end
 
   // Count words written and drops on the write side
-  always_ff @(posedge wr_clk_i or negedge queue_rst_n) begin
-    if (!queue_rst_n) begin
+  always_ff @(posedge wr_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
       written_q      <= '0;
       dropped_q      <= 1'b0;
       wrote_q        <= 1'b0;
@@ -105,8 +133,8 @@ module vt_cdc_check #(
   // Count words read and read edges since the last write edge
   // The write edge is seen on the first read edge after it, which is the capture tick of a
   // word written there, so a legal word shows on the read edge that finds the gap at two.
-  always_ff @(posedge rd_clk_i or negedge queue_rst_n) begin
-    if (!queue_rst_n) begin
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
       read_q         <= '0;
       toggle_seen_q  <= 1'b0;
       gap_q          <= LegalGap;
@@ -129,7 +157,11 @@ module vt_cdc_check #(
 `ifdef FORMAL
   // Check pointers, room, marks and timing on the write side
   always_ff @(posedge wr_clk_i) begin
-    if (wr_rst_no) begin
+    if (rd_rst_ni) begin
+      WriteResetFromRead : assert (wr_rst_n_i == (wr_release_q == 2'(ReleaseEdges)));
+    end
+    if (wr_rst_n_i) begin
+      ShownSlotKept : assert (!shown_slot_written);
       WriteGrayStep : assert ((wr_step & (wr_step - 1'b1)) == '0);
       WriteWithinRoom : assert (seen_level <= PtrWidth'(Depth));
       WriteCarriesMark : assert (!write || mark_i == dropped_q);
@@ -139,6 +171,9 @@ module vt_cdc_check #(
 
   // Check pointers and timing on the read side
   always_ff @(posedge rd_clk_i) begin
+    if (rd_rst_ni) begin
+      ReadResetFromRead : assert (rd_rst_n_i == (rd_release_q == 2'(ReleaseEdges)));
+    end
     if (rd_rst_n_i) begin
       ReadGrayStep : assert ((rd_step & (rd_step - 1'b1)) == '0);
       ReadBehindWrite : assert (shown_level <= PtrWidth'(Depth));
@@ -162,7 +197,7 @@ module vt_cdc_check #(
   end
 
   always_ff @(posedge wr_clk_i) begin
-    if (wr_rst_no) begin
+    if (wr_rst_n_i) begin
       WordDropped : cover (drop);
       ReachedFull : cover (full_i);
     end
@@ -177,14 +212,19 @@ module vt_cdc_check #(
     end
   end
 
-  // Check pointers, room, marks and timing on the write side
-  `VT_ASSERT(WriteGrayStep, (wr_step & (wr_step - 1'b1)) == '0, wr_clk_i, wr_rst_no)
-  `VT_ASSERT(WriteWithinRoom, seen_level <= PtrWidth'(Depth), wr_clk_i, wr_rst_no)
-  `VT_ASSERT(WriteCarriesMark, write |-> mark_i == dropped_q, wr_clk_i, wr_rst_no)
-  `VT_ASSERT(NeverFull, !fast_q |-> !full_i, wr_clk_i, wr_rst_no)
-  `VT_ASSERT(WriteHeldBounded, held <= CountWidth'(Depth), wr_clk_i, wr_rst_no)
+  // Check resets, pointers, room, marks and timing on the write side
+  `VT_ASSERT(WriteResetFromRead, wr_rst_n_i == (wr_release_q == 2'(ReleaseEdges)), wr_clk_i,
+             rd_rst_ni)
+  `VT_ASSERT(ShownSlotKept, !shown_slot_written, wr_clk_i, wr_rst_n_i)
+  `VT_ASSERT(WriteGrayStep, (wr_step & (wr_step - 1'b1)) == '0, wr_clk_i, wr_rst_n_i)
+  `VT_ASSERT(WriteWithinRoom, seen_level <= PtrWidth'(Depth), wr_clk_i, wr_rst_n_i)
+  `VT_ASSERT(WriteCarriesMark, write |-> mark_i == dropped_q, wr_clk_i, wr_rst_n_i)
+  `VT_ASSERT(NeverFull, !fast_q |-> !full_i, wr_clk_i, wr_rst_n_i)
+  `VT_ASSERT(WriteHeldBounded, held <= CountWidth'(Depth), wr_clk_i, wr_rst_n_i)
 
-  // Check pointers, timing, order and data on the read side
+  // Check resets, pointers, timing, order and data on the read side
+  `VT_ASSERT(ReadResetFromRead, rd_rst_n_i == (rd_release_q == 2'(ReleaseEdges)), rd_clk_i,
+             rd_rst_ni)
   `VT_ASSERT(ReadGrayStep, (rd_step & (rd_step - 1'b1)) == '0, rd_clk_i, rd_rst_n_i)
   `VT_ASSERT(ReadBehindWrite, shown_level <= PtrWidth'(Depth), rd_clk_i, rd_rst_n_i)
   `VT_ASSERT(

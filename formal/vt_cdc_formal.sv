@@ -55,10 +55,12 @@ module vt_cdc_formal #(
       .rd_valid_o      (rd_valid),
       .rd_data_o       (rd_data),
       .rd_mark_o       (rd_mark),
+      .wr_rst_n_i      (u_fifo.wr_rst_n),
       .rd_rst_n_i      (u_fifo.rd_rst_n),
       .full_i          (u_fifo.full),
-      .mark_i          (u_fifo.mark_q),
-      .wr_bin_i        (u_fifo.wr_bin_q),
+      .mark_i          (u_fifo.mark),
+      .slot_write_i    (u_fifo.slot_write),
+      .wr_bin_i        (u_fifo.wr_bin),
       .wr_gray_i       (u_fifo.wr_gray_q),
       .rd_gray_synced_i(u_fifo.rd_gray_synced),
       .rd_bin_i        (u_fifo.rd_bin_q),
@@ -66,11 +68,7 @@ module vt_cdc_formal #(
       .wr_gray_synced_i(u_fifo.wr_gray_synced)
   );
 
-  logic queue_rst_n;
-
-  assign queue_rst_n = wr_rst_ni && rd_rst_ni;
-
-  // Hold a reset until both clocks have risen
+  // Hold the read reset, which resets the whole queue, until both clocks have risen
   logic wr_started = 1'b0;
   logic rd_started = 1'b0;
 
@@ -78,7 +76,7 @@ module vt_cdc_formal #(
   always_ff @(posedge rd_clk_i) rd_started <= 1'b1;
 
   always_comb begin
-    if (!(wr_started && rd_started)) assume (!queue_rst_n);
+    if (!(wr_started && rd_started)) assume (!rd_rst_ni);
   end
 
   // Keep three read edges between write edges
@@ -90,8 +88,9 @@ module vt_cdc_formal #(
   end
 
   // Follow one word, chosen freely, from its write to its read
-  // It is tagged with the count of words written before it since the last reset, and the
-  // read that finds that count must return its data and the mark of a drop just before it.
+  // It is tagged with the count of words written before it since the last read reset, and the
+  // read that finds that count must return its data and the mark of a drop just before it. A
+  // write reset alone does not release the word.
   logic                  armed_q;
   logic                  done_q;
   logic [CountWidth-1:0] tag_q;
@@ -106,8 +105,8 @@ module vt_cdc_formal #(
   assign pending      = armed_q && !done_q;
   assign tracked_read = u_check.pop && u_check.read_q == tag_q;
 
-  always_ff @(posedge wr_clk_i or negedge queue_rst_n) begin
-    if (!queue_rst_n) begin
+  always_ff @(posedge wr_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
       armed_q <= 1'b0;
     end else if (arm) begin
       armed_q <= 1'b1;
@@ -123,8 +122,8 @@ module vt_cdc_formal #(
   end
 
   // Count read edges while the word is held
-  always_ff @(posedge rd_clk_i or negedge queue_rst_n) begin
-    if (!queue_rst_n) begin
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
       done_q <= 1'b0;
       wait_q <= '0;
     end else if (pending) begin
@@ -162,13 +161,16 @@ module vt_cdc_formal #(
   localparam int unsigned AddrWidth = PtrWidth - 1;
 
   logic [CountWidth-1:0] ahead;
+  logic [CountWidth-1:0] before_last;
 
-  assign ahead = tag_q - u_check.read_q;
+  assign ahead       = tag_q - u_check.read_q;
+  assign before_last = u_check.written_q - CountWidth'(u_check.wrote_q);
 
   always_comb begin
-    assert (u_check.written_q == u_fifo.wr_bin_q);
+    assert (u_check.written_q == u_fifo.wr_bin);
     assert (u_check.read_q == u_fifo.rd_bin_q);
-    assert (u_check.dropped_q == u_fifo.mark_q);
+    assert (u_check.dropped_q == u_fifo.mark);
+    assert (u_fifo.wr_gray_last_q == (before_last ^ (before_last >> 1)));
     if (pending) begin
       assert (ahead < u_check.held);
       assert (u_fifo.mem_q[tag_q[AddrWidth-1:0]] == {tracked_mark_q, tracked_data_q});

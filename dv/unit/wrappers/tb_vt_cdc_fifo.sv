@@ -141,16 +141,18 @@ module tb_vt_cdc_fifo;
     while (near_rise($time)) #(EdgeGuard / 2);
   endtask
 
-  // Lose every held word when either reset is asserted
+  // Lose every held word when the read reset is asserted, and none at a write reset alone
   // The first reset comes before any clock edge, and a flop whose random start value is already
   // its reset value sees no reset edge then, so the check waits for the later resets.
   always @(negedge wr_rst_n or negedge rd_rst_n) begin
-    flushed += expected.size();
-    expected.delete();
     both_high = 0;
+    if (!rd_rst_n) begin
+      flushed += expected.size();
+      expected.delete();
+    end
     #1;
     if (ticks != 0 && wr_rst_released !== 1'b0) fail("write side not in reset at once");
-    if (ticks != 0 && rd_valid !== 1'b0) fail("word shown in reset");
+    if (ticks != 0 && !rd_rst_n && rd_valid !== 1'b0) fail("word shown in reset");
   end
 
   // Model the write side at each write edge

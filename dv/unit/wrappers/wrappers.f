@@ -12,3 +12,4 @@ dv/unit/wrappers/tb_vt_tmr_cell.sv
 formal/vt_cdc_check.sv
 formal/vt_cdc_bind.sv
 dv/unit/wrappers/tb_vt_cdc_fifo.sv
+dv/unit/wrappers/tb_vt_cdc_fifo_reset.sv

@@ -408,6 +408,8 @@ module tb;
   logic [31:0] pwdata = '0;
   logic [3:0] pstrb = '0;
   logic pready, pslverr, irq;
+  reg_access_t rmap_req = '0;
+  reg_answer_t rmap_ans;
   logic [31:0] prdata;
   img_access_t img_req;
   logic img_ack, img_err, cmd_valid, key_valid, scrub_enable, inj_start, inj_busy, block, hold;
@@ -511,6 +513,7 @@ module tb;
       .inj_copies_o(inj_copies),
       .inj_busy_i(inj_busy),
       .cfg_status_i(cfg_status),
+      .lock_i(lock),
       .cfg_last_crc_i(last_crc),
       .scrub_status_i(scrub_status),
       .cfg_irq_i(cfg_irq),
@@ -535,8 +538,8 @@ module tb;
       .spw_tc_cfg_o(),
       .spw_tc_status_i('0),
       .spw_tc_events_i('0),
-      .rmap_req_i('0),
-      .rmap_ans_o(),
+      .rmap_req_i(rmap_req),
+      .rmap_ans_o(rmap_ans),
       .rmap_cfg_o(),
       .rmap_result_i('0),
       .rmap_events_i('0)
@@ -663,6 +666,53 @@ module tb;
     pwrite = 1'b0;
   endtask
 
+  // Write with the setup phase on the current tick, so that writes can follow back to back
+  task automatic apb_write_now(logic [15:0] addr, logic [31:0] data, output bit err);
+    setup_tick = tick;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = addr;
+    pwdata = data;
+    pstrb = 4'hF;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    access_tick = tick;
+    waits = 0;
+    @(negedge clk);
+    while (!pready) begin
+      waits++;
+      if (waits > 8) $fatal(1, "APB write to 0x%04h waited more than 8 ticks", addr);
+      @(negedge clk);
+    end
+    done_tick = tick;
+    err = pslverr;
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  // Write from the RMAP target, issued on the current tick
+  task automatic rmap_write_now(logic [15:0] addr, logic [31:0] data, output bit err);
+    int ticks = 0;
+    setup_tick = tick;
+    rmap_req = '{req: 1'b1, write: 1'b1, addr: addr, wdata: data};
+    @(negedge clk);
+    while (!rmap_ans.ack) begin
+      ticks++;
+      if (ticks > 12) $fatal(1, "RMAP write to 0x%04h not answered", addr);
+      @(negedge clk);
+    end
+    done_tick = tick;
+    err = rmap_ans.err;
+    @(posedge clk);
+    #1;
+    rmap_req = '0;
+  endtask
+
   task automatic wr(logic [15:0] addr, logic [31:0] data, bit expect_err = 0);
     logic [31:0] rdata;
     bit err;
@@ -782,6 +832,7 @@ module tb;
     rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
+    rmap_req = '0;
     window_from = 0;
     window_until = 0;
     busy_from = 0;

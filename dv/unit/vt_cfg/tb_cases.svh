@@ -636,6 +636,243 @@ task automatic case_staging_lock();
   wr(staging_addr(word), 32'hDEAD_BEEF);
 endtask
 
+// Arm whose walk meets a staging write refused for the lock
+// The write takes its one wait state and delays the walk by one tick, and nothing else changes.
+task automatic case_locked_write_in_walk();
+  int unsigned walk_ticks[4];
+  img_addr_t word = ImgTableBase + 9'd21;
+  code_t checked[ImgWords];
+  logic [31:0] expected_crc;
+  longint arm_tick;
+  bit err;
+  walk_ticks = '{1, 2, 40, num_defined - 5};
+  foreach (walk_ticks[i]) begin
+    $display("[%0d] staging write refused for the lock on walk tick %0d", tick, walk_ticks[i]);
+    do_reset();
+    wr(staging_addr(ImgRoCtrl), 32'h0123_4567 + 32'(i));
+    expected_crc = staging_crc();
+    for (int a = 0; a < ImgWords; a++) checked[a] = image[ImgStaging][a];
+    wr(16'(hdr("VT_REG_CFG_CRC")), expected_crc);
+    clear_irq();
+
+    // Arm, then write so that the access tick is walk tick k, w + 1 + k
+    @(posedge clk);
+    #1;
+    apb_write_now(16'(hdr("VT_REG_CFG_CMD")), hdr("VT_CMD_ARM"), err);
+    arm_tick = access_tick;
+    check(!err, "arm command refused");
+    idle(walk_ticks[i] - 1);
+    apb_write_now(staging_addr(word), 32'hC0DE_0000 + 32'(i), err);
+    check(access_tick == arm_tick + 1 + walk_ticks[i], $sformatf(
+          "write placed on w + %0d, expected w + %0d", access_tick - arm_tick,
+          1 + walk_ticks[i]));
+    check(err && waits == 1, $sformatf(
+          "locked staging write: pslverr %0b after %0d wait states, expected 1 after 1", err,
+          waits));
+
+    wait_status(32'h3, 32'h1, 2000, "arm with a refused write in the walk");
+    check(status_change_tick - arm_tick == num_defined + ArmResultTicks + 1, $sformatf(
+          "walk tick %0d: result on w + %0d, expected w + %0d", walk_ticks[i],
+          status_change_tick - arm_tick, num_defined + ArmResultTicks + 1));
+    idle(2);
+    check(error_code() == hdr("VT_ERR_NONE"), $sformatf(
+          "walk tick %0d: last error %0d", walk_ticks[i], error_code()));
+    check(irq_status() [IrqArmDone] && !irq_status() [IrqArmFail], $sformatf(
+          "walk tick %0d: arm-done without arm-fail", walk_ticks[i]));
+    expect_reg("VT_REG_CFG_LAST_CRC", '1, expected_crc);
+    for (int a = 0; a < ImgWords; a++) begin
+      check(image[ImgStaging][a] == checked[a], $sformatf("staging word 0x%03h changed", a));
+    end
+  end
+endtask
+
+// Arm whose walk meets window writes refused without a wait state
+// These are answered by the register block and never issued on the configuration bus, so the
+// walk keeps its length.
+task automatic case_window_refusal_in_walk();
+  logic [31:0] expected_crc;
+  longint arm_tick;
+  logic [15:0] targets[3];
+  bit err;
+  $display("[%0d] window writes refused for address and image during a walk", tick);
+  targets = '{staging_addr(ImgCalCtrl + 9'd1), 16'(hdr("VT_IMG_ACTIVE") + 4 * ImgRoCtrl),
+              16'(hdr("VT_IMG_LASTGOOD") + 4 * ImgTableBase)};
+  foreach (targets[i]) begin
+    do_reset();
+    expected_crc = staging_crc();
+    wr(16'(hdr("VT_REG_CFG_CRC")), expected_crc);
+    @(posedge clk);
+    #1;
+    apb_write_now(16'(hdr("VT_REG_CFG_CMD")), hdr("VT_CMD_ARM"), err);
+    arm_tick = access_tick;
+    idle(1);
+    apb_write_now(targets[i], 32'h1, err);
+    check(err && waits == 0, $sformatf(
+          "write to 0x%04h: pslverr %0b after %0d wait states, expected 1 after 0", targets[i],
+          err, waits));
+    wait_status(32'h3, 32'h1, 2000, "arm with a refused window write in the walk");
+    check(status_change_tick - arm_tick == num_defined + ArmResultTicks, $sformatf(
+          "write to 0x%04h: result on w + %0d, expected w + %0d", targets[i],
+          status_change_tick - arm_tick, num_defined + ArmResultTicks));
+    idle(2);
+    expect_reg("VT_REG_CFG_LAST_CRC", '1, expected_crc);
+  end
+endtask
+
+// Scrubber correction against a staging write refused for the lock
+// The refused write is placed a few ticks after the scrubber reads a word with a single error,
+// which covers the tick of the correction. The correction must land before the scrubber reads
+// the word again.
+img_addr_t scrub_lock_word;
+longint scrub_lock_first = -1;
+bit scrub_lock_watch = 0;
+bit scrub_lock_stale = 0;
+bit scrub_lock_again = 0;
+bit scrub_lock_found = 0;
+code_t scrub_lock_good;
+
+always @(negedge clk) begin
+  if (scrub_lock_watch && cfg.rd && cfg.img == ImgActive && cfg.addr == scrub_lock_word) begin
+    if (scrub_lock_first < 0) begin
+      scrub_lock_first = tick;
+      scrub_lock_found = image[ImgActive][scrub_lock_word] != scrub_lock_good;
+    end else begin
+      scrub_lock_again = 1;
+      scrub_lock_stale = image[ImgActive][scrub_lock_word] != scrub_lock_good;
+      scrub_lock_watch = 0;
+    end
+  end
+end
+
+task automatic case_locked_write_scrub();
+  bit err;
+  int limit;
+  scrub_lock_word = ImgTableBase + 9'd12;
+  for (int offset = 2; offset <= 8; offset++) begin
+    $display("[%0d] locked staging write %0d ticks after a scrubber read", tick, offset);
+    do_reset();
+    arm_and_wait();
+    check(cfg_status[7], "staging locked while armed");
+    scrub_lock_good = image[ImgActive][scrub_lock_word];
+    inject(ImgActive, scrub_lock_word, 32'h0000_0040, 7'h0);
+    check(image[ImgActive][scrub_lock_word] != scrub_lock_good, "single error injected");
+    scrub_lock_first = -1;
+    scrub_lock_again = 0;
+    scrub_lock_stale = 0;
+    scrub_lock_watch = 1;
+    wait (scrub_lock_first >= 0);
+    check(scrub_lock_found, "scrubber read the word before the error was in place");
+    @(posedge clk);
+    #1;
+    while (tick < scrub_lock_first + offset - 1) idle(1);
+    apb_write_now(staging_addr(ImgTableBase + 9'd2), 32'h0000_5555, err);
+    check(err && waits == 1 && access_tick == scrub_lock_first + offset, $sformatf(
+          "locked write on r + %0d: pslverr %0b after %0d wait states", access_tick -
+          scrub_lock_first, err, waits));
+    limit = 4 * NumEccWords + 100;
+    for (int n = 0; n < limit && !scrub_lock_again; n++) @(negedge clk);
+    scrub_lock_watch = 0;
+    check(scrub_lock_again, "scrubber did not read the word again");
+    check(!scrub_lock_stale, $sformatf(
+          "offset %0d: word read again before its correction landed", offset));
+    check(image[ImgActive][scrub_lock_word] == scrub_lock_good, "word corrected");
+    check(scrub_status == 32'h0000_0001, $sformatf(
+          "offset %0d: scrub status 0x%08h, expected one correction", offset, scrub_status));
+  end
+endtask
+
+// INJ_CTRL start into staging next to an arm
+// A start is judged by the state on its setup tick. Staging is locked from the arm's command
+// tick w + 1, which is the earliest setup tick after the arm's access.
+task automatic check_staging_kept(code_t checked[ImgWords], string what);
+  int differ = 0;
+  for (int a = 0; a < ImgWords; a++) begin
+    if (image[ImgStaging][a] != checked[a]) begin
+      differ++;
+      if (differ <= 2) begin
+        check(0, $sformatf("%s: staging word 0x%03h is 0x%010h, expected 0x%010h", what, a,
+                           image[ImgStaging][a], checked[a]));
+      end
+    end
+  end
+  check(differ == 0, $sformatf("%s: %0d staging words changed", what, differ));
+endtask
+
+task automatic case_injection_on_arm();
+  img_addr_t words[2];
+  logic [31:0] masks[2];
+  code_t checked[ImgWords];
+  logic [31:0] expected_crc, start;
+  longint arm_tick;
+  bit err;
+  words = '{ImgPuCtrl, ImgMapBase + 9'(NumMapWords - 1)};
+  masks = '{32'h0000_0004, 32'h0000_0003};
+  for (int from_rmap = 0; from_rmap < 2; from_rmap++) begin
+    foreach (words[i]) begin
+      string master = from_rmap ? "RMAP" : "APB";
+      $display("[%0d] %s injection start into staging word 0x%03h on the arm's command tick",
+               tick, master, words[i]);
+      do_reset();
+      wr(16'(hdr("VT_REG_SCRUB_CTRL")), 0);
+      wr(16'(hdr("VT_REG_INJ_DATA")), masks[i]);
+      wr(16'(hdr("VT_REG_INJ_CHECK")), 0);
+      expected_crc = staging_crc();
+      for (int a = 0; a < ImgWords; a++) checked[a] = image[ImgStaging][a];
+      wr(16'(hdr("VT_REG_CFG_CRC")), expected_crc);
+      clear_irq();
+      start = hdr("VT_INJ_START") | (32'(ImgStaging) << hdr("VT_INJ_IMAGE_SHIFT")) |
+          32'(words[i]);
+
+      @(posedge clk);
+      #1;
+      apb_write_now(16'(hdr("VT_REG_CFG_CMD")), hdr("VT_CMD_ARM"), err);
+      arm_tick = access_tick;
+      if (from_rmap) rmap_write_now(16'(hdr("VT_REG_INJ_CTRL")), start, err);
+      else apb_write_now(16'(hdr("VT_REG_INJ_CTRL")), start, err);
+      check(setup_tick == arm_tick + 1, $sformatf(
+            "start set up on w + %0d, expected the command tick w + 1", setup_tick - arm_tick));
+      check(err, "start into staging on the arm's command tick taken");
+      idle(12);
+      check(!inj_busy, "injection running after a refused start");
+      check_staging_kept(checked, "refused start");
+
+      wait_status(32'h3, 32'h1, 2000, "arm after a refused start");
+      check(status_change_tick - arm_tick == num_defined + ArmResultTicks, $sformatf(
+            "result on w + %0d, expected w + %0d", status_change_tick - arm_tick,
+            num_defined + ArmResultTicks));
+      idle(2);
+      check(irq_status() [IrqArmDone] && !irq_status() [IrqArmFail], "arm-done without arm-fail");
+      expect_reg("VT_REG_CFG_LAST_CRC", '1, expected_crc);
+      check_staging_kept(checked, "armed image");
+    end
+  end
+
+  // A start set up as late as the register block allows before the arm is taken, and the
+  // injection that it starts runs on the command tick, so the arm is refused as busy
+  $display("[%0d] injection start into staging just before an arm", tick);
+  do_reset();
+  wr(16'(hdr("VT_REG_SCRUB_CTRL")), 0);
+  wr(16'(hdr("VT_REG_INJ_DATA")), masks[0]);
+  wr(16'(hdr("VT_REG_INJ_CHECK")), 0);
+  for (int a = 0; a < ImgWords; a++) checked[a] = image[ImgStaging][a];
+  checked[words[0]] = stored(words[0], checked[words[0]] ^ code_t'(masks[0]));
+  wr(16'(hdr("VT_REG_CFG_CRC")), staging_crc());
+  clear_irq();
+  @(posedge clk);
+  #1;
+  apb_write_now(16'(hdr("VT_REG_INJ_CTRL")),
+                hdr("VT_INJ_START") | (32'(ImgStaging) << hdr("VT_INJ_IMAGE_SHIFT")) |
+                    32'(words[0]), err);
+  check(!err, "start before the arm refused");
+  apb_write_now(16'(hdr("VT_REG_CFG_CMD")), hdr("VT_CMD_ARM"), err);
+  check(!err, "arm command answered with pslverr");
+  idle(12);
+  check(error_code() == hdr("VT_ERR_BUSY") && irq_status() [IrqCmdErr],
+        "arm during the injection refused as busy");
+  check(!cfg_status[7] && !cfg_status[1], "staging unlocked after the refused arm");
+  check_staging_kept(checked, "injection before the arm");
+endtask
+
 // Rollback timing and a rollback over an uncorrectable last-good word
 task automatic case_rollback();
   longint now;
@@ -1028,6 +1265,10 @@ task automatic run_cases();
   case_busy_toggle();
   case_reset_in_state();
   case_staging_lock();
+  case_locked_write_in_walk();
+  case_window_refusal_in_walk();
+  case_locked_write_scrub();
+  case_injection_on_arm();
   case_rollback();
   case_fallback();
   case_scrub_fix();

@@ -27,7 +27,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.62
 
-# Give the register block a die large enough for its 1,624 pins, which need more
+# Give the register block a die large enough for its 1,625 pins, which need more
 # than the perimeter of a die at the common utilization
 ifeq ($(DESIGN_NAME),vt_regs)
   export CORE_UTILIZATION = 25

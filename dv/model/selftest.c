@@ -986,6 +986,150 @@ static void test_copy_refusals(void)
           "writes to CFG_UPSET_FLAGS and CFG_UPSETS get pslverr");
 }
 
+/*
+ * Stage shield word 0x002 as 5 with its CRC and arm on tick w, so the walk
+ * starts on w + 2. Returns w.
+ */
+static long long walk_scenario(int small)
+{
+    struct change shield = { 0x002, 5 };
+    uint8_t image[4 * 512];
+    unsigned n = image_bytes(small, &shield, 1, image);
+    long long w = 40;
+
+    scenario(small);
+    advance(10);
+    vt_model_apb_write(0x0F4, 0x3, 0xF);
+    vt_model_apb_write(0x1000 + 4 * 0x002, 5, 0xF);
+    advance(12);
+    vt_model_apb_write(0x018, crc_by_table(image, n), 0xF);
+    advance(w);
+    vt_model_apb_write(0x010, 1, 0xF);
+    return w;
+}
+
+/* Status on w + N + 8 and on the tick after, the CRC, and the arm-done bit */
+static void walk_result(const char *what, long long w, int small, int delay)
+{
+    long long words = small ? 188 : 321;
+    uint8_t image[4 * 512];
+    struct change shield = { 0x002, 5 };
+    unsigned n = image_bytes(small, &shield, 1, image);
+    char label[160];
+
+    advance(w + words + 8 + delay);
+    snprintf(label, sizeof label, "%s: still arming on w + N + %lld", what, 7 + (long long)delay);
+    check((reg(0x020) & 0x83) == 0x82, label);
+    advance(w + words + 9 + delay);
+    snprintf(label, sizeof label, "%s: armed on w + N + %lld, last CRC that of the image", what, 8 + (long long)delay);
+    check((reg(0x020) & 0xF83) == 0x81 && reg(0x024) == crc_by_table(image, n), label);
+    advance(w + words + 12 + delay);
+    snprintf(label, sizeof label, "%s: arm-done bit only, irq_o high, staging word 0x002 still 5", what);
+    check((reg(0x0F0) & 0x3) == 0x1 && vt_model_irq() == 3 && vt_model_image_word(0, 0x002) == 5, label);
+    check(vt_model_error()[0] == 0, "no model message");
+}
+
+static void test_walk_accesses(void)
+{
+    long long w, walk_ticks[4] = { 1, 2, 40, 321 - 5 };
+    char label[96];
+
+    printf("Image accesses during an arm walk\n");
+
+    /* a staging write with its access phase on walk tick k is answered on w + k + 2 */
+    for (int i = 0; i < 4; i++) {
+        w = walk_scenario(0);
+        advance(w + walk_ticks[i] + 2);
+        snprintf(label, sizeof label, "write refused for the lock on walk tick %lld gets pslverr", walk_ticks[i]);
+        check(vt_model_apb_write(0x1000 + 4 * 0x001, 0x3FF, 0xF) == 1 && vt_model_lock_refusal(0x1000 + 4 * 0x001, 0xF),
+              label);
+        snprintf(label, sizeof label, "refused write on walk tick %lld", walk_ticks[i]);
+        walk_result(label, w, 0, 1);
+    }
+
+    w = walk_scenario(1);
+    advance(w + 188 - 5 + 2);
+    check(vt_model_apb_write(0x1000, 0, 0xF) == 1, "small build: write refused for the lock on walk tick N - 5");
+    walk_result("small build, refused write on walk tick N - 5", w, 1, 1);
+
+    /* refused without a wait state, so nothing reaches the bus */
+    w = walk_scenario(0);
+    advance(w + 3);
+    check(vt_model_apb_write(0x1800 + 4 * 0x001, 1, 0xF) == 1, "write to the active window refused");
+    advance(w + 6);
+    check(vt_model_apb_write(0x2000 + 4 * 0x001, 1, 0xF) == 1, "write to the last-good window refused");
+    advance(w + 9);
+    check(vt_model_apb_write(0x1000 + 4 * 0x00F, 1, 0xF) == 1, "write to a staging hole refused");
+    advance(w + 12);
+    check(vt_model_apb_write(0x1000 + 4 * 0x001, 1, 0x7) == 1, "staging write with a partial strobe refused");
+    walk_result("refusals without a wait state", w, 0, 0);
+
+    /* an image read takes the bus */
+    w = walk_scenario(0);
+    advance(w + 42);
+    check(reg(0x1000 + 4 * 0x002) == 5, "staging read during the walk");
+    walk_result("image read on walk tick 40", w, 0, 1);
+}
+
+/* Injection starts around the arm's command tick w + 1, the access of each on the tick after its setup */
+static void test_inject_arm_tick(void)
+{
+    long long w;
+
+    printf("Injection starts around an arm's command tick\n");
+    w = walk_scenario(0);
+    advance(w + 2);
+    vt_model_apb_write(0x030, 0x3, 0xF);
+    check(vt_model_apb_write(0x038, 0x80000000u | 0x001, 0xF) == 1, "start set up on the command tick refused");
+    advance(w + 3);
+    check(reg(0x038) == 0, "and leaves INJ_CTRL as it was");
+    walk_result("start set up on the command tick", w, 0, 0);
+    check(vt_model_image_word(0, 0x001) == 0, "staging word 0x001 unchanged");
+
+    w = walk_scenario(1);
+    advance(w + 2);
+    check(vt_model_apb_write(0x038, 0x80000000u | 0x180, 0xF) == 1, "small build: start into a map word refused");
+    walk_result("small build, start set up on the command tick", w, 1, 0);
+
+    w = walk_scenario(0);
+    advance(w + 3);
+    check(vt_model_apb_write(0x038, 0x80000000u | 0x001, 0xF) == 1, "start set up on the tick after refused");
+    walk_result("start set up on the tick after the command tick", w, 0, 0);
+
+    /* the latest start before the arm that the register block allows makes the arm busy */
+    scenario(0);
+    w = 40;
+    advance(w - 2);
+    vt_model_apb_write(0x030, 0x3, 0xF);
+    check(vt_model_apb_write(0x038, 0x80000000u | 0x001, 0xF) == 0, "start with its access on w - 2 taken");
+    advance(w);
+    vt_model_apb_write(0x010, 1, 0xF);
+    advance(w + 3);
+    check(((reg(0x020) >> 8) & 0xF) == 6 && (reg(0x020) & 0x82) == 0, "so the arm on w is refused as busy");
+    advance(w + 4);
+    check(vt_model_image_word(0, 0x001) == 0, "the injection's word is still 0 on w + 4");
+    advance(w + 5);
+    check(vt_model_image_word(0, 0x001) == 3 && vt_model_error()[0] == 0, "and flipped from w + 5");
+
+    /* a start set up on the write tick x + 6 of a running injection, and on x + 7 */
+    scenario(0);
+    advance(20);
+    check(inject(0, 0x001, 0, 0x3) == 0, "start with its access on x = 20 taken");
+    advance(27);
+    check(inject(0, 0x002, 0, 0x3) == 1, "a second start set up on x + 6 refused");
+    advance(28);
+    check(inject(0, 0x002, 0, 0x3) == 0, "one set up on x + 7 taken");
+
+    /* staging still locked on a disarm's command tick */
+    w = walk_scenario(0);
+    advance(w + 20);
+    vt_model_apb_write(0x010, 2, 0xF);
+    advance(w + 22);
+    check(inject(0, 0x001, 0, 0x3) == 1, "start set up on the command tick of a disarm on w + 20 refused");
+    advance(w + 23);
+    check(inject(0, 0x001, 0, 0x3) == 0 && vt_model_error()[0] == 0, "one set up on the tick after taken");
+}
+
 /* Step an idle model, past the scenario's tick limit */
 static void idle(int ticks)
 {
@@ -3368,6 +3512,8 @@ int main(void)
     test_monitor();
     test_interrupts();
     test_command_status();
+    test_walk_accesses();
+    test_inject_arm_tick();
     test_restart();
     test_inflight();
     test_word_history();

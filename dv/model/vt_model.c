@@ -486,6 +486,7 @@ static struct model {
     uint32_t command_before, command_changed;
     long long image_access;
     long long inject_due, inject_access;
+    long long disarm_tick;
     int inject_serial;
     int scrub_position, scrub_lastgood;
 
@@ -497,6 +498,7 @@ static struct model {
     int irq_must, irq_may, irq_count, irq_list[IRQ_SPANS];
     long long irq_tick;
     uint32_t held[LOCAL_WORDS];
+    int held_locked, held_injecting;
     long long held_tick;
 
     /* tick count deposited by a testbench: value on tick time_preset_tick, counting on from there */
@@ -1954,6 +1956,7 @@ static void command_execute(long long t)
             m.armed = 0;
             m.pending = SWITCH_NONE;
             m.locked = 0;
+            m.disarm_tick = t;
         } else if (busy)
             refuse(VT_ERR_BUSY);
         else
@@ -4949,6 +4952,8 @@ static void registers_hold(void)
     for (unsigned i = 0; i < LOCAL_WORDS; i++)
         local_value(4 * i, &m.held[i]);
     m.held_tick = m.tick;
+    m.held_locked = m.locked || m.disarm_tick == m.tick;
+    m.held_injecting = m.inject_due >= 0;
     m.tc_held_time = m.tc_time;
     m.tc_held_code = m.tc_code;
 }
@@ -5027,14 +5032,19 @@ static int apb_read(int address, unsigned *data)
     return 0;
 }
 
-/* Count only staging writes that reach the bus as walk delays; refused writes stay local */
+/*
+ * A write refused for the lock takes the bus like any staging write, so it
+ * delays a walk by one tick. A write to a hole never reaches the bus.
+ */
 static int staging_write(int word, uint32_t value)
 {
-    if (m.kind[word] == HOLE || m.locked)
+    if (m.kind[word] == HOLE)
         return 1;
     if (injection_open())
         model_error("staging write during an injection, whose end is then not bounded");
     m.image_access = m.tick;
+    if (m.locked)
+        return 1;
     m.data[STAGING][word] = value & m.field_mask[word];
     m.check[STAGING][word] = m.kind[word] == ECC ? (uint8_t)vt_model_secded_check(value) : 0;
     return 0;
@@ -5066,10 +5076,14 @@ static int apb_write(int address, unsigned data, int strb)
     case VT_REG_INJ_DATA: m.inj_data = data; break;
     case VT_REG_INJ_CHECK: m.inj_check = data & VT_INJ_CHECK_MASK; break;
     case VT_REG_INJ_CTRL:
+        /*
+         * Judge a start by the state on its setup tick, one tick before the
+         * call. Staging is still locked on the command tick of a disarm.
+         */
         if (data & VT_INJ_START) {
             unsigned target = (data & VT_INJ_IMAGE_MASK) >> VT_INJ_IMAGE_SHIFT;
             int word = (int)((data & VT_INJ_ADDR_MASK) >> VT_INJ_ADDR_SHIFT);
-            if (m.inject_due >= 0 || target > LASTGOOD || (target == STAGING && m.locked))
+            if (m.held_injecting || target > LASTGOOD || (target == STAGING && m.held_locked))
                 return 1;
             if ((data & VT_INJ_COPIES_MASK) && m.kind[word] == ECC)
                 return 1;
@@ -5393,6 +5407,7 @@ static void reset_one(void)
     m.walk_result = -1;
     m.image_access = -1;
     m.inject_due = -1;
+    m.disarm_tick = -1;
     for (int k = 0; k < MON_BANKS; k++)
         m.mon_strobe[k] = -1;
     m.cfg_bound = VT_CFG_BOUND_RESET;

@@ -99,6 +99,7 @@ static const struct vt_tb_named vt_tb_table[] = {
 
     /* interrupts */
     {"IRQ_ARM_DONE", VT_IRQ_ARM_DONE},
+    {"IRQ_ARM_FAIL", VT_IRQ_ARM_FAIL},
     {"IRQ_SWITCH", VT_IRQ_SWITCH},
     {"IRQ_CMD_ERR", VT_IRQ_CMD_ERR},
     {"IRQ_ACTIVE_ECC", VT_IRQ_ACTIVE_ECC},

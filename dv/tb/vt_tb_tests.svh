@@ -659,6 +659,8 @@ class vt_corner_test extends vt_base_test;
       "corner_table_single": table_single();
       "corner_table_double": table_double();
       "corner_inject_switch": inject_switch();
+      "walk_refused_write": walk_refused_write();
+      "inject_arm_tick": inject_arm_tick();
       default: env.err({"no corner named ", name});
     endcase
     env.drain();
@@ -1441,6 +1443,209 @@ class vt_corner_test extends vt_base_test;
     env.strict_accepts = 1;
     void'(env.probe_ext(0, env.tick + 10));
     env.wait_ticks(200);
+  endtask
+
+  // Transfer whose setup phase is on the given tick, posted on the tick before with the driver free
+  task post_on(longint setup, bit write, int addr, bit [31:0] data, bit [3:0] strb, output vt_apb_txn t);
+    env.wait_tick(setup - 1);
+    if (env.tick != setup - 1 || env.apb_state != 0 || env.apb_q.size() != 0)
+      env.err($sformatf("APB driver not free for a setup on tick %0d", setup));
+    t = env.post(write, addr, data, strb);
+  endtask
+
+  task wait_done(vt_apb_txn t);
+    while (!t.done) @(env.tick_ev);
+  endtask
+
+  // Arm of next with its access on tick w and, for kinds 1 to 6, one image access whose access phase
+  // starts on walk tick k (tick w + 1 + k): 1 a staging write refused for the lock, 2 and 3 a write
+  // to the active and the last-good window, 4 a write to a staging hole, 5 a staging write with a
+  // partial strobe, 6 an image read. Gives the tick of the result's interrupt, counted from w.
+  task walk_round(vt_image next, int kind, int k, output longint result);
+    int holes[6] = '{'h00F, 'h016, 'h01F, 'h07F, 'h0FF, 'h1FF};
+    string kinds[7] = '{"no access", "staging write refused for the lock", "write to the active window",
+                        "write to the last-good window", "write to a staging hole",
+                        "staging write with a partial strobe", "image read"};
+    int window = env.c("IMG_STAGING");
+    int a;
+    bit [31:0] data = 32'(env.rng.next());
+    bit [31:0] status, crc, irq, v;
+    bit [3:0] strb = 4'hF;
+    vt_apb_txn command, access;
+    longint w;
+
+    // Pick the word and window of the access
+    do a = int'(env.rng.below(512)); while (!vt_image::listed(a));
+    case (kind)
+      2: window = env.c("IMG_ACTIVE");
+      3: window = env.c("IMG_LASTGOOD");
+      4: a = holes[env.rng.below(6)];
+      5: strb = 4'(env.rng.range(1, 14));
+      6: window = env.c("IMG_STAGING") + 'h800 * int'(env.rng.below(3));
+      default: ;
+    endcase
+
+    // Stage, arm on w and make the access
+    env.stage(next);
+    env.reg_wr("CFG_CRC", next.crc());
+    irq_clear();
+    w = env.tick + 4;
+    post_on(w - 1, 1, env.c("CFG_CMD"), env.c("CMD_ARM"), 4'hF, command);
+    if (kind != 0) begin
+      post_on(w + k, kind != 6, window + 4 * a, data, strb, access);
+      wait_done(access);
+      if (access.setup_tick != w + k)
+        env.err($sformatf("%s set up on tick %0d, not %0d", kinds[kind], access.setup_tick, w + k));
+      if (access.err != (kind != 6)) env.err($sformatf("%s on walk tick %0d: pslverr %b", kinds[kind], k, access.err));
+    end
+    wait_done(command);
+    if (command.tick != w) env.err($sformatf("arm landed on tick %0d, not %0d", command.tick, w));
+
+    // Wait for the result's interrupt
+    while (!env.irq_prev && env.tick < w + ImageWords + 64) @(env.tick_ev);
+    result = env.tick - w;
+
+    // Check the arm and the word, then disarm
+    env.read_status(status);
+    env.reg_rd("CFG_LAST_CRC", crc);
+    env.reg_rd("IRQ_STATUS", irq);
+    if ((status & env.c("CFG_STATUS_ARMED")) == 0 || env.status_field(status, "CFG_STATUS_ERROR") != 0 ||
+        crc != next.crc() || (irq & env.c("IRQ_ARM_DONE")) == 0 || (irq & env.c("IRQ_ARM_FAIL")) != 0)
+      env.err($sformatf("%s on walk tick %0d: CFG_STATUS %h, CFG_LAST_CRC %h for CRC %h, IRQ_STATUS %h", kinds[kind], k,
+                        status, crc, next.crc(), irq));
+    if (kind != 0 && kind != 6) begin
+      env.rd(window + 4 * a, v);
+      if (kind == 4 && v != 0) env.err($sformatf("staging hole 0x%03h reads %h", a, v));
+      if (kind != 4 && v != vt_model_image_word((window - env.c("IMG_STAGING")) / 'h800, a))
+        env.err($sformatf("word 0x%03h reads %h after the refused write", a, v));
+    end
+    env.reg_wr("CFG_CMD", env.c("CMD_DISARM"));
+    env.wait_ticks(4);
+    env.note($sformatf("%s on walk tick %0d, word 0x%03h: CFG_STATUS %h, interrupt %0d ticks after the arm", kinds[kind],
+                       k, a, status, result));
+  endtask
+
+  // Staging writes refused for the lock on walk ticks 1, 2, 40 and N - 5 of an arm each delay its result by
+  // one tick and change nothing else. Refusals without a wait state delay nothing, and an image read delays
+  // the result by one tick.
+  task walk_refused_write();
+    int walk_ticks[4] = '{1, 2, 40, ImageWords - 5};
+    int delays[7] = '{0, 1, 0, 0, 0, 0, 1};
+    vt_image next = env.active.copy();
+    longint plain, result;
+
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_ARM_DONE") | env.c("IRQ_ARM_FAIL"));
+    next.word['h001] = 32'(env.rng.range(1, 1023));
+    walk_round(next, 0, 0, plain);
+    for (int kind = 1; kind < 7; kind++)
+      for (int i = 0; i < (kind == 1 ? 4 : 2); i++) begin
+        int k = kind == 1 ? walk_ticks[i] : (i == 0 ? 1 : env.rng.range(2, ImageWords - 5));
+        next = next.copy();
+        next.set_engine(15, env.rng.range(1, 9), env.rng.below(16), 0);
+        walk_round(next, kind, k, result);
+        if (result != plain + delays[kind])
+          env.err($sformatf("interrupt %0d ticks after the arm with a %s on walk tick %0d, %0d expected",
+                            result, kind == 1 ? "refused write" : "window access", k, plain + delays[kind]));
+      end
+  endtask
+
+  // INJ_CTRL start into staging word a with its setup phase on tick c + offset, c being the command tick of
+  // an arm whose access is on tick c - 1. An offset of -4 is the latest start ahead of the arm that the
+  // register block allows. A start refused for the lock leaves the arm of the checked image to succeed, and
+  // its commit installs that image.
+  task inject_round(int offset, int a, bit [31:0] flip);
+    vt_image next = env.active.copy();
+    bit [31:0] status, crc, v;
+    vt_apb_txn command, start;
+    longint w;
+    int e0;
+
+    // Stage a fresh image and set up the injection
+    next.set_engine(15, env.rng.range(1, 9), env.rng.below(16), 0);
+    env.stage(next);
+    env.reg_wr("CFG_CRC", next.crc());
+    env.reg_wr("INJ_DATA", flip);
+    env.reg_wr("INJ_CHECK", 0);
+    irq_clear();
+    env.epoch(e0);
+
+    // Arm on w with the start around it
+    w = env.tick + 8;
+    if (offset < 0) begin
+      post_on(w + 1 + offset, 1, env.c("INJ_CTRL"), env.put("INJ_CTRL_ADDR", a) | env.put("INJ_CTRL_START", 1), 4'hF,
+              start);
+      command = env.post(1, env.c("CFG_CMD"), env.c("CMD_ARM"));
+    end else begin
+      post_on(w - 1, 1, env.c("CFG_CMD"), env.c("CMD_ARM"), 4'hF, command);
+      post_on(w + 1 + offset, 1, env.c("INJ_CTRL"), env.put("INJ_CTRL_ADDR", a) | env.put("INJ_CTRL_START", 1), 4'hF,
+              start);
+    end
+    wait_done(command);
+    wait_done(start);
+    if (command.tick != w || start.setup_tick != w + 1 + offset)
+      env.err($sformatf("arm on tick %0d and start set up on %0d, not %0d and %0d", command.tick, start.setup_tick, w,
+                        w + 1 + offset));
+
+    // A start ahead of the arm is taken and the arm refused as busy
+    if (offset < 0) begin
+      if (start.err) env.err($sformatf("start set up on c %0d got pslverr", offset));
+      env.injecting = 1;
+      do begin
+        env.reg_rd("INJ_CTRL", v);
+        if (env.tick > start.tick + 40) begin
+          env.err("injection still running 40 ticks after its access");
+          break;
+        end
+      end while ((v & env.c("INJ_CTRL_START")) != 0);
+      env.injecting = 0;
+      env.read_status(status);
+      if (env.status_field(status, "CFG_STATUS_ERROR") != env.c("ERR_BUSY"))
+        env.err($sformatf("arm after a start set up on c %0d: CFG_STATUS %h", offset, status));
+      env.rd(env.c("IMG_STAGING") + 4 * a, v);
+      env.staged.word[a] = vt_model_image_word(0, a);
+      env.note($sformatf("start into word 0x%03h set up on c %0d: taken, arm refused as busy, staging word %h", a, offset,
+                         v));
+      irq_clear();
+      return;
+    end
+
+    // Otherwise the start is refused and the checked image armed and committed
+    if (!start.err) env.err($sformatf("start into word 0x%03h set up on c + %0d without pslverr", a, offset));
+    do begin
+      env.wait_ticks(16);
+      env.read_status(status);
+    end while ((status & env.c("CFG_STATUS_ARMING")) != 0);
+    env.reg_rd("CFG_LAST_CRC", crc);
+    if ((status & env.c("CFG_STATUS_ARMED")) == 0 || crc != next.crc()) begin
+      env.err($sformatf("start into word 0x%03h set up on c + %0d: CFG_STATUS %h, CFG_LAST_CRC %h for CRC %h", a, offset,
+                        status, crc, next.crc()));
+      irq_clear();
+      return;
+    end
+    env.reg_wr("CFG_KEY", env.c("COMMIT_KEY"));
+    env.wait_switch(e0);
+    env.take(next);
+    env.rd(env.c("IMG_ACTIVE") + 4 * a, v);
+    if (v != next.word[a]) env.err($sformatf("active word 0x%03h %h after the commit, checked image %h", a, v, next.word[a]));
+    env.rd(env.c("IMG_STAGING") + 4 * a, v);
+    env.note($sformatf("start into word 0x%03h set up on c + %0d: refused, checked image committed", a, offset));
+    irq_clear();
+  endtask
+
+  // Starts into staging set up on the arm's command tick and on the tick after, into a word that the walk
+  // has read by the injection's write and into later plain and map words, and the latest start ahead of the arm
+  task inject_arm_tick();
+    int late_plain = 'h080 + int'(env.rng.below(DelayWords));
+    int map_word = 'h180 + int'(env.rng.below(Towers * TileWords));
+    bit [31:0] two_bits = 32'h3 << env.rng.below(31);
+
+    env.reg_wr("IRQ_ENABLE", env.c("IRQ_ARM_DONE") | env.c("IRQ_ARM_FAIL") | env.c("IRQ_CMD_ERR") | env.c("IRQ_SWITCH"));
+    for (int offset = 0; offset < 2; offset++) begin
+      inject_round(offset, 'h001, 32'(env.rng.range(1, 1023)));
+      inject_round(offset, late_plain, 32'(env.rng.next()) | 32'd1);
+      inject_round(offset, map_word, two_bits);
+    end
+    inject_round(-4, 'h001, 32'(env.rng.range(1, 1023)));
   endtask
 
   // A PPS right after a flywheel strobe keeps both intervals

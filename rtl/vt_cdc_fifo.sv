@@ -166,7 +166,9 @@ module vt_cdc_fifo #(
 
   // Check the write side
   `VT_ASSERT(WriteValidKnown, !$isunknown(wr_valid_i), wr_clk_i, input_rst_n)
-  `VT_ASSERT(InputInsideWriteReset, wr_rst_n, wr_clk_i, input_rst_n)
+  // Check pushes, not the two releases, because both synchronizers take a release that meets
+  // an edge independently and can leave reset one edge apart
+  `VT_ASSERT(PushOutsideWriteReset, push |-> wr_rst_n, wr_clk_i, input_rst_n)
   `VT_ASSERT(WriteStepOneBit, $onehot(wr_step), wr_clk_i, wr_rst_n)
   `VT_ASSERT(WriteGrayStep, $onehot0(wr_gray_q ^ $past(wr_gray_q)), wr_clk_i, wr_rst_n)
   `VT_ASSERT(WriteMovesOnPush, advanced == $past(push), wr_clk_i, wr_rst_n)

@@ -200,8 +200,8 @@ The plan of the calorimeter sum input was reviewed in the same way, by a reviewe
    * - C5
      - The planned proof (no sample lost, duplicated or reordered under any clock ratio and across either reset) contradicted the plan, which drops a sample when a fast writer fills the queue and empties the queue on a reset. It would have failed, or been weakened without saying so.
      - low
-     - The proof assumes a ``cal_clk_i`` period of at least three ``clk_i`` periods, as the specification allows, and shows that the queue never fills, that a drop always marks the next sample, and that every sample written while both sides are out of reset, and not in flight at a reset, is read once and in order. The unreachable full branch is excluded from coverage with the proof as its reason, and a unit test at a faster clock than allowed shows the mark.
-     - ``make formal`` (the queue proofs), ``wrap_cdc_fifo_fast``
+     - The proof assumes a ``cal_clk_i`` period of at least three ``clk_i`` periods, as the specification allows, and shows that the queue never fills, that a drop always marks the next sample, and that every sample written since the trigger reset's release, and not in flight at a reset, is read once and in order. The queue's pointers take the trigger reset alone, so a calorimeter reset only empties the input register. A unit test at a faster clock than allowed shows the mark.
+     - ``make formal`` (the queue proofs), ``wrap_cdc_fifo_fast``, ``wrap_cdc_fifo_reset``, ``wrap_cdc_fifo_reset_small``
 
 SpaceWire-class readout port
 ----------------------------

@@ -106,6 +106,8 @@ upset_switch               both   One-copy injections into active and last-good 
 upset_proposal             both   A one-copy and a two-copy injection into a noisy channel's staging mask word, swept over the detector's read and write of that word: the proposal's bit lands, and the flip stays only after two copies (T4)
 upset_ecc                  both   A non-zero copy mask into table and map words of every image gets ``pslverr`` and changes nothing, mask 0 there works, a mask into a hole has no effect, and writes to the two new registers are refused
 upset_inject_arm           both   Injections into staging word 0x001, which the arm walk reads second, with the vote flipped and with one copy, each followed by an arm 2 to 10 ticks after the injection's access (the injection's own write takes the bus before that). Arms 2 to 5 ticks after are refused as busy with the command-error interrupt, and arms 6 to 10 ticks after arm. ``CFG_CRC`` holds the CRC with the injected word, and every arm is compared with the model (``tb_inject_arm_*``)
+walk_refused_write         both   An arm walk with one image access whose access phase starts on walk tick 1, 2, 40 or ``N - 5``. A staging write refused for the lock gets ``pslverr``, the image still arms with its own CRC in ``CFG_LAST_CRC`` and the arm-done interrupt, and the result comes one tick later than without the write. Writes to the active and last-good windows, to a staging hole and with a partial strobe delay nothing, and an image read delays the result by one tick (``tb_walk_refused_write_*``)
+inject_arm_tick            both   ``INJ_CTRL`` starts into staging word 0x001, a delay word and a map word, set up on an arm's command tick or the tick after, get ``pslverr``, and the commit that follows installs the checked image. The latest start ahead of the arm that the register block allows (set up three ticks before the command tick) is taken, and the arm is refused as busy (``tb_inject_arm_tick_*``)
 inflight_menu              both   Injections into the request mask, an engine's inhibit and mode, a channel mask, a tower word, a delay and a spare enable, each with its write tick stepped across the field's read tick while a request is in flight
 inflight_readout           both   The same for the tower enables, ``L``, ``Lt``, the busy enables and the pre-window
 inflight_filter            both   The same for the class limits and the sample value, and a sample value lowered below a running count
@@ -166,7 +168,7 @@ Testbench                    What it shows
 ===========================  ==============================================================================================
 ``dv/unit/wrappers``         FIFO full, empty and back-pressure, the SEC-DED code on every single and double error, both RAMs, the image bank with one- and two-copy writes into every image, and the three-copy cell under 40,000 ticks of random full, one-copy and two-copy writes, loads and about 5,700 forced one-tick upsets of single copies (T1), and the asynchronous queue of the calorimeter input (see below)
 ``dv/unit/vt_in``            Random pulses against an independent channel model for every filter, delay and stretch, masks, delay changes at commits and restores (R7, F1), and a reset in traffic, after which the level held at the last edge in reset is the first sample, since the synchronizers capture in reset too
-``dv/unit/vt_cfg``           Every command in every state, the races of the specification, bound 0 and the largest bound, reset in every state, the lock, scrubbing across a switch (R5), rollback over a bad last-good word (P2), mask proposals, the monitor registers, and every class-limit word written and every word of every unit read back, the tower enable word included (L1). For the copy store: one copy of each of its cells forced for one tick in twelve states with every other output equal, tick by tick, to a run without the force (T2), a flag held high for 5,000 ticks that counts once while the rises of other flags count, two rises on one tick, saturation of the count at 65,535 (T3), injection copy masks 0 to 7, and one-copy injections at 13 offsets around a waiting proposal (T4)
+``dv/unit/vt_cfg``           Every command in every state, the races of the specification, bound 0 and the largest bound, reset in every state, the lock, scrubbing across a switch (R5), rollback over a bad last-good word (P2), mask proposals, the monitor registers, and every class-limit word written and every word of every unit read back, the tower enable word included (L1). For the copy store: one copy of each of its cells forced for one tick in twelve states with every other output equal, tick by tick, to a run without the force (T2), a flag held high for 5,000 ticks that counts once while the rises of other flags count, two rises on one tick, saturation of the count at 65,535 (T3), injection copy masks 0 to 7, and one-copy injections at 13 offsets around a waiting proposal (T4). A staging write refused for the lock on walk ticks 1, 2, 40 and ``N - 5`` of an arm, which must delay the walk by one tick and leave the arm done with the image's CRC, window writes refused for their address during a walk, which must not delay it, a refused staging write 2 to 8 ticks after the scrubber reads a word with a single error, whose correction must still land, and injection starts from the APB and from the RMAP port set up on the arm's command tick, which must be refused
 ``dv/unit/vt_mon``           Exact counts at the maximum edge rate across strobes a few ticks apart (R8, P5), saturation and the detector, and the two counts of sum-primitive edges at every rate up to one edge a tick
 ``dv/unit/vt_l2``            The filter class and the tower set on every tick against the testbench's own model, with random tower vectors and first pairs, settle spans of 0 to 15, random limits (minimum above, at and below maximum, at 0 and 15) for every distance class, read-back of all three images, and resets in traffic (L2)
 ``dv/unit/vt_cal``           Every output of vt_cal on every tick, its read data and its upset flags against the testbench's own model of the sum rules, written from the specification with each field read on its own tick. Calorimeter clocks of 125, 111, 50 and 10 MHz, and one phase above the limit (a 1500-unit period) in which the bench's model takes its samples from the queue's output, so that marked samples are checked. Parity errors, long gaps, frequent commits and restores, injections into every field, copy-mask writes, each reset alone, and a final section that saturates both counts. Each of ``vt_cal`` and ``vt_cal_small`` runs about 322,000 ticks, and together they reach every line of ``vt_cal.sv`` and ``vt_cal_port.sv``
@@ -177,7 +179,9 @@ Testbench                    What it shows
 
 The image bank test (``wrap_img_bank``) runs six benches of ``vt_img_bank`` side by side, each against its own model of the staging, active and last-good images. They cover the held and the look-ahead active view, the registered and the same-tick read, 32-bit words with undefined bits, 39-bit words as the shield map holds them, a single word at address 0, and five words that end at the last image address. Every bench drives seeded random writes and reads of all three images, commits, restores, addresses outside the bank and random read data from the unit's other words on every tick that reads no word of the bank, and compares ``active_o`` and ``cfg_rdata_o`` with the model on every tick. Directed steps put a commit or a restore right after a write to each image, read a word right after a write to active and right after every switch, and reset the bank in mid-traffic with an access on the first tick out of reset. The benches take the simulator's seed unless you give one with ``+seed=N``.
 
-The queue test (``tb_vt_cdc_fifo``) runs ``vt_cdc_fifo`` against its own scoreboard, with a read clock period of 2083 units. Its runs differ in the write clock: 10, 50 and 125 MHz (``wrap_cdc_fifo_10``, ``_50`` and ``_125``), 125 MHz on the small build (``wrap_cdc_fifo_small``), a period drifting from 6.4 to 30 ns (``wrap_cdc_fifo_drift``), and a period of 1.5 ns, faster than the read clock (``wrap_cdc_fifo_fast``). For every word it checks the exact capture tick ``k`` and ``rd_valid_o`` on tick ``k + 1``. It asserts each reset alone three times in mid-traffic, with writes on the edges around the release and on the third edge with both resets high. In the fast run about 190 words are dropped and 172 marked words are read (C5). The test binds the queue's property checker.
+The queue test (``tb_vt_cdc_fifo``) runs ``vt_cdc_fifo`` against its own scoreboard, with a read clock period of 2083 units. Its runs differ in the write clock: 10, 50 and 125 MHz (``wrap_cdc_fifo_10``, ``_50`` and ``_125``), 125 MHz on the small build (``wrap_cdc_fifo_small``), a period drifting from 6.4 to 30 ns (``wrap_cdc_fifo_drift``), and a period of 1.5 ns, faster than the read clock (``wrap_cdc_fifo_fast``). For every word it checks the exact capture tick ``k`` and ``rd_valid_o`` on tick ``k + 1``. It asserts each reset alone three times in mid-traffic, with writes on the edges around the release and on the third edge with both resets high, and expects the words already in the queue at a write reset alone to be read. In the fast run about 190 words are dropped and 172 marked words are read (C5). The test binds the queue's property checker.
+
+The reset test (``tb_vt_cdc_fifo_reset``, rows ``wrap_cdc_fifo_reset`` and ``wrap_cdc_fifo_reset_small``) runs the input register and the queue at 480 and 125 MHz with jitter, behind a consumer register that only the read side's reset clears, as the first stage of vt_cal's delay line. The consumer has a setup window of 40 ps, and an input that changes inside it is taken as a random mix of old and new and counted as an error. A checker also flags every change of the consumer's valid-gated input that does not follow a ``clk_i`` rising edge. ``cal_rst_ni`` falls alone 62 times in traffic (42 of them inside the window) and ``rst_ni`` 8 times, and the case of an empty queue at pointer 5 with ``cal_rst_ni`` falling 15 ps before a ``clk_i`` edge runs twice. The bench forces 30 ps of skew on the reset of the write pointer's synchronizer in the ``clk_i`` domain. Every sample written must be read once, in order and unchanged, and only a sample in flight may be lost. On the queue of release 1.7, which reset the read side by either reset, the test failed with 181 errors in the large build and 171 in the small one, among them samples read twice.
 
 Formal proofs
 -------------
@@ -237,7 +241,7 @@ Formal proofs
      - PDR
      - unbounded
    * - vt_cdc free
-     - With any clock periods, a drop marks the next word written, and every word written since the write side's release is read once, in order, with its data and mark, within 8 read edges (C5)
+     - With any clock periods and either reset free, a drop marks the next word written, every word written since the read reset's release is read once, in order, with its data and mark, within 8 read edges, a write reset alone included, each side of the queue is reset by the read reset alone, and the slot that the reader shows is never written (C5)
      - PDR
      - unbounded
    * - vt_cdc cover
@@ -486,7 +490,7 @@ commits1000_long_small   937,572     182       92       1,000    83 s
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 133 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 74 of them in control logic and 59 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Release 1.3 added M50 to M56: two from the new unit vt_tmr (the copy and the cell, against ``wrap_tmr_cell``), two from vt_img (the image bank and word, against ``wrap_img_bank``), two from vt_cfg and one from vt_regs (against ``vt_cfg_small``), the units whose files the store changed most. The draw asked for three rows from vt_tmr and found only one line of control logic there, so it gave two. Rows whose lines moved in release 1.3 were moved with them. In the CI runs of release 1.3 (commits ``3d25767`` and ``2ae63b7``) 51 rows were killed and the 2 waived rows survived as their reasons say.
+``dv/mutants/mutants.tsv`` holds 141 one-line faults, drawn with ``shuf`` by ``dv/mutants/mutants draw``, 79 of them in control logic and 62 in data. These are deliberate test bugs. The 30 rows of release 1.0 were drawn across the units. Release 1.1 added M34 to M41, four from vt_l2 (run against ``vt_l2_small``) and four from the filter gate and sample count in ``vt_menu_gate`` (run against ``tb_filter_sampling_small``). The gate's rows were drawn as unit vt_menu with the other three vt_menu lines of ``dv/mutants/units.tsv`` left out for that draw, so that every row came from the gate. Release 1.2 added M42 to M49: four from the new unit vt_readout (the readout stages of ``vt_menu_readout`` against ``tb_readout_random_small`` and the readout image against ``tb_readout_step_small``), two from vt_ro and two from vt_evt, whose files changed. The draw asked for six rows from vt_readout and found only one line of data logic there, so it gave four. Rows whose lines moved in release 1.2 were moved with them, and rows M20 and M21, whose statements were realigned or now read the slot's window length, keep their fault on the new text. Release 1.3 added M50 to M56: two from the new unit vt_tmr (the copy and the cell, against ``wrap_tmr_cell``), two from vt_img (the image bank and word, against ``wrap_img_bank``), two from vt_cfg and one from vt_regs (against ``vt_cfg_small``), the units whose files the store changed most. The draw asked for three rows from vt_tmr and found only one line of control logic there, so it gave two. Rows whose lines moved in release 1.3 were moved with them. In the CI runs of release 1.3 (commits ``3d25767`` and ``2ae63b7``) 51 rows were killed and the 2 waived rows survived as their reasons say.
 
 Release 1.4 added M57 to M70: four from the queue (unit vt_cdc, against ``wrap_cdc_fifo_drift``), six from vt_cal (against ``vt_cal_small``), and four from the lines that the calorimeter input changed in vt_menu, vt_pu, vt_mon_engine and vt_regs (unit vt_calsum). The last four were drawn with the script's ``--since`` option, which draws only from lines changed since a given revision, and each runs against the small calorimeter test that exercises its line (``tb_cal_latency_small``, ``tb_cal_sweep_small``, ``tb_cal_monitor_small`` or ``tb_cal_link_small``). Rows whose lines moved in release 1.4 were moved with them (M07 to M10, M12 to M15, M22, M29, M30, M49 and M54 to M56).
 
@@ -494,9 +498,13 @@ Release 1.5 added M71 to M90. M71 to M82 were drawn from the SpaceWire port (uni
 
 Release 1.6 added M91 to M108, drawn with ``--since`` from the lines that release 1.6 changed. M91 to M104 come from the port's time master, transmitter, link and receiver (unit vt_tc) and run against ``spw_unit_tc_send_5`` or ``spw_unit_tc_receive_5``, and M105 to M108 from the register module of the port (unit vt_tcregs) against ``tb_spw_tc_receive_small``. All 18 were killed at their first run. The single clear of the receiver and transmitter, the shared credit update of the link, the split of the register block and the shared stream output register moved or rewrote the lines of 25 older rows (M14, M15, M23, M48, M56, M63, M71 to M79 and M81 to M90), which were moved with them. Where the statement was rewritten or realigned (M48, M72, M75 to M77, M79, M81, M88, M89) the row keeps its fault on the new text. M80, the receiver's escape error flag set in reset, left the table, because the single clear removed its line. In the eight-core CI run of commit ``937bed9`` 102 rows were killed and the 2 waived rows survived as their reasons say.
 
-Release 1.7 added M111 to M137. M111 to M122 come from the new unit vt_rmap and run against ``rmap_unit_random``. M123 to M130 were drawn with ``--since`` from the lines of the port that the receive queue and the reply source changed (unit vt_rmapq) and run against the port's unit tests of the queue and the replies, and M131 to M137 from the changed lines of the register block and its new RMAP registers (unit vt_rmapregs) against ``tb_rmap_meet_small``, ``tb_rmap_link_clear_small`` or ``tb_rmap_commands_small``. At their first run 22 were killed and 5 survived. M123 (the open-packet flag cleared on every tick) and M127 (a reply never dropped) had been drawn against a test of the same unit that never cuts a packet or drops a reply, and each was killed by the test that does (``spw_unit_queue_cut`` and ``spw_unit_reply_drop``). M137 (the RMAP interrupt event set in reset) was killed by ``tb_reset_small`` once the reset test read ``IRQ_STATUS`` after each reset. M121 and M129 set in reset a write enable of the buffer and a drop flag whose effect on the first tick after reset can never show, and are waived with that reason. The RMAP changes moved the lines of 26 older rows, which were moved with them, and M56 and M71 keep their fault on the rewritten text.
+Release 1.7 added M111 to M137. M111 to M122 come from the new unit vt_rmap and run against ``rmap_unit_random``. M123 to M130 were drawn with ``--since`` from the lines of the port that the receive queue and the reply source changed (unit vt_rmapq) and run against the port's unit tests of the queue and the replies, and M131 to M137 from the changed lines of the register block and its new RMAP registers (unit vt_rmapregs) against ``tb_rmap_meet_small``, ``tb_rmap_link_clear_small`` or ``tb_rmap_commands_small``. At their first run 22 were killed and 5 survived. M123 (the open-packet flag cleared on every tick) and M127 (a reply never dropped) had been drawn against a test of the same unit that never cuts a packet or drops a reply, and each was killed by the test that does (``spw_unit_queue_cut`` and ``spw_unit_reply_drop``). M137 (the RMAP interrupt event set in reset) was killed by ``tb_reset_small`` once the reset test read ``IRQ_STATUS`` after each reset. M121 and M129 set in reset a write enable of the buffer and a drop flag whose effect on the first tick after reset can never show at the ports. M129 is proved equivalent (see below), and M121 is waived with that reason. The RMAP changes moved the lines of 26 older rows, which were moved with them, and M56 and M71 keep their fault on the rewritten text.
 
 After release 1.7 the saturating counts of the port, the time codes and the RMAP target moved into one counter bank, ``vt_count_bank``. M83 and M106, whose faults stopped the port's and the time codes' counts, now apply the same fault to the bank's one increment, which all three instances share, so they no longer show a test that catches a fault in one bank alone. M137 keeps its fault on the reformatted text, M132 now inverts the reset of the RMAP interrupt event only, and the other rows of the register block moved with their lines. M138 and M139 were drawn from the bank (unit vt_count, run against ``tb_spw_no_peer_small``), and M140 and M141 with ``--since`` from the port's changed register lines. M140 (the link-enable clear of an RMAP write deferred on the wrong data bit) was drawn against ``tb_spw_tc_receive_small``, which makes no RMAP write, and runs against ``tb_rmap_link_clear_small``. All four are killed. M109 now runs against ``wrap_sync`` and M52 against ``vt_l2_small``, which kill them in less time than their first tests.
+
+The calorimeter queue's change to its resets removed the lines of M57 (the queue reset formed from both resets) and M60 (the mark cleared on a push), which left the table. M58 moved with its line, and M59 keeps its fault on the realigned reset of the mark. M142 to M145 were drawn with ``--since`` from the changed lines of the queue and the input register (unit vt_cdcrst, against ``wrap_cdc_fifo_reset_small``), and M146 and M147 from the changed lines of the bus arbitration and the injection lock (unit vt_cfglock, against ``vt_cfg_small``). All six and the two moved rows were killed at their first run.
+
+A row whose fault cannot show at the ports under the interface specification is proved equivalent from reset with eqy instead of being run against a test. Its test column names the proof (``formal/mutant_M23.eqy``, ``formal/mutant_M129.eqy``), and ``formal/mutant_proof`` runs it on the mutant's copy within the row's time limit. The row counts as proved only when eqy exits 0 with PASS, and a proof that cannot run or gives no answer fails. Each harness resets both copies on the first tick and allows a reset on any later tick, and eqy's sby strategy proves every partition by k-induction (depth 4 for M23 and 5 for M129), so both proofs are unbounded. M23 (``tlast`` set in reset) is compared over both stream registers with ``tdata`` and ``tlast`` read only while ``tvalid`` is high, as AXI4-Stream reads them. M129 (the packetizer's drop flag set in reset) is compared with the target's reply valid low in reset and on the first tick after it, because the target's valid is a register that the same reset clears, and no legal test can offer a reply on that tick. Each proof failed on a copy whose fault does show (``tvalid`` also set in reset, and a drop flag held until the link runs). M30 and M121 are the two waived rows. A proof of M121 needs the rule that every command writes a buffer word before it reads it, which eqy's partitions cannot carry, because the buffer is a RAM with no reset.
 
 The draw skips the code under ```ifndef SYNTHESIS`` and every line of a ``VT_ASSERT`` or ``VT_COVER`` macro, continuation lines included, which hold only assertion and cover logic and never reach a port. Each row is applied to a copy of the RTL under ``build/mutants`` and run against the test named in its row. The copy of a killed or waived row is removed once the row is judged, and the copy of any other row is kept to be looked at, because the copies of all 104 rows took about 24 GB. A build error or a wall-clock time-out is not a kill. Only the model of the row's test is built, with coverage on like the test models. The test runner keeps each unit of ``vt_top`` in a C++ class of its own and sorts the data members and module includes of the generated headers before the C++ build, because Verilator changes their order for faults far from them and every object file includes every header. A mutant's model then shares every object file with the test model except those of its fault's unit, unless the fault changes which signals that unit keeps, and ccache serves the rest. Rows of top-level tests start first.
 
@@ -507,12 +515,7 @@ Coverage
 
 An exclusion needs an entry in ``dv/coverage_waivers.txt`` with its reason of at least three words, as ``<file>:<line> line|branch|cover <reason>``. A ``line`` or ``branch`` entry removes the line or the branches on that line from the counts, and a ``cover`` entry removes the cover point on that line, which the report then lists apart with its reason. An entry that matches no point fails the run.
 
-=======================  ==========  ===========================================================================
-Point                    Kind        Reason
-=======================  ==========  ===========================================================================
-``vt_cdc_fifo.sv:95``    line        The drop arm of a full queue, which the proof ``vt_cdc legal`` shows unreachable at legal clocks. ``wrap_cdc_fifo_fast`` reaches it at a write clock above the limit
-``vt_cdc_fifo.sv:96``    line        The mark set in that arm, for the same reason
-=======================  ==========  ===========================================================================
+The file holds no entry. The queue's drop of a full queue, which the proof ``vt_cdc legal`` shows unreachable at legal clocks and which had the only two entries, is now a plain assignment with no arm of its own.
 
 The carry into the high half of the tick counter (``HighHalfCarry``) is hit only in ``tb_rmap_wrap_*``, from the count that their testbench deposits. It was excluded up to release 1.7, when it needed 2^32 ticks, and the proof in ``make formal`` still covers it from reset.
 

@@ -13,7 +13,7 @@ This tree is release 1.7 of the block, which the `VERSION` register reads as 0x0
 - the reference model, the top-level and unit testbenches, the proofs, the link model and the mutant table,
 - the synthesis and layout scripts with their constraints, and the figures below.
 
-Every stage of `.ci/run` passes, in 103 minutes pinned to two CPUs and in 42 minutes on eight cores before the last changes to the test runner. `make synth`, `make pnr` (for the small build and the units that the release changes), `make model` and every run of `make long` pass outside CI. Since the first landing of release 1.7 the saturating counts of the register block share one counter bank, the register masters' type is declared once in the package, the RMAP reads of the latched pairs run across a carry of the low word, the long link-error run passes with its test corrected, and the receive queue's longest stretch without a read and the head bytes of every message packet are checked.
+Every stage of `.ci/run` passes, in 28 minutes on eight cores, and in 103 minutes pinned to two CPUs before the last changes. `make synth`, `make pnr` (for the small build and the units that the release changes), `make model` and every run of `make long` pass outside CI. Since the first landing of release 1.7 the saturating counts of the register block share one counter bank, the register masters' type is declared once in the package, the RMAP reads of the latched pairs run across a carry of the low word, the long link-error run passes with its test corrected, and the receive queue's longest stretch without a read and the head bytes of every message packet are checked. A staging write refused for the lock now delays an arm walk by one tick instead of dropping a word from it, an injection start is judged by the lock on its setup tick, the arm's command tick included, the calorimeter reset no longer reaches the trigger domain, the netlist reset check includes the link pins, and two of the four waived mutants are proved equivalent.
 
 ## Block diagram
 
@@ -106,7 +106,7 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Measured results
 
-The figures below are those of release 1.7 unless a row names an earlier release. `make synth` ran on commit `9b42d1e`, whose RTL and constraints are the final ones, and gave the figures of commit `e218d23`, before the counter bank, to the cell. `make pnr` took the blocks that the layout paragraph below names. The long RMAP runs of `make long` ran on commit `f3e444d`, and `rmap_link_errors_long_large` again with its corrected test on the testbench of commit `0090bb5`. The other rows of `dv/long.list` ran on commit `6cda098`, before the counter bank, and gave the figures of release 1.6. `make model` ran on the final link model. `.ci/run` ran on commit `9b42d1e` pinned to two CPUs. The commits after it change the testbench only where the layout's netlist run and the other simulator needed it, drop the coverage exclusion of the tick counter's carry, and change the documents.
+The figures below are those of release 1.7 unless a row names an earlier release. `make synth` and `make pnr` ran on commit `bc61a1b`, whose RTL differs from the final RTL only in one assertion, which synthesis leaves out. The throughput and commit runs of `make long` (`throughput_long_*`, `commits1000_*`) ran on commit `7ed81d6`, with the same difference, and gave the figures of release 1.6. The long RMAP runs ran on commit `f3e444d`, and `rmap_link_errors_long_large` again with its corrected test on the testbench of commit `0090bb5`. The other rows of `dv/long.list` ran on commit `6cda098`, before the counter bank, and gave the figures of release 1.6, and their units' RTL has not changed since. `make model` ran on the final link model. `.ci/run` ran on commit `9eab6e2` on eight cores, and the commits after it change only documents.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -118,9 +118,9 @@ The figures below are those of release 1.7 unless a row names an earlier release
 | Time codes sent (TC1, TC2, TC3) | no code before the first FCT of a start, none for a late PPS, another character between two codes | as required in every test: strobes around a link start with the node's FCT racing the port's NULL, a PPS one tick to half a period after a flywheel strobe, and strobes closer than a code takes with packets finished and FCTs sent | `make test` (`spw_unit_tc_send_*`, `spw_unit_tc_start_*`, `tb_spw_tc1_start_race_*`, `tb_spw_tc2_late_pps_*`, `tb_spw_tc3_close_strobes_*`) |
 | Wait of a queued code (TC4) | at most `s + 3 + max(24 P_run, 48 + 11 P_run)` | longest wait 50, 121 and 5,759 ticks against bounds of 73, 123 and 5,763 at `P_run` of 2, 5 and 240 in the unit testbench, and 3,373 against 5,763 at the top level | `make test` (`spw_unit_tc_*`, `tb_spw_tc4_wait_*`) |
 | Calorimeter capture window | `k` or `k + 1` only for samples whose edge falls in the 350 ps window, `k` exactly for every other | of 405 samples in the window in each build, the 10 whose edges met a `clk_i` edge exactly were captured a tick late, and the 395 before an edge and every sample outside the window were exact | `make test` (`tb_cal_window_*`) |
-| Capture window in the layout | the write pointer captured late only for edges from 350 ps before a `clk_i` edge up to the edge | the pointer can miss a `clk_i` edge only for write edges from 307.0 ps before it in the small build in the last layout (337.9 ps in the first layout of release 1.7, 333.9 ps at WC and 117.1 ps at BC in release 1.6), and from 189.4 ps and 83.0 ps before it in vt_cal, and never for a write edge after it. The `clk_i` tree arrives 224 to 259 ps after the `cal_clk_i` tree at WC in the small build | `make pnr` |
+| Capture window in the layout | the write pointer captured late only for edges from 350 ps before a `clk_i` edge up to the edge | the pointer can miss a `clk_i` edge only for write edges from 289.9 ps (WC) and 106.6 ps (BC) before it in the small build in the last layout (307.0 ps in the layout before the queue's reset change), and from 207.2 ps and 91.0 ps before it in vt_cal, and never for a write edge after it. The `clk_i` tree arrives 307 to 327 ps after the `cal_clk_i` tree at WC in the small build | `make pnr` |
 | Capture at the end of a reset | the level at the edge that starts tick 0 captured on tick 0 | 56 releases of `rst_ni` at seven points of a cycle, with a tower's lines high from 4 ticks before tick 0 to 3 after it and the PPS and a busy line high across the release, all accepted on tick 40 with the snapshots, messages and records of the model, in both builds and both simulators. On the RTL before the fix 35 of them were accepted on tick 41 and the PPS strobe came a tick late | `make test` (`tb_reset_release_*`) |
-| Samples at a reset of either domain | only samples in flight lost, none changed, repeated or reordered | with each reset alone at every point of a sample's span and just after it: the 8 samples in flight at `cal_rst_ni` lost as allowed, every other sample read | `make test` (`tb_cal_flight_*`) |
+| Samples at a reset of either domain | only samples in flight lost, none changed, repeated or reordered | with each reset alone at every point of a sample's span and just after it, every sample read once and in order, and the 11 samples in flight at `cal_rst_ni` kept, which is allowed. In the queue's reset test, with a consumer register that has a setup window of 40 ps and 30 ps of skew on one reset branch, 62 falls of `cal_rst_ni` (42 of them next to a `clk_i` edge) and 8 of `rst_ni` in traffic gave no sample changed, repeated or taken from a change between `clk_i` edges in either build. The queue before the change failed the same test with samples read twice | `make test` (`tb_cal_flight_*`, `wrap_cdc_fifo_reset*`) |
 | Fifo class with a slow link (S2) | the model's Fifo ticks, losses and accepts, no message lost | equal to the model at `P_run` = 240 with routes 2 and 3 and a stopped sink, both builds | `make test` (`tb_spw_slow_*`) |
 | Dead link (S3) | the queue freed once the link is disabled | with no peer and with a peer that grants no credit, the interrupt, the abandoned count and the live trigger after the enable is cleared all equal the model's | `make test` (`tb_spw_no_peer_*`, `tb_spw_withhold_*`) |
 | Bit rates (S4, S5) | 10 Mb/s until Run, 2 to 240 Mb/s in Run | every bit before Run timed at 48 ticks, after a restart from `P_run` = 2 too, and `P_run` of 241 and 255 timed at 240 ticks | `make test` (`spw_unit_*`, `tb_spw_restart_rate_*`, `tb_spw_rate_limits_*`) |
@@ -139,23 +139,23 @@ The figures below are those of release 1.7 unless a row names an earlier release
 | Commit cost | at most 44 dead ticks per commit | at most 44 Config ticks on each of 1,000 random commits under 100 kHz traffic in each build, with calorimeter samples at 125 MHz and 10 MHz | `make long`, `make test` (`tb_held_commit_large`) |
 | Records judged by the image their epoch names | every record over 1,000 commits | every record of both 1,000-commit runs (147 and 113 accepts) matches the model's prediction from that image | `make long`, `make test` |
 | Accounting | live plus dead equals elapsed at every PPS | exact at every snapshot that the tests read | `make test` |
-| Clock of the large build, slow corner | 480 MHz (2,083 ps) | +101 ps in synthesis's estimate with wires, +196.6 ps setup and +13.6 ps hold without wires before clock-tree synthesis. The worst estimated path is in vt_mon | `make synth` |
-| Units synthesized alone, estimate with wires | 100 ps on every path | at least +100.1 ps on every unit (vt_in +100.1 ps, vt_pu +102.7 ps, vt_l2 +103.2 ps, vt_mon +105.6 ps, vt_ro +107.6 ps, vt_cfg +109.6 ps, vt_regs +112.7 ps, vt_acd +116.7 ps, vt_evt +123.0 ps, vt_spw +134.5 ps, vt_menu +181.0 ps, vt_rmap +218.0 ps, vt_time +242.9 ps, vt_cal +338.3 ps, vt_trk +384.0 ps) | `make synth` |
-| Size of the large build | | 597,337 cells, 114,705 of them registers, 95,526.4 µm² (release 1.6: 583,248 cells, 111,335 registers, 93,341.7 µm²). vt_rmap alone has 9,322 cells, 2,459 of them registers, most of them its buffer of 64 words | `make synth` |
+| Clock of the large build, slow corner | 480 MHz (2,083 ps) | +133 ps in synthesis's estimate with wires, +137.7 ps setup and +12.7 ps hold without wires before clock-tree synthesis. The worst estimated path runs from `psel_i` into the register block's read data | `make synth` |
+| Units synthesized alone, estimate with wires | 100 ps on every path | at least +100.1 ps on every unit (vt_in +100.1 ps, vt_pu +102.7 ps, vt_l2 +103.2 ps, vt_mon +105.6 ps, vt_ro +107.6 ps, vt_acd +116.7 ps, vt_evt +123.0 ps, vt_cfg +127.1 ps, vt_spw +134.5 ps, vt_regs +136.0 ps, vt_menu +181.0 ps, vt_rmap +218.0 ps, vt_time +242.9 ps, vt_cal +254.0 ps, vt_trk +384.0 ps). The worst path of vt_cfg alone is the new one from the key to the staging lock, which the register block now reads | `make synth` |
+| Size of the large build | | 597,370 cells, 114,707 of them registers, 95,380.7 µm² (release 1.6: 583,248 cells, 111,335 registers, 93,341.7 µm²). vt_rmap alone has 9,322 cells, 2,459 of them registers, most of them its buffer of 64 words | `make synth` |
 | Three copies per stored bit | three registers, each fed by its own voter | 11,981 stored bits with 35,943 copies and 35,943 voters in the large build, as many as the RTL elaborates, and the same check on every unit and every routed block | `make synth`, `make pnr` |
-| Proofs | proved | 19 of 19, the proofs of release 1.6 with the credit proof extended to the receive side: the queue never overflows and its level, the receive credit and an open packet's EEP never exceed 64, with the queue's pop and the reply inputs free | `make formal` |
-| Mutants | every row killed, waived rows with their reasons | 133 killed and 4 waived with their reasons, of 137 deliberate faults, on commit `9b42d1e`. Release 1.7 adds M111 to M137 from vt_rmap and the changed lines of the port and the register block, and M138 to M141 from the counter bank and the port's changed register lines, and moves the older rows with their lines. M121 and M129, reset values that never show, are waived | `make mutants` |
-| Coverage of the RTL | 90% of lines and branches, every cover point | 98.4% of lines (3,567 of 3,626), 98.2% of branches (874 of 890) and 406 of 406 cover points with the tick counter's carry excluded, on commit `9b42d1e`, among them every RMAP status, a discarded packet, a header error, a reply dropped, a reply and a message taking turns, the receive queue full, both masters meeting, an APB access waiting for an RMAP access and the reverse, and the deferred link-enable clear applied and cancelled. vt_rmap 99.6% of lines and 100% of branches. The carry is now hit by `tb_rmap_wrap_*`, and a report of the same data without its exclusion gave 407 of 407, so the exclusion is gone after that commit. The queue's drop arm (two lines) stays excluded with its reason and its proof | `make coverage` |
-| CI on this 8-core machine | half an hour | missed: on a clean clone of `85705b2` with an empty HOME, in 42 minutes, lint 50 s, elab 3 s, formal 593 s beside them, test 880 s (239 passed), mutants 985 s (129 killed, 4 waived, of 133) and coverage 15 s, 397 checks passed. Release 1.6 took 50 minutes. Not run again on eight cores after the changes to the runner | `.ci/run` |
-| CI pinned to two CPUs | well inside two hours | inside by 17 minutes, short of the margin asked for: on a clean clone of `9b42d1e` with an empty HOME, in 103 minutes, lint 38 s, elab 2 s, formal 561 s beside them and the tests, test 3,596 s (241 passed), mutants 2,537 s (133 killed, 4 waived, of 137) and coverage 15 s, 403 checks passed, while synthesis, a layout and tests used the other six CPUs for the first hour. Release 1.6 took 130 minutes. See the known issues | `.ci/run` |
+| Proofs | proved | 19 of 19, the proofs of release 1.6 with the credit proof extended to the receive side (the queue never overflows and its level, the receive credit and an open packet's EEP never exceed 64, with the queue's pop and the reply inputs free), and the calorimeter queue's proofs extended to its resets: each side of the queue is reset by the trigger reset alone, a calorimeter reset loses no word already written, and the slot that the reader shows is never written | `make formal` |
+| Mutants | every row killed or proved equivalent, at most two waived | met: of 141 deliberate faults, 137 killed, M23 and M129 proved equivalent and M30 and M121 waived with their reasons, on commit `9eab6e2`. Release 1.7 adds M111 to M137 from vt_rmap and the changed lines of the port and the register block, M138 to M141 from the counter bank and the port's changed register lines, and M142 to M147 from the changed lines of the calorimeter queue, the bus arbitration and the injection lock. M23 and M129, reset values that cannot show at the ports, are proved equivalent from reset with eqy, and M30 and M121 are the two waived rows | `make mutants` |
+| Coverage of the RTL | 90% of lines and branches, every cover point | 98.4% of lines (3,572 of 3,631), 98.2% of branches (872 of 888) and 408 of 408 cover points with nothing excluded, on commit `9eab6e2`, among them every RMAP status, a discarded packet, a header error, a reply dropped, a reply and a message taking turns, the receive queue full, both masters meeting, an APB access waiting for an RMAP access and the reverse, and the deferred link-enable clear applied and cancelled. the carry of the tick counter, hit by `tb_rmap_wrap_*`. The calorimeter queue and its input register have every line and branch hit | `make coverage` |
+| CI on this 8-core machine | half an hour | met: on a clean clone of `9eab6e2` with an empty HOME, in 28 minutes, lint 35 s, elab 2 s, formal 376 s beside them and the tests, test 969 s (247 passed), mutants 672 s (137 killed, 2 proved, 2 waived, of 141) and coverage 9 s, 413 checks passed, while long runs used two other CPUs. The run before the last changes to the test runner took 42 minutes | `.ci/run` |
+| CI pinned to two CPUs | well inside two hours | inside by 17 minutes, short of the margin asked for: on a clean clone of `9b42d1e` with an empty HOME, in 103 minutes, lint 38 s, elab 2 s, formal 561 s beside them and the tests, test 3,596 s (241 passed), mutants 2,537 s (133 killed, 4 waived, of 137) and coverage 15 s, 403 checks passed, while synthesis, a layout and tests used the other six CPUs for the first hour. Release 1.6 took 130 minutes. See the known issues Not run again pinned to two CPUs after that commit | `.ci/run` |
 
 The whole test list ran once more in the simulator (`make test` with the simulator that `tools/README.rst` names, outside CI) on commit `f28bb0a`, whose RTL is the final RTL: 202 of 204 passed, model self-test included. The two failures, `vt_in` and `vt_in_small`, were of the unit testbench, which still expected the line synchronizers to take nothing in reset, and commit `5d07c5d` changed it. On the final testbench (commit `1733006`) the simulator then ran the 22 rows whose tests changed after `f28bb0a` (`vt_in`, `vt_in_small`, `vt_cfg`, `vt_cfg_small`, `wrap_sync`, `spw_unit_tc_exit_*`, and both builds of `tb_spw_tc_random`, `tb_spw_tc3_close_strobes`, `tb_spw_tc4_wait`, `tb_spw_tc_sweep`, `tb_cal_window`, `tb_cal_flight` and `tb_reset_release`) and the self-test, and all passed. The rest of the list was not run in the simulator on the final testbench. In release 1.7 the simulator ran every `tb_rmap_*` row of both builds, every `spw_unit_*` row and the self-test on commit `6cda098`: all passed but `spw_unit_queue_full`, whose check of the node's credit after the queue drains was wrong for most seeds and was corrected (commit `023bc93`). The `tb_rmap_wrap_*` rows and the RMAP and SpaceWire rows whose tests changed later then passed in it on the final testbench, as `tools/README.rst` lists.
 
-Place and route takes the small build whole and the units of the large build that a release adds or changes, from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays, and the small build with `cal_clk_i` at 125 MHz. The last run was `make pnr PNR_UNITS=vt_regs` on commit `9b42d1e`, whose RTL is the final RTL, in 31 minutes while tests ran beside it, after the counter bank changed the register block. Its netlist latency test failed because the testbench's new tick-count deposit names registers that a netlist does not have. Commit `4e70d15` leaves the deposit out of netlist runs, and the test then passed on the same netlist, run by hand with the layout script's simulator command. vt_rmap and vt_spw were laid out on commit `3ac248f` (`make pnr PNR_UNITS="vt_rmap vt_spw vt_regs"`, 54 minutes), and their RTL has not changed since. vt_in, vt_time, vt_ro and vt_cal were laid out in release 1.6 on commit `c47a309`, vt_evt in release 1.6 on commit `b77ff16`, and the other units in release 1.5 on commit `90820cd`, and their RTL has not changed since. Every block below has every net routed, no router violation, no negative setup or hold slack at WC and BC, is proved equal to its RTL, and passed the copy check. The crossings column says whether the timing report shows every path between the two clocks under its delay limit, and the window column gives the span over both corners, in ps from a `clk_i` edge at the pins, in which a write edge of `cal_clk_i` can either make or miss that `clk_i` edge. A write edge before the span always makes it, and one after the span, up to the `clk_i` edge, always misses it. The small build's synthesized netlist leaves reset from X with every control output known and passes the `latency` test. The rows of units that release 1.7 did not lay out again are those of their last layout.
+Place and route takes the small build whole and the units of the large build that a release adds or changes, from the one layout config and unit constraints, at 480 MHz with separate minimum and maximum port delays, and the small build with `cal_clk_i` at 125 MHz. The last run was `make pnr PNR_UNITS="vt_cfg vt_regs vt_cal"` on commit `bc61a1b`, whose RTL is the final RTL, in 20 minutes, after the changes to the bus arbitration, the injection lock and the calorimeter queue's resets. vt_rmap and vt_spw were laid out on commit `3ac248f` (`make pnr PNR_UNITS="vt_rmap vt_spw vt_regs"`, 54 minutes), and their RTL has not changed since. vt_in, vt_time and vt_ro were laid out in release 1.6 on commit `c47a309`, vt_evt in release 1.6 on commit `b77ff16`, and the other units in release 1.5 on commit `90820cd`, and their RTL has not changed since. Every block below has every net routed, no router violation, no negative setup or hold slack at WC and BC, is proved equal to its RTL, and passed the copy check. The crossings column says whether the timing report shows every path between the two clocks under its delay limit, and the window column gives the span over both corners, in ps from a `clk_i` edge at the pins, in which a write edge of `cal_clk_i` can either make or miss that `clk_i` edge. A write edge before the span always makes it, and one after the span, up to the `clk_i` edge, always misses it. The small build's synthesized netlist leaves reset from X with every control output known, the link outputs `spw_d_o` and `spw_s_o` among them with the receive pair held low, and passes the `latency` test. The rows of units that release 1.7 did not lay out again are those of their last layout.
 
 | Block | Cells | Area (µm²) | WC setup (ps) | BC hold (ps) | Router violations | Crossings | Window (ps) | Equivalence | Copy check |
 |---|---|---|---|---|---|---|---|---|---|
-| small build | 299,677 | 46,855.7 | +33.0 | +17.8 | 0 | limited | -307.0 to -66.7 | proved | passed, 4,337 bits |
+| small build | 298,377 | 46,685.4 | +50.1 | +13.8 | 0 | limited | -289.9 to -68.2 | proved | passed, 4,337 bits |
 | vt_in | 323,136 | 45,346.8 | +360.5 | +16.5 | 0 | none | none | proved | passed, 9,000 bits |
 | vt_trk | 28,599 | 3,792.5 | +760.7 | +19.0 | 0 | none | none | proved | passed, 960 bits |
 | vt_l2 | 15,879 | 2,343.0 | +876.7 | +18.3 | 0 | none | none | proved | passed, 276 bits |
@@ -165,10 +165,10 @@ Place and route takes the small build whole and the units of the large build tha
 | vt_pu | 14,878 | 2,119.9 | +343.0 | +20.0 | 0 | none | none | proved | passed, 30 bits |
 | vt_time | 1,021 | 142.6 | +576.3 | +23.1 | 0 | none | none | proved | passed, no cells |
 | vt_evt | 19,281 | 2,515.1 | +413.3 | +28.2 | 0 | none | none | proved | passed, no cells |
-| vt_cfg | 5,134 | 669.0 | +200.2 | +20.4 | 0 | none | none | proved | passed, 23 bits |
-| vt_regs | 8,617 | 1,076.3 | +451.3 | +29.2 | 0 | none | none | proved | passed, no cells |
+| vt_cfg | 5,053 | 660.3 | +237.1 | +19.9 | 0 | none | none | proved | passed, 23 bits |
+| vt_regs | 8,628 | 1,079.5 | +518.8 | +29.1 | 0 | none | none | proved | passed, no cells |
 | vt_mon | 98,606 | 17,360.0 | +90.2 | +13.3 | 0 | none | none | proved | passed, no cells |
-| vt_cal | 8,370 | 1,284.2 | +150.6 | +19.0 | 0 | limited | -189.4 to -38.0 | proved | passed, 183 bits |
+| vt_cal | 8,417 | 1,287.5 | +132.8 | +19.2 | 0 | limited | -207.2 to -41.1 | proved | passed, 183 bits |
 | vt_spw | 7,587 | 1,018.2 | +269.8 | +21.0 | 0 | none | none | proved | passed, no cells |
 | vt_rmap | 10,476 | 1,492.6 | +404.8 | +24.5 | 0 | none | none | proved | passed, no cells |
 
@@ -189,20 +189,23 @@ The rate monitor's 12 register files are placed by `syn/vt_mon_macros.tcl`, in b
 - The link scoreboard knows a packet by its sequence number, so a packet cut before its fourth byte is not tied to a message, and `SPW_RESENT` is judged by the model only where every cut packet can be placed. The sweep tests place them from the pins.
 - The model checks `SPW_STATUS` from reset until the link is first enabled. After that the tests judge the state against the node model's and both credits against their bounds, not tick by tick.
 - The Murphi model leaves out the link enable and abandons, routes, the release rule and the Fifo test, the message bytes and the protocol identifier, the RMAP header, CRCs and statuses, commands without a reply, the initiator's timeouts, time codes, counters and the interrupt. It counts no ticks, so the longest stretch without a read of the receive queue and the longest wait of a reply are left to the specification's derivation and the tests. The tests cover the rest. On a machine at a load average of about 23 `make model` came within about 30 s of its limit of 300 s, most of it in the single-threaded liveness check.
-- The calorimeter capture window could not be held at 100 ps. In two layouts with limits of 100 ps and 300 ps the small build missed them at the slow corner, by 26.3 ps and 21.7 ps. The `clk_i` tree reaches the synchronizer about 250 ps after the `cal_clk_i` tree, and the hold buffers that make up that difference on the write pointer grow more from the fast corner to the slow one than the trees do. The specification now gives a window of 350 ps, which the small build held with 16.1 ps to spare in release 1.6, with 12.1 ps in the first layout of release 1.7 and with 43.0 ps in the last (span from 307.0 ps before the edge), and vt_cal with more. The large build was not laid out whole, and its longer `clk_i` tree would widen the window.
+- The calorimeter capture window could not be held at 100 ps. In two layouts with limits of 100 ps and 300 ps the small build missed them at the slow corner, by 26.3 ps and 21.7 ps. The `clk_i` tree reaches the synchronizer about 250 ps after the `cal_clk_i` tree, and the hold buffers that make up that difference on the write pointer grow more from the fast corner to the slow one than the trees do. The specification now gives a window of 350 ps, which the small build held with 16.1 ps to spare in release 1.6, with 12.1 ps in the first layout of release 1.7 with 43.0 ps in the layout before the queue's reset change and with 60.1 ps in the last (span from 289.9 ps before the edge), and vt_cal with more. The large build was not laid out whole, and its longer `clk_i` tree would widen the window.
 - With strobes closer together than a time code takes and a peer that sends faster than this end, the one other character between two codes can be an FCT every time, because FCTs go first, so the port's own packets can wait until the strobes space out. The specification allows this, and the close-strobe tests throttle the node's traffic. At the flywheel periods of normal use (one second) it cannot happen.
 - A time code whose ESC the pins cut as the link leaves Run counts as sent or lost, because the testbench cannot place the exit within its span. The model allows both until a read of either count shows which. It judges every other read of the time-code counts against the counts of its own tick, so the tests read them while codes leave and while the link leaves Run. No run of the random, close-strobe or wait tests cut such a code, so settling it by a read has run only in the model's self-test. `spw_tc_send`, TC1, TC2, TC5 and TC6 still read the counts at quiet times only.
 - In the link sweeps with time codes a code in flight whose pins fall before the third bit of its data character is accepted as sent or lost, and each such code is not judged on its own (45 and 51 codes in the long runs). The sweep tells the model itself of a unit cut in its first character, because the link scoreboard takes the fall of the pins as the last bit of a control character. A change to the scoreboard that would make this unnecessary was written but not applied.
 - A disconnection cannot meet a parity or escape error on one tick, because both need a bit inside the 408 silent ticks, so `spw_unit_error_meet` makes the escape error meet a credit error in Run and a character sequence error in Started and Connecting instead.
 - The random time-code test sends codes from the node with the port in ErrorWait, Ready, Started, Connecting and Run. The node is then in Started or Connecting, and never in Run while the port is outside it. The link sweeps with time codes put the node's code just ahead of its erroneous character, because the node cannot put a code on the wire as the port leaves Run. The throughput runs under link errors have time codes from the port only, because the node model logs a parity error that it injects right after its own code as good parity.
-- The calorimeter tests show the kept outcome of a sample in flight at a reset only in the model's self-test, because the RTL lost every such sample that the tests placed.
+- The calorimeter tests show the lost outcome of a sample in flight at `cal_rst_ni` only for the sample in the input register, because the queue now keeps every sample already written (11 kept in `tb_cal_flight_*`). RTL simulation cannot show metastability. The queue's safety at a calorimeter reset rests on its structure (a push moves one bit of the Gray write pointer, and the slot write depends on no reset) and on synthesis keeping the pointer update bit by bit, which no netlist check looks at. The reset test models 30 ps of reset skew by forcing the flops of one synchronizer by name, so it depends on those names.
+- With the queue full, which only a `cal_clk_i` above 125 MHz can cause, a `cal_rst_ni` next to a write edge can leave the mark of a dropped sample set or clear.
+- The reference model judges the lock of a staging write on the tick of its `pready_o`, while the specification judges it on the tick on which the write is issued. The two differ only when the lock is released on one of the write's two ticks, after a failed arm or a switch, and no test makes such a write.
+- Mutants M30 and M121 are waived, the two that the requirements allow. The proof of M129 holds under the rule that the target's reply valid is low on the first tick after reset, which the target's reset gives, and the proof of M23 compares `tdata` and `tlast` only while `tvalid` is high. M129's proof took 115 to 173 s of its limit of 300 s on this machine, so a slow machine can fail it by time.
 - Verilator's line coverage counts no hits inside the link's functions (the timer load, the credit update that both credits now share, and the legal-step check of its assertion), so those 17 lines of `vt_spw_link.sv` show as not hit although every call of them runs.
-- The small build's setup slack at the slow corner moves a lot between layouts of nearly the same netlist: 6.1 ps in release 1.6, 2.1 ps in the first layout of release 1.7 and 33.0 ps in the last, after the counter bank changed only the register block's structure. Any of these is little room for later changes near its worst path.
+- The small build's setup slack at the slow corner moves a lot between layouts of nearly the same netlist: 6.1 ps in release 1.6, 2.1 ps in the first layout of release 1.7, 33.0 ps after the counter bank changed only the register block's structure, and 50.1 ps in the last, after the changes to the bus arbitration, the injection lock and the calorimeter queue. Any of these is little room for later changes near its worst path.
 - The RMAP reads of the latched pairs across a carry of `TIME_LO` (RM4) run in `tb_rmap_wrap_*`, which deposit a tick count 40,960 ticks short of the carry in the time unit's registers by a force in the testbench and tell the model the same. The time unit's assertions are off for the three ticks around the deposit, because its step-by-one checks fail on the edge that takes it. The 12-byte read's two captures lie 27 ticks before and 1,351 ticks after the carry, because a code taken between that read's words can only arrive after its EOP. The test takes nothing from its seed. Replacing the latched high word of `TIME_HI` by the live one, applied by hand to a copy of the RTL, made `tb_rmap_wrap_small` fail with four errors, and no mutant row lies on the latches.
 - The port's tick of starting a packet is not on the pins, so the message checks take the model's head bytes (address byte and protocol identifier) of each packet over the 36 `P_run` + 6 ticks before its first bit, and accept the head after which the bytes name a message that the model routed. A wrong head was not planted to show that the check fails. The link sweeps still take the head from the testbench's own `SPW_CTRL`, which is right while they leave the identifier off.
 - The model refuses to judge an RMAP read of a register field whose value is only bounded on its tick, an RMAP read of a time-code count and an RMAP image window access during an injection, and the testbench counts each refusal as an error, so the RMAP tests make none of them. A reply whose sent tick falls inside a link exit's span counts as sent or dropped until a read of `RMAP_COUNT2` shows which. A command that the node still held whole when the link broke is sent again once the link is back in Run, and its reply is awaited and checked. The first round of the link-error test breaks the link at once, so every run takes that path.
 - The longest stretch in which the target does not read the receive queue is measured from the pins, which show neither the tick on which the target reads a command's EOP nor its reads. Each stretch is taken at its longest, which the bound must hold, so the figures overstate the real stretches. The bound does not apply while the peer withholds credit, and that stretch is only printed (about 19,800 ticks in `tb_rmap_queue_full_*`).
 - The FCT rule's mutant that allows a level plus credit of 56 is caught by simulation (`spw_unit_queue_full`, `spw_unit_queue_cut`) but not by the credit proof, which gave no verdict on it in 600 s, because its counterexample needs a whole link start.
 - The vt_rmap unit testbench stands in for contention with APB by wait states of 0 to 7 ticks, and its reply sink can confirm a reply one tick after its EOP, faster than the port.
-- `.ci/run` pinned to two CPUs took 103 minutes on commit `9b42d1e` (release 1.6: 130 minutes), inside CI's two hours but not well inside them, after two attempts at its speed. The test stage, 60 minutes, is the largest part, and its first 18 minutes go to compiling the two top-level models with coverage side by side (927 s and 1,109 s). The runner keeps each unit of `vt_top` in a C++ class of its own, renames Verilator's model-wide numbered names and coverage counters per class, and gives a mutant's model the test model's header where its fault only drops members, so a mutant row rebuilds only its unit's files (30 to 289 s on two CPUs). M85 still rebuilds the whole model (454 s), because its fault adds a data member to vt_evt. The proofs run beside the tests at a higher priority, and `vt_cdc free` took 139 s of its 300 s. A machine whose two cores are slower than these, or which shares them, can still pass the limit.
+- `.ci/run` pinned to two CPUs took 103 minutes on commit `9b42d1e` (release 1.6: 130 minutes) and was not run pinned again after the later changes, which add six rows to the test list, four rows to the mutant table and two proofs of about 10 s and 120 s to the mutant stage, inside CI's two hours but not well inside them, after two attempts at its speed. The test stage, 60 minutes, is the largest part, and its first 18 minutes go to compiling the two top-level models with coverage side by side (927 s and 1,109 s). The runner keeps each unit of `vt_top` in a C++ class of its own, renames Verilator's model-wide numbered names and coverage counters per class, and gives a mutant's model the test model's header where its fault only drops members, so a mutant row rebuilds only its unit's files (30 to 289 s on two CPUs). M85 still rebuilds the whole model (454 s), because its fault adds a data member to vt_evt. The proofs run beside the tests at a higher priority, and `vt_cdc free` took 139 s of its 300 s. A machine whose two cores are slower than these, or which shares them, can still pass the limit.
 - The vt_spw unit testbench asserts its reset on a falling clock edge, on which its other loops also wake, and the `spw_reset` test draws its reset length while other threads may run on the same tick. Neither was changed when the top-level resets were moved to one point of the cycle. Away from resets, two threads that draw from the shared random generator on one tick still depend on the simulator's process order, so the two simulators can give different stimulus for the same seed.

@@ -756,7 +756,7 @@ Rollback     Refused as no valid last-good when last-good is invalid, whatever e
 
 Staging is locked from the arm's command tick until the arm fails, a disarm cancels it or the switch is applied. While it is locked, APB writes to staging complete with ``pslverr`` and no effect.
 
-The arm walk reads one image word per tick in ascending address order, holes skipped. With no APB image access during it, ``CFG_STATUS`` and ``CFG_LAST_CRC`` show its result (armed, or the error) from tick ``w + N + 8``, where ``w`` is the arm's access tick and ``N`` is the number of image words (321 large, 188 small). The last-good walk of a rollback reads the ECC words the same way, and the restore is pending from tick ``w + E + 6``, where ``E`` is the number of ECC words (176 large, 132 small), so the switch can come on that tick. Every APB image access made during a walk delays it by one tick, and an injection by two. The bound of a switch is sampled when it becomes pending.
+The arm walk reads one image word per tick in ascending address order, holes skipped. With no APB image access during it, ``CFG_STATUS`` and ``CFG_LAST_CRC`` show its result (armed, or the error) from tick ``w + N + 8``, where ``w`` is the arm's access tick and ``N`` is the number of image words (321 large, 188 small). The last-good walk of a rollback reads the ECC words the same way, and the restore is pending from tick ``w + E + 6``, where ``E`` is the number of ECC words (176 large, 132 small), so the switch can come on that tick. Every APB image access made during a walk delays it by one tick, a staging write refused because staging is locked included, and an injection by two. A window access refused without a wait state (see Registers) does not delay it. The bound of a switch is sampled when it becomes pending.
 
 Quiet tick and switch
 ~~~~~~~~~~~~~~~~~~~~~

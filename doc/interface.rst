@@ -58,7 +58,7 @@ Port                   Width               Direction  Description
 ``pslverr_o``          1                   out
 ``irq_o``              1                   out        level interrupt
 ``cal_clk_i``          1                   in         calorimeter sample clock, 10 to 125 MHz, asynchronous to ``clk_i``
-``cal_rst_ni``         1                   in         active-low reset of the calorimeter side, asserted asynchronously
+``cal_rst_ni``         1                   in         active-low reset of the calorimeter input register, asserted asynchronously
 ``cal_sum_i``          16                  in         energy sum, unsigned, synchronous to ``cal_clk_i``
 ``cal_par_i``          1                   in         odd parity over ``cal_sum_i``
 ``cal_valid_i``        1                   in         a sample on this ``cal_clk_i`` edge

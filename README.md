@@ -13,7 +13,7 @@ This tree is release 1.7 of the block, which the `VERSION` register reads as 0x0
 - the reference model, the top-level and unit testbenches, the proofs, the link model and the mutant table,
 - the synthesis and layout scripts with their constraints, and the figures below.
 
-Every stage of `.ci/run` passes, in 28 minutes on eight cores, and in 103 minutes pinned to two CPUs before the last changes. `make synth`, `make pnr` (for the small build and the units that the release changes), `make model` and every run of `make long` pass outside CI. Since the first landing of release 1.7 the saturating counts of the register block share one counter bank, the register masters' type is declared once in the package, the RMAP reads of the latched pairs run across a carry of the low word, the long link-error run passes with its test corrected, and the receive queue's longest stretch without a read and the head bytes of every message packet are checked. A staging write refused for the lock now delays an arm walk by one tick instead of dropping a word from it, an injection start is judged by the lock on its setup tick, the arm's command tick included, the calorimeter reset no longer reaches the trigger domain, the netlist reset check includes the link pins, and two of the four waived mutants are proved equivalent.
+Every stage of `.ci/run` passes, in 23 minutes on eight cores, and in 103 minutes pinned to two CPUs before the last changes. `make synth`, `make pnr` (for the small build and the units that the release changes), `make model` and every run of `make long` pass outside CI. Since the first landing of release 1.7 the saturating counts of the register block share one counter bank, the register masters' type is declared once in the package, the RMAP reads of the latched pairs run across a carry of the low word, the long link-error run passes with its test corrected, and the receive queue's longest stretch without a read and the head bytes of every message packet are checked. A staging write refused for the lock now delays an arm walk by one tick instead of dropping a word from it, an injection start is judged by the lock on its setup tick, the arm's command tick included, the calorimeter reset no longer reaches the trigger domain, the netlist reset check includes the link pins, and two of the four waived mutants are proved equivalent.
 
 ## Block diagram
 
@@ -106,7 +106,7 @@ This is the command that CI runs through `.ci/run`, together with `make formal` 
 
 ## Measured results
 
-The figures below are those of release 1.7 unless a row names an earlier release. `make synth` and `make pnr` ran on commit `bc61a1b`, whose RTL differs from the final RTL only in one assertion, which synthesis leaves out. The throughput and commit runs of `make long` (`throughput_long_*`, `commits1000_*`) ran on commit `7ed81d6`, with the same difference, and gave the figures of release 1.6. The long RMAP runs ran on commit `f3e444d`, and `rmap_link_errors_long_large` again with its corrected test on the testbench of commit `0090bb5`. The other rows of `dv/long.list` ran on commit `6cda098`, before the counter bank, and gave the figures of release 1.6, and their units' RTL has not changed since. `make model` ran on the final link model. `.ci/run` ran on commit `9eab6e2` on eight cores, and the commits after it change only documents.
+The figures below are those of release 1.7 unless a row names an earlier release. `make synth` and `make pnr` ran on commit `bc61a1b`, whose RTL differs from the final RTL only in one assertion, which synthesis leaves out. The throughput and commit runs of `make long` (`throughput_long_*`, `commits1000_*`) ran on commit `7ed81d6`, with the same difference, and gave the figures of release 1.6. The long RMAP runs ran on commit `f3e444d`, and `rmap_link_errors_long_large` again with its corrected test on the testbench of commit `0090bb5`. The other rows of `dv/long.list` ran on commit `6cda098`, before the counter bank, and gave the figures of release 1.6, and their units' RTL has not changed since. `make model` ran on the final link model. `.ci/run` ran on commit `c241c8f` on eight cores, and the commit after it changes only this README.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -144,9 +144,9 @@ The figures below are those of release 1.7 unless a row names an earlier release
 | Size of the large build | | 597,370 cells, 114,707 of them registers, 95,380.7 µm² (release 1.6: 583,248 cells, 111,335 registers, 93,341.7 µm²). vt_rmap alone has 9,322 cells, 2,459 of them registers, most of them its buffer of 64 words | `make synth` |
 | Three copies per stored bit | three registers, each fed by its own voter | 11,981 stored bits with 35,943 copies and 35,943 voters in the large build, as many as the RTL elaborates, and the same check on every unit and every routed block | `make synth`, `make pnr` |
 | Proofs | proved | 19 of 19, the proofs of release 1.6 with the credit proof extended to the receive side (the queue never overflows and its level, the receive credit and an open packet's EEP never exceed 64, with the queue's pop and the reply inputs free), and the calorimeter queue's proofs extended to its resets: each side of the queue is reset by the trigger reset alone, a calorimeter reset loses no word already written, and the slot that the reader shows is never written | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | met: of 141 deliberate faults, 137 killed, M23 and M129 proved equivalent and M30 and M121 waived with their reasons, on commit `9eab6e2`. Release 1.7 adds M111 to M137 from vt_rmap and the changed lines of the port and the register block, M138 to M141 from the counter bank and the port's changed register lines, and M142 to M147 from the changed lines of the calorimeter queue, the bus arbitration and the injection lock. M23 and M129, reset values that cannot show at the ports, are proved equivalent from reset with eqy, and M30 and M121 are the two waived rows | `make mutants` |
-| Coverage of the RTL | 90% of lines and branches, every cover point | 98.4% of lines (3,572 of 3,631), 98.2% of branches (872 of 888) and 408 of 408 cover points with nothing excluded, on commit `9eab6e2`, among them every RMAP status, a discarded packet, a header error, a reply dropped, a reply and a message taking turns, the receive queue full, both masters meeting, an APB access waiting for an RMAP access and the reverse, and the deferred link-enable clear applied and cancelled. the carry of the tick counter, hit by `tb_rmap_wrap_*`. The calorimeter queue and its input register have every line and branch hit | `make coverage` |
-| CI on this 8-core machine | half an hour | met: on a clean clone of `9eab6e2` with an empty HOME, in 28 minutes, lint 35 s, elab 2 s, formal 376 s beside them and the tests, test 969 s (247 passed), mutants 672 s (137 killed, 2 proved, 2 waived, of 141) and coverage 9 s, 413 checks passed, while long runs used two other CPUs. The run before the last changes to the test runner took 42 minutes | `.ci/run` |
+| Mutants | every row killed or proved equivalent, at most two waived | met: of 141 deliberate faults, 137 killed, M23 and M129 proved equivalent and M30 and M121 waived with their reasons, on commit `c241c8f`. Release 1.7 adds M111 to M137 from vt_rmap and the changed lines of the port and the register block, M138 to M141 from the counter bank and the port's changed register lines, and M142 to M147 from the changed lines of the calorimeter queue, the bus arbitration and the injection lock. M23 and M129, reset values that cannot show at the ports, are proved equivalent from reset with eqy, and M30 and M121 are the two waived rows | `make mutants` |
+| Coverage of the RTL | 90% of lines and branches, every cover point | 98.4% of lines (3,572 of 3,631), 98.2% of branches (872 of 888) and 408 of 408 cover points with nothing excluded, on commit `c241c8f`, among them every RMAP status, a discarded packet, a header error, a reply dropped, a reply and a message taking turns, the receive queue full, both masters meeting, an APB access waiting for an RMAP access and the reverse, and the deferred link-enable clear applied and cancelled. the carry of the tick counter, hit by `tb_rmap_wrap_*`. The calorimeter queue and its input register have every line and branch hit | `make coverage` |
+| CI on this 8-core machine | half an hour | met: on a clean clone of `c241c8f` with an empty HOME, in 23 minutes, lint 24 s, elab 2 s, formal 336 s beside them and the tests, test 728 s (247 passed), mutants 581 s (137 killed, 2 proved, 2 waived, of 141) and coverage 7 s, 413 checks passed. An earlier run on `9eab6e2`, whose RTL and tests are the same, took 28 minutes while long runs used two other CPUs | `.ci/run` |
 | CI pinned to two CPUs | well inside two hours | inside by 17 minutes, short of the margin asked for: on a clean clone of `9b42d1e` with an empty HOME, in 103 minutes, lint 38 s, elab 2 s, formal 561 s beside them and the tests, test 3,596 s (241 passed), mutants 2,537 s (133 killed, 4 waived, of 137) and coverage 15 s, 403 checks passed, while synthesis, a layout and tests used the other six CPUs for the first hour. Release 1.6 took 130 minutes. See the known issues Not run again pinned to two CPUs after that commit | `.ci/run` |
 
 The whole test list ran once more in the simulator (`make test` with the simulator that `tools/README.rst` names, outside CI) on commit `f28bb0a`, whose RTL is the final RTL: 202 of 204 passed, model self-test included. The two failures, `vt_in` and `vt_in_small`, were of the unit testbench, which still expected the line synchronizers to take nothing in reset, and commit `5d07c5d` changed it. On the final testbench (commit `1733006`) the simulator then ran the 22 rows whose tests changed after `f28bb0a` (`vt_in`, `vt_in_small`, `vt_cfg`, `vt_cfg_small`, `wrap_sync`, `spw_unit_tc_exit_*`, and both builds of `tb_spw_tc_random`, `tb_spw_tc3_close_strobes`, `tb_spw_tc4_wait`, `tb_spw_tc_sweep`, `tb_cal_window`, `tb_cal_flight` and `tb_reset_release`) and the self-test, and all passed. The rest of the list was not run in the simulator on the final testbench. In release 1.7 the simulator ran every `tb_rmap_*` row of both builds, every `spw_unit_*` row and the self-test on commit `6cda098`: all passed but `spw_unit_queue_full`, whose check of the node's credit after the queue drains was wrong for most seeds and was corrected (commit `023bc93`). The `tb_rmap_wrap_*` rows and the RMAP and SpaceWire rows whose tests changed later then passed in it on the final testbench, as `tools/README.rst` lists.

@@ -638,6 +638,12 @@ module tb;
                      output bit err, input logic [3:0] strb = 4'hF);
     @(posedge clk);
     #1;
+    apb_now(write, addr, data, rdata, err, strb);
+  endtask
+
+  // Access with the setup phase on the current tick, so that accesses can follow back to back
+  task automatic apb_now(bit write, logic [15:0] addr, logic [31:0] data,
+                         output logic [31:0] rdata, output bit err, input logic [3:0] strb = 4'hF);
     setup_tick = tick;
     psel = 1'b1;
     penable = 1'b0;
@@ -666,33 +672,9 @@ module tb;
     pwrite = 1'b0;
   endtask
 
-  // Write with the setup phase on the current tick, so that writes can follow back to back
   task automatic apb_write_now(logic [15:0] addr, logic [31:0] data, output bit err);
-    setup_tick = tick;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = addr;
-    pwdata = data;
-    pstrb = 4'hF;
-    @(posedge clk);
-    #1;
-    penable = 1'b1;
-    access_tick = tick;
-    waits = 0;
-    @(negedge clk);
-    while (!pready) begin
-      waits++;
-      if (waits > 8) $fatal(1, "APB write to 0x%04h waited more than 8 ticks", addr);
-      @(negedge clk);
-    end
-    done_tick = tick;
-    err = pslverr;
-    @(posedge clk);
-    #1;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
+    logic [31:0] unused_rdata;
+    apb_now(1'b1, addr, data, unused_rdata, err);
   endtask
 
   // Write from the RMAP target, issued on the current tick
